@@ -1,0 +1,58 @@
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+BUILDS     := full single
+VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
+SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
+              --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl
+
+.PHONY: all ci lint elab test model mutants clean
+all: lint test elab
+
+# The test command of the README, run by continuous integration
+ci: lint elab test mutants
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only $(VFLAGS) --top-module kmc_$* -f rtl/kmc_$*.f
+	slang --top kmc_$* -f rtl/kmc_$*.f -Wextra -Werror=unused --quiet
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --top kmc_$* -f rtl/kmc_$*.f; \
+	  hierarchy -check -top kmc_$*; proc; flatten; opt_clean; \
+	  check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr"
+
+# TESTS
+# A test passes when its binary exits 0 and prints TEST PASSED. Every test
+# leaves a result file, so one failure does not stop the others.
+define run_test
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@if $(2) > $(BUILD)/logs/$(1).log 2>&1 && grep -q '^TEST PASSED' $(BUILD)/logs/$(1).log; \
+	  then echo PASS; else echo FAIL; fi > $(BUILD)/results/$(1).result
+	@echo "$(1): $$(cat $(BUILD)/results/$(1).result)"
+endef
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+-include dv/unit/*/unit.mk
+-include dv/tests.mk
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
+
+# ORDERING MODELS
+model:
+	$(MAKE) -C model
+
+# DELIBERATE TEST BUGS
+mutants:
+	dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

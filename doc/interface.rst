@@ -1,0 +1,462 @@
+Kamancheh-DMC interface specification
+=====================================
+
+Kamancheh-DMC is one synchronous block on the controller clock ``clk`` with
+one synchronous active-low reset ``rst_n``. The DRAM command clock runs at
+twice ``clk``, so every controller cycle carries two command ticks (slot 0
+and slot 1). Every DRAM timing value is programmed in ticks. At the top
+operating point a channel moves 256 bits per cycle, so one 64-byte line is
+one RD or WR command and two cycles (four ticks) of data bus.
+
+Two builds come from one RTL:
+
+=====================  ==========  ======================
+parameter              full build  single-channel build
+=====================  ==========  ======================
+``NUM_PORTS``          4           1
+``NUM_CHANNELS``       2           1
+``NUM_RANKS``          2           2
+``ECC_PRESENT``        1           0
+wrapper module         kmc_full    kmc_single
+file list              rtl/kmc_full.f  rtl/kmc_single.f
+=====================  ==========  ======================
+
+Shared widths and encodings are in ``rtl/kmc_defs.vh``. The software view of
+the registers is ``sw/kmc_regs.h``.
+
+Top-level ports
+---------------
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========  ===  =====  ==================================================
+port       dir  width  meaning
+=========  ===  =====  ==================================================
+clk        in   1      controller clock
+rst_n      in   1      synchronous reset, active low
+irq        out  1      level interrupt, OR of enabled IRQ_STATUS bits
+=========  ===  =====  ==================================================
+
+AXI4 slave ports
+~~~~~~~~~~~~~~~~
+
+Each port ``p`` (0 to ``NUM_PORTS`` - 1) is a full AXI4 slave with the prefix
+``s<p>_axi_``. Widths: address 40, data 256, strobe 32, ID 8, length 8.
+
+=================  ===  =====  ============================================
+port               dir  width  meaning
+=================  ===  =====  ============================================
+awid               in   8
+awaddr             in   40
+awlen              in   8      INCR up to 256 beats, WRAP 2, 4, 8 or 16
+awsize             in   3      1 to 32 bytes, narrow transfers allowed
+awburst            in   2      FIXED, INCR, WRAP
+awlock             in   1      exclusive served as normal, OKAY
+awcache            in   4      ignored
+awprot             in   3      ignored
+awqos              in   4      QoS value, mapped to a class
+awurgent           in   1      sideband, sampled with AW
+awvalid, awready
+wdata              in   256
+wstrb              in   32
+wlast              in   1
+wvalid, wready
+bid                out  8
+bresp              out  2      OKAY, SLVERR, DECERR
+bvalid, bready
+arid .. arqos      in          as for AW
+arurgent           in   1      sideband, sampled with AR
+arvalid, arready
+rid                out  8
+rdata              out  256
+rresp              out  2      per beat
+rlast              out  1
+rvalid, rready
+=================  ===  =====  ============================================
+
+The rules at these ports:
+
+* No ready output is asserted while ``rst_n`` is low, and AW, W and AR stay
+  not ready until the initialization routine has ended (STATUS.init_done).
+* A WRAP burst must have an aligned start address and a length of 2, 4, 8
+  or 16 beats. INCR bursts may cross 4 KB. Such bursts are served, but their
+  outcome is the AXI-undefined one of the address sequence we compute.
+* W beats may arrive before their AW. Every W beat is accepted in order of
+  the AW it belongs to.
+* ``awurgent`` and ``arurgent`` mark every line of the burst as urgent when
+  the port's QoS setting enables urgency.
+* B responses of one ID are returned in AW order, R data of one ID in AR
+  order. Responses of different IDs may come in any order.
+* Every beat's RRESP is that of its line: OKAY, DECERR for a line beyond the
+  mapped capacity or in an ECC hole, SLVERR for an uncorrectable ECC word in
+  that beat. BRESP is DECERR if any line of the burst was a decode error,
+  else SLVERR if any line was poisoned, else OKAY.
+
+APB4 register port
+~~~~~~~~~~~~~~~~~~
+
+===============  ===  =====  ===========================================
+port             dir  width  meaning
+===============  ===  =====  ===========================================
+apb_psel         in   1
+apb_penable      in   1
+apb_pwrite       in   1
+apb_paddr        in   12     byte address, bits 1:0 ignored
+apb_pwdata       in   32
+apb_pstrb        in   4      byte strobes of a write
+apb_pprot        in   3      ignored
+apb_prdata       out  32
+apb_pready       out  1
+apb_pslverr      out  1
+===============  ===  =====  ===========================================
+
+The APB port answers in the first cycle after reset ends. An access takes
+two or three cycles (PREADY may be low for one cycle in the access phase).
+
+PHY interface
+~~~~~~~~~~~~~
+
+Per channel ``c`` the prefix is ``phy<c>_``. Fields of the two slots are
+packed with slot 0 in the low bits.
+
+==================  ===  =====  ============================================
+port                dir  width  meaning
+==================  ===  =====  ============================================
+cmd_valid           out  2      a command in the slot
+cmd_type            out  2x4    command encoding below
+cmd_rank            out  2x1
+cmd_bank            out  2x4    bank group in bits 3:2, bank in bits 1:0
+cmd_row             out  2x18   row of ACT
+cmd_col             out  2x5    line column (64-byte unit within the row)
+cmd_mra             out  2x8    mode register address of MRW and MRR
+cmd_mrd             out  2x8    mode register data of MRW
+wr_valid            out  1      a write data beat
+wr_data             out  256
+wr_mask             out  32     byte mask, 1 means the byte is not written
+rd_valid            in   1      a read data beat
+rd_data             in   256
+train_req           out  1      training step request, held until ack
+train_step          out  4      step code, stable while train_req is high
+train_ack           in   1      one-cycle pulse, ends the step
+train_phy_req       in   1      PHY asks for periodic training, level
+freq_req            out  1      frequency change request, held until ack
+freq_point          out  2      target operating point
+freq_ack            in   1      one-cycle pulse, PHY locked at the target
+dram_reset_n        out  1      DRAM reset pin level
+ready               in   1      PHY ready (after its own calibration)
+==================  ===  =====  ============================================
+
+Command encodings (``cmd_type``):
+
+=====  ======  =============================================
+code   name    fields used
+=====  ======  =============================================
+0      NOP     (slot empty, ``cmd_valid`` low)
+1      ACT     rank, bank, row
+2      RD      rank, bank, col
+3      WR      rank, bank, col
+4      PRE     rank, bank
+5      PREA    rank
+6      REFAB   rank
+7      REFPB   rank, bank
+8      REFP2B  rank, bank (bank and bank + 8, bank 0 to 7)
+9      PDE     rank
+10     PDX     rank
+11     SRE     rank
+12     SRX     rank
+13     MRW     rank, mra, mrd
+14     MRR     rank, mra
+=====  ======  =============================================
+
+Slot rules:
+
+* Slot 0 carries row and maintenance commands, slot 1 carries RD and WR.
+* An ACT is presented in slot 0 and fills both ticks of its cycle, so slot 1
+  of that cycle is empty.
+* The tick of a command in slot ``s`` of cycle ``t`` is ``2t + s``. An ACT's
+  tick is that of slot 0.
+* Write data for a WR in cycle ``t`` is presented with ``wr_valid`` high in
+  cycles ``t + WL`` (bytes 0 to 31 of the line) and ``t + WL + 1`` (bytes 32
+  to 63), where WL is the write latency field of the timing set in force.
+* Read data of RD and MRR commands returns on ``rd_valid`` as two beats per
+  command, in command order, at any latency the PHY chooses (the testbench
+  PHY uses the RL field). The first beat holds bytes 0 to 31. MRR data is in
+  bits 7:0 of its first beat.
+* ``train_req``, ``freq_req``: the controller raises the request with its
+  code stable and holds it until the one-cycle acknowledge, then lowers it in
+  the next cycle. A new request may follow one cycle later.
+* ``dram_reset_n`` is low from reset until the initialization microcode
+  releases it.
+
+Protocol timing relations
+-------------------------
+
+Every command on the PHY slots must satisfy the relations below, each under
+the timing set in force when the later command issues. A relation
+``A -> B: T`` means that command B at tick ``b`` requires ``b - a >= T`` for
+every earlier command A at tick ``a`` in the scope given. Bank state is as
+in the timed Petri net of the reference document (DRAMPyML: A Formal
+Description of DRAM Protocols with Timed Petri Nets, section on the net's
+places and arcs): ACT puts a token in the bank's ACTIVE place, PRE removes
+it and PREA removes every token of the rank.
+
+State rules:
+
+* ACT requires its bank closed. RD, WR and PRE require their bank open.
+* REFPB requires its bank closed, REFP2B both banks of its pair closed,
+  REFAB, PDE and SRE every bank of the rank closed.
+* In power-down only PDX is legal for that rank, in self-refresh only SRX.
+* At most one command per tick, and ACT takes both ticks of its cycle.
+
+=================================  ============  =====================
+relation                           field         scope
+=================================  ============  =====================
+ACT -> ACT                         tRC           same bank
+ACT -> RD, WR                      tRCD          same bank
+ACT -> PRE                         tRAS          same bank
+PRE -> ACT, REFPB, REFP2B          tRPpb         same bank
+PREA -> ACT, REFPB, REFP2B, REFAB  tRPab         same rank
+PRE -> REFAB                       tRPpb         same rank
+RD -> PRE, PREA                    tRTP          same bank (PREA: rank)
+WR -> PRE, PREA                    tWR           same bank (PREA: rank)
+ACT -> ACT                         tRRD          same rank, other bank
+ACT -> ACT (5th)                   tFAW          same rank, any 5 ACTs
+ACT -> REFPB, REFP2B               tRRD          same rank
+RD -> RD, WR -> WR                 tCCD_L        same rank, same bank group
+RD -> RD, WR -> WR                 tCCD_S        same rank, other group
+RD, MRR -> WR                      tRTW          any rank
+WR -> RD, MRR                      tWTR_L        same rank, same group
+WR -> RD, MRR                      tWTR_S        same rank, other group
+RD, WR, MRR -> RD, WR, MRR         tCCD_R        other rank
+REFAB -> any                       tRFCab        same rank
+REFPB, REFP2B -> ACT               tRFCpb        refreshed bank
+REFPB, REFP2B -> ACT               tpbR2act      same rank, other bank
+REFPB, REFP2B -> REFPB, REFP2B     tpbR2pbR      same rank
+MRW -> MRW                         tMRW          same rank
+MRW -> any but MRW                 tMRD          same rank
+MRR -> any                         tMRR          same rank
+PDE -> PDX                         tCKE          same rank
+PDX -> any                         tXP           same rank
+SRE -> SRX                         tSR           same rank
+SRX -> any                         tXSR          same rank
+=================================  ============  =====================
+
+For tCCD and tWTR an MRR counts as a read. The firmware programs tCCD_S of
+at least four ticks, because a line holds the data bus for two cycles.
+
+Refresh
+-------
+
+Each rank has a refresh interval set by the timing set's granularity field:
+tREFI for all-bank refresh, tREFIpb for per-bank refresh (REFPB to banks 0
+to 15 in rotation, so a rotation is 16 commands) and tREFIp2b for per-2-bank
+refresh (REFP2B to pairs 0 to 7 in rotation, 8 commands a rotation). A
+rotation interval is tREFI for all-bank, 16 x tREFIpb and 8 x tREFIp2b.
+
+The refresh clock advances at the tick rate scaled by the MR4 rate code
+(bits 1:0 of the MR4 value returned by MRR): 0 for 1x, 1 for 2x, 2 and 3
+for 4x. The controller polls MR4 by MRR at the interval of REF1 when
+REF0.mr4_enable is set. A new code applies from the cycle its MRR data
+returns, and the past is not rescaled.
+
+The rules, with P the postponement limit and L the pull-in limit of REF0:
+
+* Debt per rank rises by one every refresh interval of its granularity and
+  falls by one with every refresh command to the rank. Per-bank and
+  per-2-bank commands go to the rotation's current target.
+* A refresh is requested while debt is positive. It is a pull-in while
+  debt is zero or negative, allowed only while the target has no queued
+  request and debt is above -L.
+* Every target (rank, bank or pair) has an age, the refresh time since its
+  last refresh. A refresh becomes urgent when debt reaches P or the target's
+  age reaches P rotation intervals. Urgent refresh blocks ACT and column
+  commands to its target and precharges it.
+* The deadline is an age of P + 1 rotation intervals, measured in refresh
+  time. No bank may reach it. The testbench checks this for every bank.
+
+Refresh stops while REF0.enable is low, and ages then keep running.
+
+Address map
+-----------
+
+The map works on the 40-bit byte address. Each of channel, rank, bank group
+bit 0 and 1, and bank bit 0 and 1 is one address bit selected by a 6-bit
+position (6 to 39), XORed with the parity of the address bits 39:8 selected
+by its hash mask. The row is ``row_bits`` consecutive address bits from its
+position, the line column five consecutive bits from its position. Fields
+not used by a build (channel in the single-channel build) are ignored. The
+map must be programmed so that no two used addresses collide.
+
+A line is a decode error when its address is at or above 2 to the power
+``cap_log2``, or, while ECC is enabled, when its line column is 28 to 31.
+
+Registers
+---------
+
+All registers are 32 bits at word offsets. Reserved bits read zero and
+ignore writes. An access to an offset not listed, a write to a read-only
+register, a write to the active timing set or to the map after
+initialization has ended, and a write to the microcode store or MRW tables
+while the microcode engine is busy all end with PSLVERR and have no effect.
+
+Registers marked S are shadowed: a write goes to the shadow copy, which
+reads back, and a write of 1 to COMMIT bit 0 copies every shadow to the
+active copy in one cycle. The active copy is what the units use.
+
+=======  ==============  ====  ===========================================
+offset   name            acc   fields
+=======  ==============  ====  ===========================================
+0x000    ID              RO    0x4B4D4301
+0x004    CTRL            RW    0 init_start (write 1, reads 0), 1
+                               ecc_enable (writable before initialization)
+0x008    STATUS          RO    0 init_done, 1 init_busy, 2 init_error, 4
+                               timing_sel (active set), 8 switch_busy, 9
+                               switch_error
+0x00C    COMMIT          WO    0 apply every shadow
+0x010    IRQ_STATUS      W1C   0 init_done, 1 train_timeout, 2
+                               ecc_corrected, 3 ecc_uncorrected, 4
+                               switch_done, 5 switch_error
+0x014    IRQ_ENABLE      RW    same bits as IRQ_STATUS
+0x018    MRR_RESULT      RO    7:0 channel 0, 15:8 channel 1, last
+                               microcode MRR
+0x01C    UC_ENTRY        RW    5:0 init, 13:8 switch pre, 21:16 switch post,
+                               29:24 periodic training
+0x020    TRAIN_TIMEOUT   RW    23:0 cycles a training step may take
+0x040    MAP0            RW    5:0 channel, 13:8 rank, 21:16 bank group 0,
+                               29:24 bank group 1 positions
+0x044    MAP1            RW    5:0 bank 0, 13:8 bank 1, 21:16 row, 29:24
+                               line column positions
+0x048    MAP2            RW    4:0 row_bits, 13:8 cap_log2
+0x04C    MAP3..MAP7      RW    hash masks over address bits 39:8 for
+         (+4 each)             channel, bank group 0, bank group 1, bank 0
+                               and bank 1, in that order
+0x060    QOS_CTRL(p)     S     at 0x060 + 8p. 3:0 hi_min, 7:4 mid_min,
+                               15:8 age_limit, 17:16 mode, 20 urgent_en
+0x064    QOS_RATE(p)     S     at 0x064 + 8p. 11:0 rate, 27:16 burst
+0x080    SCHED0          S     5:0 wm_high, 13:8 wm_low, 31:16 idle_close
+0x084    SCHED1          S     15:0 rd_age_cap, 31:16 wr_age_cap
+0x088    REF0            S     0 enable, 7:4 postpone P, 11:8 pull-in L,
+                               12 mr4_enable
+0x08C    REF1            S     31:0 MR4 poll interval in cycles
+0x090    PWR0            S     15:0 pd_idle, 31:16 sr_idle (cycles)
+0x094    PWR1            S     0 pd_enable, 1 sr_enable, 2 sw_sr_request
+0x098    SWITCH_CTRL     RW    0 start (write 1, reads 0)
+0x09C    SWITCH_STATUS   RO    0 busy, 1 error, 31:16 cost of the last
+                               switch in cycles
+0x0A0    ECC_CTRL        S     0 scrub_enable, 31:8 scrub interval
+0x0A4    ECC_ERR_ADDR    RO    line address of the last uncorrectable word
+0x0A8    ECC_ERR_INFO    RO    31 valid, 1:0 channel
+0x0C0    CNT_RD          RO    read lines issued, channel 0 plus 1
+0x0C4    CNT_WR          RO    write lines issued
+0x0C8    CNT_REF         RO    refresh commands issued
+0x0CC    CNT_ECC_CORR    RO    corrected words
+0x0D0    CNT_ECC_UNCORR  RO    uncorrectable words
+0x0D4    CNT_DECERR      RO    decode-error lines
+0x100    TSET0(w)        RW    timing set 0, word w at 0x100 + 4w
+0x140    TSET1(w)        RW    timing set 1, word w at 0x140 + 4w
+0x200    UCODE(i)        RW    microcode word i at 0x200 + 4i, 64 words
+0x300    MRWTBL0(i)      RW    MRW table of point 0, 32 entries
+0x380    MRWTBL1(i)      RW    MRW table of point 1, 32 entries
+=======  ==============  ====  ===========================================
+
+Counters wrap at 2^32 and clear at reset.
+
+QoS
+~~~
+
+A request's class is high when AxQOS is at least hi_min, middle when it is
+at least mid_min and low otherwise. Within a channel the arbiter grants the
+highest class first, urgent requests (urgent_en set and the sideband high)
+above all, and round robin among equals. A request that has waited
+age_limit cycles at its FIFO head is raised one class (0 disables aging).
+
+Each port has a token bucket shared by both channels. It gains rate / 1024
+lines a cycle up to burst lines, and every granted line costs one line of
+tokens (two grants of one port in one cycle cost two). With an empty bucket,
+mode demote grants the port's requests at low class only, mode throttle
+grants them not at all, and mode off ignores the bucket.
+
+Scheduler settings
+~~~~~~~~~~~~~~~~~~
+
+wm_high and wm_low are write queue occupancies that switch the column
+direction to writes and back. rd_age_cap and wr_age_cap are the cycles a
+queued request may wait before it is capped (0 disables the cap).
+idle_close is the number of cycles a bank may stay open with no queued
+request for it before it is precharged (0 keeps pages open).
+
+Timing set
+~~~~~~~~~~
+
+Both sets have this layout. Values are in ticks unless a unit is given.
+Before initialization both sets are writable. After it, only the inactive
+set (not STATUS.timing_sel) is writable.
+
+====  ==========  =========  ==========  =========
+word  bits        field      bits        field
+====  ==========  =========  ==========  =========
+0     7:0         tRCD       15:8        tRPpb
+0     23:16       tRPab      31:24       tRAS
+1     7:0         tRC        15:8        tRRD
+1     23:16       tFAW       31:24       tRTP
+2     7:0         tCCD_S     15:8        tCCD_L
+2     23:16       tWTR_S     31:24       tWTR_L
+3     7:0         tWR        15:8        tRTW
+3     23:16       tCCD_R     31:24       tMRD
+4     7:0         tMRW       15:8        tMRR
+4     23:16       tXP        31:24       tCKE
+5     11:0        tRFCab     27:16       tRFCpb
+6     11:0        tXSR       27:16       tSR
+7     7:0         tpbR2pbR   15:8        tpbR2act
+7     23:16       WL cycles  31:24       RL cycles
+8     15:0        tREFI      31:16       tREFIpb
+9     15:0        tREFIp2b   17:16       granularity
+10    1:0         point
+====  ==========  =========  ==========  =========
+
+Granularity is 0 for all-bank, 1 for per-bank and 2 for per-2-bank
+refresh. The point is the operating point whose MRW table the set uses and
+that a frequency switch to this set requests from the PHY. Words 11 to 15
+are reserved.
+
+Microcode
+---------
+
+The engine runs 32-bit instructions from the 64-word store, starting at an
+entry of UC_ENTRY. Initialization starts when CTRL.init_start is written.
+Commands go to every channel and to the ranks of the rank mask (bits 25:24),
+one rank after the other. The engine waits until each command has been
+issued before it goes on.
+
+======  =======  ===============================================
+opcode  name     fields
+======  =======  ===============================================
+0       END      ends the routine
+1       WAIT     23:0 cycles
+2       RESET    0 level of ``dram_reset_n``
+3       MRWTBL   4:0 first entry, 13:8 count, table of the set's point
+4       MRWIMM   25:24 rank mask, 15:8 address, 7:0 data
+5       MRR      25:24 rank mask, 15:8 address, result to MRR_RESULT
+6       TRAIN    3:0 step code, waits for the acknowledge
+7       WAITPHY  waits until ``ready`` of every channel is high
+8       CALL     5:0 target, one level of return
+9       RET      returns after the CALL
+10      CMD      25:24 rank mask, 3:0 command (PREA, REFAB, SRE, SRX,
+                 PDE, PDX)
+======  =======  ===============================================
+
+An MRW table entry is 31 valid, 25:24 rank mask, 15:8 address and 7:0
+data. An entry without valid is skipped. A training step that is not
+acknowledged within TRAIN_TIMEOUT cycles sets init_error and
+IRQ_STATUS.train_timeout and leaves the engine waiting.
+
+Resets
+------
+
+A reset clears every control state, queue, counter and register, and loses
+DRAM contents, because ``dram_reset_n`` is driven low again. A reset in
+mid-traffic drops every outstanding transaction without a response. While
+``rst_n`` is low no ready output is high. In the first cycle after reset
+ends the APB port accepts a transfer. The AXI ports stay not ready until
+software has configured the block and initialization has ended.

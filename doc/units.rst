@@ -1,0 +1,134 @@
+Kamancheh-DMC units and internal interfaces
+===========================================
+
+This note gives the cycle rules between the units. The ports themselves are
+in ``rtl/kmc_top.v`` and ``rtl/kmc_channel.v``, and widths and field layouts
+in ``rtl/kmc_defs.vh``. Bank vectors are indexed ``rank * 16 + bank``, queue
+vectors by entry, and flat buses put element ``i`` in field ``i``.
+
+Pipeline of a read in an idle controller
+----------------------------------------
+
+=====  ==========================================  ============
+edge   register                                    unit
+=====  ==========================================  ============
+0      AR accepted                                 kmc_axi_port
+1      first line request                          kmc_axi_port
+2      mapped request in the channel FIFO head     kmc_axi_port
+3      grant register                              kmc_arb
+4      CAM entry written, row-hit bit set          kmc_cmdq
+5      pick register (ACT)                         kmc_sched
+6      PHY slot register                           kmc_bank
+=====  ==========================================  ============
+
+Read return: PHY data registered in kmc_dp (1), return register of kmc_dp
+(2), ROB write or bypass (3), R valid (4).
+
+Port to arbiter
+---------------
+
+Each port has one read and one write request FIFO per channel. A FIFO
+presents its head on ``rdreq_valid``/``rdreq_data`` (or ``wrreq_*``) from a
+register. ``*_ready`` is the arbiter's combinational grant, and the head
+leaves the FIFO at the end of the cycle in which valid and ready are both
+high (the grant cycle H). The arbiter registers the granted request, so
+``grant_valid``, ``grant_port`` and ``grant_req`` show it in cycle H + 1.
+The arbiter grants at most one request per channel per cycle, never writes
+to one channel in consecutive cycles, and grants a read only while the
+channel's ``rd_free`` minus the read grant now in its grant register is
+above zero (likewise writes with ``wr_free``).
+
+A port drives the two beats of a granted write line on ``wd_*`` of that
+channel in cycles H + 2 (bytes 0 to 31) and H + 3 (bytes 32 to 63), and
+keeps ``wd_valid`` low otherwise. ``wd_strb`` is the line's byte mask.
+
+Command queue
+-------------
+
+kmc_cmdq takes the grant register in cycle G = H + 1, compares it with
+every entry and writes the new entry (or merges) at the end of G. The entry
+is visible to the scheduler from G + 1.
+
+* ``rd_free`` and ``wr_free`` count free entries that the arbiter may use
+  (reserved ECC entries excluded). In cycle t they include every insert
+  whose grant register was visible before t, and every free before t.
+* ``wbuf_valid``, ``wbuf_slot`` and ``wbuf_merge`` are high in cycles G + 1
+  and G + 2 of a granted write, beside the port's beats, naming the write
+  buffer slot (the write entry's index) and whether the beats merge into a
+  queued entry.
+* ``merge_done_*`` from kmc_dp ends merge-pending of that slot. An entry
+  with merge-pending set is not ready.
+* ``wdone_*`` tells the port that a write line is done, in cycle G + 1.
+* A read that hits an unissued full write of its line takes a read entry
+  marked forwarding, which never becomes ready, and is sent on ``fwd_*`` in
+  G + 1. ``fwd_done_*`` returns after both beats were sent, freeing the read
+  entry and releasing the write entry's hold. A write entry with a hold is
+  not ready and is not freed.
+* A read entry is freed when its column pick is registered. A write entry
+  is freed by ``wr_done_*`` from kmc_dp after its data was read for the PHY.
+* ``*q_ready`` marks entries the scheduler may pick. ``*q_valid`` marks
+  occupied entries. ``*q_older[i*N+j]`` is high when entry j is older than
+  entry i. ``*q_hit`` is the row-hit bit, set from ``bank_open`` and
+  ``bank_row`` at insert and updated by every ACT, PRE, PREA and REFAB on
+  the scheduler's row pick register. ``*q_capped`` is high once the entry
+  has waited its age cap. ``bank_busy`` has a bit per bank with any
+  occupied entry.
+
+Scheduler to bank
+-----------------
+
+kmc_sched registers one row pick and one column pick per cycle. A pick
+counts as issued in the cycle it appears in the pick register. kmc_bank
+places it in that same cycle and registers the PHY slots, so the command
+is on the PHY one cycle later. The row pick goes to slot 0, the column pick
+to slot 1, and an ACT fills both slots, so it is never paired with a column
+pick.
+
+The ready flags of kmc_bank (``act_ok``, ``pre_ok``, ``rd_ok``, ``wr_ok``,
+``refpb_ok`` per bank and the rank flags) are registered. In cycle t they
+account for every command placed before t and tell whether a command placed
+in cycle t + 1 is legal in its slot. The pick registered at the end of t is
+therefore checked against every command except the one being placed in t,
+and kmc_sched masks for that one cycle:
+
+* any pick to the bank of its previous row or column pick,
+* any pick to the rank of a previous rank-wide pick (PREA, REFAB, PDE, PDX,
+  SRE, SRX, MRW, MRR),
+* ACT and REFPB or REFP2B to the rank of a previous ACT, REFPB or REFP2B,
+* a column pick after a column pick.
+
+kmc_bank asserts that every pick it receives is legal, and it never drops
+or delays a pick.
+
+Row pick priority is maintenance, urgent refresh, capped entries, ACT,
+PRE, refresh requests that are not urgent, MRR for MR4 polling, and idle
+close. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
+cycle the row pick register holds that command. The column tag of an MRR is
+``{rank, owner}`` in its two low bits, owner 1 for kmc_ref.
+
+Issued column commands and data
+-------------------------------
+
+``rd_issue_*`` and ``wr_issue_*`` are registered with the PHY slots, so
+they are high in the cycle the command is on the PHY. kmc_dp presents write
+beats WL and WL + 1 cycles after ``wr_issue_valid`` and then raises
+``wr_done_*``. It keeps a tag FIFO of RD and MRR commands in issue order and
+pairs it with ``phy_rd_valid`` beats. PHY data has priority on ``ret_*``;
+forwarded beats use the free cycles. MRR data leaves on ``mrr_*`` instead of
+``ret_*``.
+
+Refresh
+-------
+
+kmc_ref holds ``ref_req`` per rank with its type, bank and urgency from a
+register. On ``ref_grant`` it counts the command as paid and moves the
+rotation pointer, and the request it shows in the next cycle may already be
+the next one. The scheduler's mask keeps it from granting a second refresh
+to that rank in the blind cycle.
+
+Maintenance
+-----------
+
+``maint_valid`` with its command is held until ``maint_ready``. kmc_init
+drives every channel's maintenance port and waits for every channel to
+accept. MRR data of maintenance MRRs returns on the channel's ``mrr_*``.

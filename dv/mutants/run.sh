@@ -1,0 +1,66 @@
+#!/bin/bash
+# Apply each mutant of the active units to a copy of the tree and run its test.
+# A mutant is killed when its test runs and fails. A build error is reported, never counted as a kill.
+set -uo pipefail
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+active=dv/mutants/active.txt
+work=${BUILD:-build}/mutants
+jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+mkdir -p "$work"
+rm -f "$work"/*.status
+
+run_one() {
+    local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+    local copy=$work/m$id
+    rm -rf "$copy"
+    mkdir -p "$copy"
+    git ls-files -z | xargs -0 cp --parents -t "$copy"
+    local current
+    current=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
+    if [ "$current" != "$old" ]; then
+        echo "$id stale" > "$work/$id.status"
+        return
+    fi
+    local indent
+    indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
+    awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$copy/$file" > "$copy/$file.new"
+    mv "$copy/$file.new" "$copy/$file"
+    (cd "$copy" && timeout 900 make BUILD=build "$test" > mutant.log 2>&1)
+    local result=$copy/build/results/$test.result
+    if [ ! -f "$result" ]; then
+        echo "$id build-error" > "$work/$id.status"
+    elif [ "$(head -n 1 "$result")" = PASS ]; then
+        echo "$id survived" > "$work/$id.status"
+    else
+        echo "$id killed" > "$work/$id.status"
+    fi
+}
+export -f run_one
+export work
+
+[ -f "$active" ] || { echo "no active units"; exit 1; }
+rows=$(grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+    grep -qx "$unit" "$active" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+done)
+[ -n "$rows" ] || { echo "no mutants to run"; exit 1; }
+echo "$rows" | while IFS=$'\t' read -r id file line old new test; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+killed=0
+failed=0
+waived=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$8 ~ /^waived/ {print $1}')
+for status in "$work"/*.status; do
+    read -r id outcome < "$status"
+    echo "mutant $id: $outcome"
+    if [ "$outcome" = killed ]; then
+        killed=$((killed + 1))
+    elif echo "$waived" | grep -qx "$id"; then
+        echo "mutant $id waived"
+    else
+        failed=$((failed + 1))
+    fi
+done
+echo "mutants: $killed killed, $failed not killed"
+[ "$failed" -eq 0 ]

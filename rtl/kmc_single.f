@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/kmc_ram_1p.v
+rtl/kmc_ram_1r1w.v
+rtl/kmc_map.v
+rtl/kmc_axi_port.v
+rtl/kmc_arb.v
+rtl/kmc_cmdq.v
+rtl/kmc_sched.v
+rtl/kmc_bank.v
+rtl/kmc_dp.v
+rtl/kmc_ref.v
+rtl/kmc_channel.v
+rtl/kmc_init.v
+rtl/kmc_csr.v
+rtl/kmc_top.v
+rtl/kmc_single.v
