@@ -17,7 +17,7 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR) --lint-only $(VFLAGS) --top-module kmc_$* -f rtl/kmc_$*.f
-	slang --top kmc_$* -f rtl/kmc_$*.f -Wextra -Werror=unused --quiet
+	slang --top kmc_$* -f rtl/kmc_$*.f -Wextra -Werror -q
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))
@@ -30,10 +30,12 @@ elab-%:
 
 # TESTS
 # A test passes when its binary exits 0 and prints TEST PASSED. Every test
-# leaves a result file, so one failure does not stop the others.
+# leaves a result file (PASS, FAIL or NOBUILD), so one failure does not stop
+# the others.
 define run_test
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
-	@if $(2) > $(BUILD)/logs/$(1).log 2>&1 && grep -q '^TEST PASSED' $(BUILD)/logs/$(1).log; \
+	@if [ ! -x $(firstword $(2)) ]; then echo NOBUILD; \
+	  elif $(2) > $(BUILD)/logs/$(1).log 2>&1 && grep -q '^TEST PASSED' $(BUILD)/logs/$(1).log; \
 	  then echo PASS; else echo FAIL; fi > $(BUILD)/results/$(1).result
 	@echo "$(1): $$(cat $(BUILD)/results/$(1).result)"
 endef

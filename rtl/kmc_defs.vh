@@ -34,6 +34,7 @@
 `define KMC_LCOL_W        5
 `define KMC_MRA_W         8
 `define KMC_MRD_W         8
+`define KMC_MR4_ADDR      8'd4
 `define KMC_SLOTS         2
 `define KMC_ECC_LCOL_FIRST 5'd28
 

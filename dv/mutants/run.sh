@@ -28,7 +28,7 @@ run_one() {
     mv "$copy/$file.new" "$copy/$file"
     (cd "$copy" && timeout 900 make BUILD=build "$test" > mutant.log 2>&1)
     local result=$copy/build/results/$test.result
-    if [ ! -f "$result" ]; then
+    if [ ! -f "$result" ] || [ "$(head -n 1 "$result")" = NOBUILD ]; then
         echo "$id build-error" > "$work/$id.status"
     elif [ "$(head -n 1 "$result")" = PASS ]; then
         echo "$id survived" > "$work/$id.status"

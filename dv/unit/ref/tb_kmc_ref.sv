@@ -1,0 +1,569 @@
+`include "kmc_defs.vh"
+
+module tb_kmc_ref;
+
+  localparam RANKS = `KMC_RANKS;
+  localparam BANKS = `KMC_BANKS;
+  localparam FRAC_ONE = 64'd1 << 24;  // one refresh interval of phase
+  localparam START_CYCLES = 26;  // refresh clock starts this long after reset
+  localparam AGE_MAX = 511;
+  localparam DEBT_MAX = 31;
+  localparam MR4_ADDR_RATE_MASK = 8'h03;
+
+  // DUT PORTS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [`KMC_TSET_W-1:0] timing_active;
+  logic [`KMC_REFCFG_W-1:0] ref_cfg;
+  logic [RANKS-1:0] freeze;
+  logic [RANKS*BANKS-1:0] bank_busy;
+  logic [RANKS-1:0] ref_req;
+  logic [RANKS-1:0] ref_urgent;
+  logic [RANKS*`KMC_CMD_W-1:0] ref_type;
+  logic [RANKS*`KMC_BANK_W-1:0] ref_bank;
+  logic [RANKS-1:0] ref_grant;
+  logic mrr_req;
+  logic [`KMC_RANK_W-1:0] mrr_rank;
+  logic mrr_grant;
+  logic mrr_valid;
+  logic [`KMC_CTAG_W-1:0] mrr_ctag;
+  logic [`KMC_MRD_W-1:0] mrr_data;
+
+  always #5 clk = ~clk;
+
+  // Internal state compared with the model
+  logic signed [5:0] dut_debt[RANKS];
+  logic [3:0] dut_pointer[RANKS];
+  assign dut_debt[0] = dut.g_rank[0].debt_reg;
+  assign dut_debt[1] = dut.g_rank[1].debt_reg;
+  assign dut_pointer[0] = dut.g_rank[0].pointer_reg;
+  assign dut_pointer[1] = dut.g_rank[1].pointer_reg;
+
+  kmc_ref dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .timing_active(timing_active),
+      .ref_cfg      (ref_cfg),
+      .freeze       (freeze),
+      .bank_busy    (bank_busy),
+      .ref_req      (ref_req),
+      .ref_urgent   (ref_urgent),
+      .ref_type     (ref_type),
+      .ref_bank     (ref_bank),
+      .ref_grant    (ref_grant),
+      .mrr_req      (mrr_req),
+      .mrr_rank     (mrr_rank),
+      .mrr_grant    (mrr_grant),
+      .mrr_valid    (mrr_valid),
+      .mrr_ctag     (mrr_ctag),
+      .mrr_data     (mrr_data)
+  );
+
+  // =====================================================================
+  // SETTINGS
+  // =====================================================================
+
+  int granularity;
+  logic [RANKS*BANKS-1:0] busy_pattern = '0;
+  int interval;  // ticks of the current granularity
+  int postpone;
+  int pullin;
+  bit enable;
+  bit mr4_enable;
+  int poll_interval;
+
+  // Settings are driven from these variables every cycle
+  function automatic void apply_settings();
+    logic [  `KMC_TSET_W-1:0] t = '0;
+    logic [`KMC_REFCFG_W-1:0] r = '0;
+    t[`KMC_T_REFI] = granularity == 0 ? interval : 16'd777;
+    t[`KMC_T_REFIPB] = granularity == 1 ? interval : 16'd555;
+    t[`KMC_T_REFIP2B] = granularity == 2 ? interval : 16'd999;
+    t[`KMC_T_REFGRAN] = granularity;
+    r[`KMC_REF_ENABLE] = enable;
+    r[`KMC_REF_POSTPONE] = postpone;
+    r[`KMC_REF_PULLIN] = pullin;
+    r[`KMC_REF_MR4_EN] = mr4_enable;
+    r[`KMC_REF_POLL] = poll_interval;
+    timing_active <= t;
+    ref_cfg <= r;
+  endfunction
+
+  function automatic int targets();
+    return m_granularity == 1 ? 16 : m_granularity == 2 ? 8 : 1;
+  endfunction
+
+  function automatic int rate_mult(int code);
+    return code == 0 ? 1 : code == 1 ? 2 : 4;
+  endfunction
+
+  // =====================================================================
+  // REFERENCE MODEL
+  // =====================================================================
+
+  // Refresh clock as a binary fraction of an m_interval
+  // Settings as the DUT sees them in this cycle
+  int m_granularity;
+  int m_interval;
+  int m_postpone;
+  int m_pullin;
+  bit m_enable;
+  bit m_mr4_enable;
+  longint m_poll_interval;
+
+  function automatic void decode_settings();
+    m_granularity = timing_active[`KMC_T_REFGRAN];
+    m_interval = m_granularity == 1 ? timing_active[`KMC_T_REFIPB] :
+            m_granularity == 2 ? timing_active[`KMC_T_REFIP2B] : timing_active[`KMC_T_REFI];
+    m_postpone = ref_cfg[`KMC_REF_POSTPONE];
+    m_pullin = ref_cfg[`KMC_REF_PULLIN];
+    m_enable = ref_cfg[`KMC_REF_ENABLE];
+    m_mr4_enable = ref_cfg[`KMC_REF_MR4_EN];
+    m_poll_interval = ref_cfg[`KMC_REF_POLL];
+  endfunction
+
+  longint step;
+  longint phase[RANKS];
+  bit interval_done[RANKS];
+  int debt[RANKS];
+  int pointer[RANKS];
+  int age[RANKS][BANKS];
+  int rate[RANKS];
+  longint since_reset;
+
+  // Requests expected in the next cycle
+  bit expect_req[RANKS];
+  bit expect_urgent[RANKS];
+  int expect_bank[RANKS];
+  int expect_type;
+
+  // MR4 polling
+  longint poll_count;
+  bit expect_mrr_req;
+  int expect_mrr_rank;
+
+  // Exact refresh time of every bank since its refresh, in ticks at 1x,
+  // and whether it is valid for the deadline
+  longint exact_age[RANKS][BANKS];
+  bit exact_valid[RANKS][BANKS];
+
+  function automatic void model_reset();
+    longint divisor;
+    decode_settings();
+    divisor = m_interval < 8 ? 8 : m_interval;
+    step = ((64'd1 << 25) + divisor - 1) / divisor;
+    since_reset = 0;
+    poll_count = 0;
+    expect_mrr_req = 0;
+    expect_mrr_rank = 0;
+    expect_type = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      phase[r] = 0;
+      interval_done[r] = 0;
+      debt[r] = 0;
+      pointer[r] = 0;
+      rate[r] = 0;
+      expect_req[r] = 0;
+      expect_urgent[r] = 0;
+      expect_bank[r] = 0;
+      for (int b = 0; b < BANKS; b++) begin
+        age[r][b] = 0;
+        exact_age[r][b] = 0;
+        exact_valid[r][b] = 0;
+      end
+    end
+  endfunction
+
+  function automatic int age_limit();
+    return m_postpone * targets();
+  endfunction
+
+  function automatic bit covers(int r, int b);
+    if (m_granularity == 1) return b == pointer[r];
+    if (m_granularity == 2) return (b % 8) == (pointer[r] % 8);
+    return 1;
+  endfunction
+
+  function automatic void model_step();
+    decode_settings();
+    for (int r = 0; r < RANKS; r++) begin
+      int code = rate[r];
+      bit tick;
+      bit grant = ref_grant[r];
+      bit over = 0;
+      bit idle = 1;
+      bit owed;
+      bit request;
+
+      // Rate of this cycle, new code included
+      if (mrr_valid && mrr_ctag[0] && mrr_ctag[1] == r) code = mrr_data & MR4_ADDR_RATE_MASK;
+
+      // Target state before this cycle's grant
+      for (int b = 0; b < BANKS; b++) begin
+        if (covers(r, b)) begin
+          if (age[r][b] >= age_limit()) over = 1;
+          if (bank_busy[r*BANKS+b]) idle = 0;
+        end
+      end
+      owed = debt[r] > 0;
+      request = m_enable && !freeze[r] && !grant && (owed || (debt[r] > -m_pullin && (idle || over)));
+      expect_req[r] = request;
+      expect_urgent[r] = request && (debt[r] >= m_postpone || over);
+      expect_bank[r] = m_granularity == 1 ? pointer[r] : m_granularity == 2 ? pointer[r] % 8 : 0;
+
+      // Debt, ages and rotation
+      tick = interval_done[r] && !freeze[r];
+      if (tick && m_enable && debt[r] < DEBT_MAX) debt[r]++;
+      if (grant) debt[r]--;
+      for (int b = 0; b < BANKS; b++) begin
+        if (grant && covers(r, b)) age[r][b] = 0;
+        else if (tick && age[r][b] < AGE_MAX) age[r][b]++;
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (grant && covers(r, b)) begin
+          exact_age[r][b]   = 0;
+          exact_valid[r][b] = m_enable;
+        end else if (!freeze[r]) begin
+          exact_age[r][b] += 2 * rate_mult(code);
+        end
+        if (!m_enable) exact_valid[r][b] = 0;
+      end
+      if (grant && m_granularity == 1) pointer[r] = (pointer[r] + 1) % 16;
+      if (grant && m_granularity == 2) pointer[r] = (pointer[r] % 8 + 1) % 8;
+
+      // Refresh clock
+      interval_done[r] = 0;
+      if (since_reset >= START_CYCLES && !freeze[r]) begin
+        phase[r] += step << (code == 0 ? 0 : code == 1 ? 1 : 2);
+        if (phase[r] >= FRAC_ONE) begin
+          phase[r] -= FRAC_ONE;
+          interval_done[r] = 1;
+        end
+      end
+      rate[r] = code;
+    end
+    expect_type = m_granularity == 1 ? `KMC_CMD_REFPB : m_granularity == 2 ? `KMC_CMD_REFP2B :
+            `KMC_CMD_REFAB;
+
+    // MR4 poll
+    begin
+      bit due = m_mr4_enable && poll_count == 0;
+      bit start = due && !expect_mrr_req && !freeze[expect_mrr_rank];
+      if (mrr_grant) begin
+        expect_mrr_req  = 0;
+        expect_mrr_rank = 1 - expect_mrr_rank;
+      end else if (start) begin
+        expect_mrr_req = 1;
+      end else if (due && !expect_mrr_req) begin
+        expect_mrr_rank = 1 - expect_mrr_rank;
+      end
+      if (!m_mr4_enable || due) poll_count = m_poll_interval == 0 ? 0 : m_poll_interval - 1;
+      else poll_count--;
+    end
+    since_reset++;
+  endfunction
+
+  // =====================================================================
+  // SCHEDULER MODEL
+  // =====================================================================
+
+  int grant_policy;  // 0 never grants non-urgent, 1 eager, 2 random
+  int urgent_bound;  // cycles from urgency to the grant
+  int urgent_wait[RANKS];
+  longint mrr_return_cycle;
+  int mrr_return_rank;
+  int mrr_rate_code[RANKS];
+
+  // =====================================================================
+  // CHECKS
+  // =====================================================================
+
+  longint cycle;
+  int checks;
+  int errors;
+  int debt_peak;
+  int debt_floor;
+  int count_grants;
+  int count_urgent;
+  int count_polls;
+  int count_fast;
+
+  function automatic void fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  task automatic check_outputs();
+    for (int r = 0; r < RANKS; r++) begin
+      check(ref_req[r] == expect_req[r], $sformatf(
+            "rank %0d request %0d, model %0d", r, ref_req[r], expect_req[r]));
+      if (expect_req[r]) begin
+        check(ref_urgent[r] == expect_urgent[r], $sformatf(
+              "rank %0d urgency %0d, model %0d", r, ref_urgent[r], expect_urgent[r]));
+        check(ref_bank[r*4+:4] == expect_bank[r], $sformatf(
+              "rank %0d bank %0d, model %0d", r, ref_bank[r*4+:4], expect_bank[r]));
+        check(ref_type[r*4+:4] == expect_type, $sformatf("rank %0d type %0d", r, ref_type[r*4+:4]));
+      end
+      check(dut_debt[r] == debt[r], $sformatf(
+            "rank %0d debt %0d, model %0d", r, dut_debt[r], debt[r]));
+      check(dut_pointer[r] % targets() == pointer[r] % targets(), $sformatf(
+            "rank %0d rotation %0d, model %0d", r, dut_pointer[r], pointer[r]));
+      if (debt[r] > debt_peak) debt_peak = debt[r];
+      if (debt[r] < debt_floor) debt_floor = debt[r];
+
+      // Deadline of P + 1 rotations in refresh time
+      for (int b = 0; b < BANKS; b++) begin
+        longint deadline = longint'(m_postpone + 1) * targets() * m_interval;
+        if (exact_valid[r][b] && exact_age[r][b] >= deadline)
+          fail($sformatf("rank %0d bank %0d reached its deadline", r, b));
+      end
+    end
+    check(mrr_req == expect_mrr_req, "MR4 poll request");
+    if (expect_mrr_req) check(mrr_rank == expect_mrr_rank, "MR4 poll rank");
+  endtask
+
+  // =====================================================================
+  // CLOCKED PROCESS
+  // =====================================================================
+
+  int reset_cycles;
+  bit in_reset;
+  bit busy_random;
+  int busy_level;
+  bit maintenance_mrr;
+
+  always @(posedge clk) begin
+    apply_settings();
+    if (reset_cycles > 0) begin
+      reset_cycles--;
+      rst_n <= 1'b0;
+      in_reset = 1'b1;
+      ref_grant <= '0;
+      mrr_grant <= 1'b0;
+      mrr_valid <= 1'b0;
+      mrr_return_cycle = -1;
+      model_reset();
+    end else begin
+      if (!in_reset) begin
+        check_outputs();
+        model_step();
+      end else begin
+        model_reset();
+      end
+      in_reset = 1'b0;
+      rst_n <= 1'b1;
+      drive_next();
+    end
+    cycle++;
+  end
+
+  // Inputs of the next cycle
+  task automatic drive_next();
+    logic [RANKS-1:0] grant = '0;
+    bit granted = 0;
+
+    // Refresh grants. A request seen now is picked now and granted in
+    // the next cycle, never right after a grant to the same rank.
+    for (int r = 0; r < RANKS; r++) begin
+      if (!ref_req[r] || ref_grant[r] || granted) begin
+        if (!ref_urgent[r] || !ref_req[r]) urgent_wait[r] = $urandom_range(urgent_bound);
+        continue;
+      end
+      if (ref_urgent[r]) begin
+        if (urgent_wait[r] == 0) begin
+          grant[r] = 1;
+          count_urgent++;
+        end else begin
+          urgent_wait[r]--;
+        end
+      end else if (grant_policy == 1 || (grant_policy == 2 && $urandom_range(9) == 0)) begin
+        grant[r] = 1;
+      end
+      if (grant[r]) begin
+        granted = 1;
+        count_grants++;
+        urgent_wait[r] = $urandom_range(urgent_bound);
+      end
+    end
+    ref_grant <= grant;
+
+    // MR4 poll grant, data back a few cycles later
+    mrr_grant <= 1'b0;
+    if (mrr_req && !mrr_grant && mrr_return_cycle < 0 && $urandom_range(3) == 0) begin
+      mrr_grant <= 1'b1;
+      mrr_return_cycle = cycle + 1 + $urandom_range(4, 40);
+      mrr_return_rank  = mrr_rank;
+      count_polls++;
+    end
+    mrr_valid <= 1'b0;
+    mrr_ctag  <= 'x;
+    mrr_data  <= 'x;
+    if (mrr_return_cycle == cycle + 1) begin
+      mrr_valid <= 1'b1;
+      mrr_ctag  <= {5'b00000, mrr_return_rank[0], 1'b1};
+      mrr_data  <= {$urandom_range(63), 2'b00} | mrr_rate_code[mrr_return_rank];
+      mrr_return_cycle = -1;
+      if (mrr_rate_code[mrr_return_rank] != 0) count_fast++;
+    end else if (maintenance_mrr && $urandom_range(30) == 0) begin
+      // Maintenance MRR data with a rate code that must be ignored
+      mrr_valid <= 1'b1;
+      mrr_ctag  <= {$urandom_range(31), $urandom_range(1), 1'b0};
+      mrr_data  <= 8'h03;
+    end
+
+    // Queued requests
+    if (busy_random) begin
+      for (int i = 0; i < RANKS * BANKS; i++) begin
+        if ($urandom_range(15) == 0) bank_busy[i] <= $urandom_range(99) < busy_level;
+      end
+    end else begin
+      bank_busy <= busy_pattern;
+    end
+  endtask
+
+  // =====================================================================
+  // TEST SEQUENCE
+  // =====================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic restart(int gran, int ticks, int p, int l);
+    granularity = gran;
+    interval = ticks;
+    postpone = p;
+    pullin = l;
+    enable = 1;
+    reset_cycles = 3;
+    wait_cycles(4);
+  endtask
+
+  task automatic set_rate(int code0, int code1);
+    mrr_rate_code[0] = code0;
+    mrr_rate_code[1] = code1;
+  endtask
+
+  // With a small P the age of the target turns urgent before the debt
+  // reaches P, so the peak is checked only where debt gets there first
+  task automatic limits_run(int gran, int ticks, int p, int l, bit debt_first);
+    int rotation_cycles;
+    restart(gran, ticks, p, l);
+    rotation_cycles = ticks * (gran == 1 ? 16 : gran == 2 ? 8 : 1) / 2;
+
+    // Idle banks and an eager scheduler pull in to -L
+    debt_floor = 0;
+    busy_random = 0;
+    busy_pattern = '0;
+    grant_policy = 1;
+    wait_cycles(rotation_cycles * 2);
+    if (debt_floor != -l) fail($sformatf("pull-in reached %0d, limit -%0d", debt_floor, l));
+
+    // Busy banks and only urgent grants postpone to P
+    debt_peak = -100;
+    busy_pattern = '1;
+    grant_policy = 0;
+    wait_cycles(rotation_cycles * (p + l + 3));
+    if (debt_first ? debt_peak != p : debt_peak >= p)
+      fail($sformatf("postponement reached %0d, limit %0d", debt_peak, p));
+
+    // MR4 rate from 1x to 4x under busy banks
+    set_rate(2, 2);
+    mr4_enable = 1;
+    poll_interval = 50;
+    wait_cycles(rotation_cycles * (p + 3));
+    mr4_enable = 0;
+    set_rate(0, 0);
+  endtask
+
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    count_grants = 0;
+    count_urgent = 0;
+    count_polls = 0;
+    count_fast = 0;
+    urgent_bound = 6;
+    busy_random = 0;
+    busy_level = 50;
+    maintenance_mrr = 1;
+    mrr_return_cycle = -1;
+    freeze = '0;
+    granularity = 1;
+    interval = 200;
+    postpone = 8;
+    pullin = 8;
+    enable = 1;
+    mr4_enable = 0;
+    poll_interval = 100;
+    set_rate(0, 0);
+    in_reset = 1'b1;
+    reset_cycles = 3;
+    wait_cycles(5);
+
+    // Limits in each granularity
+    limits_run(1, 200, 8, 8, 1);
+    limits_run(2, 400, 4, 6, 1);
+    limits_run(0, 1600, 8, 8, 1);
+    limits_run(1, 120, 1, 15, 0);
+    limits_run(2, 300, 15, 0, 1);
+
+    // Random settings, busy patterns, grant delays, rates and enables
+    for (int p = 0; p < 30; p++) begin
+      restart($urandom_range(2), $urandom_range(100, 900), $urandom_range(1, 15), $urandom_range(15
+              ));
+      busy_random = 1;
+      busy_level = $urandom_range(100);
+      grant_policy = $urandom_range(2);
+      mr4_enable = $urandom_range(1);
+      poll_interval = $urandom_range(0, 300);
+      set_rate($urandom_range(3), $urandom_range(3));
+      for (int k = 0; k < 8; k++) begin
+        wait_cycles($urandom_range(200, 1500));
+        if ($urandom_range(5) == 0) begin
+          enable = !enable;
+        end else if ($urandom_range(3) == 0) begin
+          set_rate($urandom_range(3), $urandom_range(3));
+        end
+        if (!enable && $urandom_range(1)) begin
+          enable = 1;
+        end
+      end
+    end
+
+    // Reset in mid-traffic, with a poll return in the first cycle after
+    busy_random = 1;
+    grant_policy = 2;
+    mr4_enable = 1;
+    poll_interval = 20;
+    wait_cycles(777);
+    reset_cycles = 2;
+    wait_cycles(2);
+    mrr_return_cycle = cycle + 1;
+    mrr_return_rank  = 1;
+    set_rate(2, 2);
+    wait_cycles(3000);
+
+    if (count_grants == 0 || count_urgent == 0 || count_polls == 0 || count_fast == 0)
+      fail("grants, urgent grants or polls never happened");
+    $display("grants %0d urgent %0d polls %0d fast returns %0d", count_grants, count_urgent,
+             count_polls, count_fast);
+    $display("checks %0d errors %0d", checks, errors);
+    if (errors != 0 || checks == 0)
+      $fatal(1, "TEST FAILED: %0d errors, %0d checks", errors, checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

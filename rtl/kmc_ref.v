@@ -1,0 +1,353 @@
+// Refresh debt, target ages and MR4 polling of one channel.
+`include "kmc_defs.vh"
+
+module kmc_ref (
+    input wire clk,
+    input wire rst_n,
+
+    // CONFIGURATION
+    // Only the refresh fields of the timing set and REF0/REF1 are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [          `KMC_TSET_W-1:0] timing_active,
+    input wire [        `KMC_REFCFG_W-1:0] ref_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [           `KMC_RANKS-1:0] freeze,
+    input wire [`KMC_RANKS*`KMC_BANKS-1:0] bank_busy,
+
+    // REFRESH REQUESTS
+    output wire [            `KMC_RANKS-1:0] ref_req,
+    output wire [            `KMC_RANKS-1:0] ref_urgent,
+    output wire [ `KMC_RANKS*`KMC_CMD_W-1:0] ref_type,
+    output wire [`KMC_RANKS*`KMC_BANK_W-1:0] ref_bank,
+    input  wire [            `KMC_RANKS-1:0] ref_grant,
+
+    // MR4 POLLING
+    output wire                   mrr_req,
+    output wire [`KMC_RANK_W-1:0] mrr_rank,
+    input  wire                   mrr_grant,
+    input  wire                   mrr_valid,
+    // Only the owner and rank bits of the tag and the rate code are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`KMC_CTAG_W-1:0] mrr_ctag,
+    input  wire [ `KMC_MRD_W-1:0] mrr_data
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam RANKS = `KMC_RANKS;
+  localparam BANKS = `KMC_BANKS;
+  localparam PAIRS = `KMC_BANKS / 2;
+  localparam BANK_W = `KMC_BANK_W;
+  localparam PAIR_W = `KMC_BANK_W - 1;
+  localparam CMD_W = `KMC_CMD_W;
+
+  localparam INTERVAL_W = 16;
+  localparam [INTERVAL_W-1:0] INTERVAL_MIN = 16'd8;
+  localparam POLL_W = 32;
+  localparam LIMIT_W = 4;
+
+  // The interval phase is a binary fraction of the current refresh
+  // interval, so it keeps its meaning across a change of clock.
+  localparam FRAC_W = 24;
+
+  // Phase step per cycle at 1x, ceil(2 * 2^FRAC_W / interval), found by
+  // a serial divider. A step is at most 2^22 for the shortest interval
+  // of 8 ticks, so a 4x step never carries twice in one cycle.
+  localparam DIV_STEPS = FRAC_W + 1;
+  localparam DIV_COUNT_W = 5;
+  localparam STEP_W = FRAC_W - 1;
+  localparam QUOT_W = STEP_W - 1;
+
+  // Ages in whole refresh intervals, saturating
+  localparam AGE_W = 9;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+
+  // Debt in commands of the current granularity
+  localparam DEBT_W = 6;
+  localparam signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+
+  // MR4 rate codes
+  localparam RATE_W = 2;
+  localparam [RATE_W-1:0] RATE_1X = 2'd0;
+  localparam [RATE_W-1:0] RATE_2X = 2'd1;
+
+  // Column tag of an MRR, owner bit and rank bit
+  localparam CTAG_OWNER = 0;
+  localparam CTAG_RANK = 1;
+
+  // =====================================================================
+  // CONFIGURATION
+  // =====================================================================
+
+  wire ref_enable = ref_cfg[`KMC_REF_ENABLE];
+  wire [LIMIT_W-1:0] postpone = ref_cfg[`KMC_REF_POSTPONE];
+  wire [LIMIT_W-1:0] pullin = ref_cfg[`KMC_REF_PULLIN];
+  wire mr4_enable = ref_cfg[`KMC_REF_MR4_EN];
+  wire [POLL_W-1:0] poll_interval = ref_cfg[`KMC_REF_POLL];
+  wire [1:0] granularity = timing_active[`KMC_T_REFGRAN];
+  wire gran_pb = granularity == `KMC_REFGRAN_PB;
+  wire gran_p2b = granularity == `KMC_REFGRAN_P2B;
+  wire gran_ab = ~gran_pb & ~gran_p2b;
+
+  // Age limit of P rotation intervals, a shift of P
+  reg [AGE_W-1:0] age_limit;
+
+  always @(*) begin
+    if (gran_pb) begin
+      age_limit = {1'b0, postpone, 4'b0000};
+    end else if (gran_p2b) begin
+      age_limit = {2'b00, postpone, 3'b000};
+    end else begin
+      age_limit = {5'b00000, postpone};
+    end
+  end
+
+  // =====================================================================
+  // PHASE STEP DIVIDER
+  // =====================================================================
+
+  reg [INTERVAL_W-1:0] interval_reg;
+  reg [INTERVAL_W-1:0] div_divisor_reg;
+  reg [INTERVAL_W-1:0] div_rem_reg;
+  reg [QUOT_W-2:0] div_quot_reg;
+  reg [DIV_COUNT_W-1:0] div_count_reg;
+  reg [STEP_W-1:0] step_reg;
+  reg step_valid_reg;
+
+  // The dividend is 2^(FRAC_W + 1) - 1, all ones, so every step shifts
+  // in a one
+  wire [INTERVAL_W:0] div_shifted = {div_rem_reg, 1'b1};
+  wire [INTERVAL_W+1:0] div_trial = {1'b0, div_shifted} - {2'b00, div_divisor_reg};
+  wire div_bit = ~div_trial[INTERVAL_W+1];
+  wire [QUOT_W-1:0] div_quot_next = {div_quot_reg, div_bit};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      div_count_reg  <= {DIV_COUNT_W{1'b0}};
+      step_valid_reg <= 1'b0;
+    end else begin
+      if (div_count_reg == 0) begin
+        div_count_reg <= DIV_STEPS[DIV_COUNT_W-1:0];
+      end else begin
+        div_count_reg <= div_count_reg - 1'b1;
+      end
+      if (div_count_reg == 1) begin
+        step_valid_reg <= 1'b1;
+      end
+    end
+
+    if (gran_pb) begin
+      interval_reg <= timing_active[`KMC_T_REFIPB];
+    end else if (gran_p2b) begin
+      interval_reg <= timing_active[`KMC_T_REFIP2B];
+    end else begin
+      interval_reg <= timing_active[`KMC_T_REFI];
+    end
+
+    if (div_count_reg == 0) begin
+      div_divisor_reg <= interval_reg < INTERVAL_MIN ? INTERVAL_MIN : interval_reg;
+      div_rem_reg     <= {INTERVAL_W{1'b0}};
+      div_quot_reg    <= {(QUOT_W - 1) {1'b0}};
+    end else begin
+      div_rem_reg  <= div_bit ? div_trial[INTERVAL_W-1:0] : div_shifted[INTERVAL_W-1:0];
+      div_quot_reg <= div_quot_next[QUOT_W-2:0];
+    end
+
+    if (div_count_reg == 1) begin
+      step_reg <= {1'b0, div_quot_next} + 1'b1;
+    end
+  end
+
+  // =====================================================================
+  // MR4 POLLING
+  // =====================================================================
+
+  reg [POLL_W-1:0] poll_count_reg;
+  reg mrr_req_reg;
+  reg mrr_rank_reg;
+  reg [RATE_W-1:0] rate_reg[0:RANKS-1];
+
+  wire poll_due = mr4_enable & (poll_count_reg == 0);
+  wire poll_start = poll_due & ~mrr_req_reg & ~freeze[mrr_rank_reg];
+  wire [POLL_W-1:0] poll_reload = poll_interval == 0 ? {POLL_W{1'b0}} : poll_interval - 1'b1;
+  wire mr4_return = mrr_valid & mrr_ctag[CTAG_OWNER];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poll_count_reg <= {POLL_W{1'b0}};
+      mrr_req_reg    <= 1'b0;
+      mrr_rank_reg   <= 1'b0;
+    end else begin
+      if (!mr4_enable || poll_due) begin
+        poll_count_reg <= poll_reload;
+      end else begin
+        poll_count_reg <= poll_count_reg - 1'b1;
+      end
+
+      // A poll that finds its rank frozen goes to the other rank next
+      if (mrr_grant) begin
+        mrr_req_reg  <= 1'b0;
+        mrr_rank_reg <= ~mrr_rank_reg;
+      end else if (poll_start) begin
+        mrr_req_reg <= 1'b1;
+      end else if (poll_due && !mrr_req_reg) begin
+        mrr_rank_reg <= ~mrr_rank_reg;
+      end
+    end
+  end
+
+  assign mrr_req  = mrr_req_reg;
+  assign mrr_rank = mrr_rank_reg;
+
+  // =====================================================================
+  // PER RANK
+  // =====================================================================
+
+  reg [RANKS-1:0] ref_req_reg;
+  reg [RANKS-1:0] ref_urgent_reg;
+  reg [RANKS*BANK_W-1:0] ref_bank_reg;
+  reg [CMD_W-1:0] ref_type_reg;
+
+  always @(posedge clk) begin
+    if (gran_pb) begin
+      ref_type_reg <= `KMC_CMD_REFPB;
+    end else if (gran_p2b) begin
+      ref_type_reg <= `KMC_CMD_REFP2B;
+    end else begin
+      ref_type_reg <= `KMC_CMD_REFAB;
+    end
+  end
+
+  genvar rank;
+  genvar bank;
+  generate
+    for (rank = 0; rank < RANKS; rank = rank + 1) begin : g_rank
+      reg [FRAC_W-1:0] phase_reg;
+      reg interval_done_reg;
+      reg signed [DEBT_W-1:0] debt_reg;
+      reg [BANK_W-1:0] pointer_reg;
+      reg [AGE_W-1:0] age_reg[0:BANKS-1];
+      wire [BANKS-1:0] age_over;
+      wire [BANKS-1:0] busy = bank_busy[rank*BANKS+:BANKS];
+      wire [PAIR_W-1:0] pair = pointer_reg[PAIR_W-1:0];
+
+      // Rate from this cycle on when the MRR data returns now
+      wire rate_hit = mr4_return & (mrr_ctag[CTAG_RANK] == rank);
+      wire [RATE_W-1:0] rate = rate_hit ? mrr_data[RATE_W-1:0] : rate_reg[rank];
+      reg [FRAC_W:0] phase_inc;
+
+      always @(*) begin
+        if (rate == RATE_1X) begin
+          phase_inc = {2'b00, step_reg};
+        end else if (rate == RATE_2X) begin
+          phase_inc = {1'b0, step_reg, 1'b0};
+        end else begin
+          phase_inc = {step_reg, 2'b00};
+        end
+      end
+
+      wire advance = step_valid_reg & ~freeze[rank];
+      wire [FRAC_W:0] phase_sum = {1'b0, phase_reg} + phase_inc;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          phase_reg         <= {FRAC_W{1'b0}};
+          interval_done_reg <= 1'b0;
+          rate_reg[rank]    <= RATE_1X;
+        end else begin
+          if (advance) begin
+            phase_reg <= phase_sum[FRAC_W-1:0];
+          end
+          interval_done_reg <= advance & phase_sum[FRAC_W];
+          rate_reg[rank]    <= rate;
+        end
+      end
+
+      // Interval and grant
+      wire tick = interval_done_reg & ~freeze[rank];
+      wire grant = ref_grant[rank];
+      wire debt_up = tick & ref_enable & (debt_reg != DEBT_MAX);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          debt_reg    <= {DEBT_W{1'b0}};
+          pointer_reg <= {BANK_W{1'b0}};
+        end else begin
+          if (debt_up && !grant) begin
+            debt_reg <= debt_reg + 1'b1;
+          end else if (grant && !debt_up) begin
+            debt_reg <= debt_reg - 1'b1;
+          end
+          if (grant && gran_pb) begin
+            pointer_reg <= pointer_reg + 1'b1;
+          end else if (grant && gran_p2b) begin
+            pointer_reg <= {1'b0, pair + 1'b1};
+          end
+        end
+      end
+
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+        localparam [BANK_W-1:0] BANK = bank;
+        localparam integer PAIR_INDEX = bank % PAIRS;
+        localparam [PAIR_W-1:0] PAIR = PAIR_INDEX[PAIR_W-1:0];
+        wire refreshed = grant & (gran_ab | (gran_pb & (pointer_reg == BANK)) |
+                    (gran_p2b & (pair == PAIR)));
+
+        always @(posedge clk) begin
+          if (!rst_n || refreshed) begin
+            age_reg[bank] <= {AGE_W{1'b0}};
+          end else if (tick && age_reg[bank] != AGE_MAX) begin
+            age_reg[bank] <= age_reg[bank] + 1'b1;
+          end
+        end
+
+        assign age_over[bank] = age_reg[bank] >= age_limit;
+      end
+
+      // Target state
+      reg target_over;
+      reg target_idle;
+
+      always @(*) begin
+        if (gran_pb) begin
+          target_over = age_over[pointer_reg];
+          target_idle = ~busy[pointer_reg];
+        end else if (gran_p2b) begin
+          target_over = age_over[{1'b0, pair}] | age_over[{1'b1, pair}];
+          target_idle = ~busy[{1'b0, pair}] & ~busy[{1'b1, pair}];
+        end else begin
+          target_over = |age_over;
+          target_idle = ~|busy;
+        end
+      end
+
+      // Request for the next cycle. It is dropped for the cycle after
+      // a grant, because it was formed before the grant was counted.
+      wire signed [DEBT_W:0] debt_wide = {debt_reg[DEBT_W-1], debt_reg};
+      wire signed [DEBT_W:0] pullin_wide = {3'b000, pullin};
+      wire signed [DEBT_W:0] postpone_wide = {3'b000, postpone};
+      wire debt_owed = debt_wide > 0;
+      wire above_floor = debt_wide + pullin_wide > 0;
+      wire at_limit = debt_wide >= postpone_wide;
+      wire request = ref_enable & ~freeze[rank] & ~grant &
+                (debt_owed | (above_floor & (target_idle | target_over)));
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ref_req_reg[rank]    <= 1'b0;
+          ref_urgent_reg[rank] <= 1'b0;
+        end else begin
+          ref_req_reg[rank]    <= request;
+          ref_urgent_reg[rank] <= request & (at_limit | target_over);
+        end
+        ref_bank_reg[rank*BANK_W+:BANK_W] <= gran_p2b ? {1'b0, pair} :
+                    gran_pb ? pointer_reg : {BANK_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign ref_req    = ref_req_reg;
+  assign ref_urgent = ref_urgent_reg;
+  assign ref_type   = {RANKS{ref_type_reg}};
+  assign ref_bank   = ref_bank_reg;
+
+endmodule
