@@ -179,6 +179,7 @@ Slot rules:
 * Write data for a WR in cycle ``t`` is presented with ``wr_valid`` high in
   cycles ``t + WL`` (bytes 0 to 31 of the line) and ``t + WL + 1`` (bytes 32
   to 63), where WL is the write latency field of the timing set in force.
+  WL must be 2 to 63 cycles.
 * Read data of RD and MRR commands returns on ``rd_valid`` as two beats per
   command, in command order, at any latency the PHY chooses (the testbench
   PHY uses the RL field). The first beat holds bytes 0 to 31. MRR data is in
@@ -186,6 +187,9 @@ Slot rules:
 * ``train_req``, ``freq_req``: the controller raises the request with its
   code stable and holds it until the one-cycle acknowledge, then lowers it in
   the next cycle. A new request may follow one cycle later.
+* ``freq_req`` is raised only while every rank of the channel is in
+  self-refresh.
+* ``train_phy_req`` stays high until the next training acknowledge.
 * ``dram_reset_n`` is low from reset until the initialization microcode
   releases it.
 
@@ -214,7 +218,7 @@ relation                           field         scope
 =================================  ============  =====================
 ACT -> ACT                         tRC           same bank
 ACT -> RD, WR                      tRCD          same bank
-ACT -> PRE                         tRAS          same bank
+ACT -> PRE, PREA                   tRAS          same bank (PREA: rank)
 PRE -> ACT, REFPB, REFP2B          tRPpb         same bank
 PREA -> ACT, REFPB, REFP2B, REFAB  tRPab         same rank
 PRE -> REFAB                       tRPpb         same rank
@@ -242,8 +246,16 @@ SRE -> SRX                         tSR           same rank
 SRX -> any                         tXSR          same rank
 =================================  ============  =====================
 
-For tCCD and tWTR an MRR counts as a read. The firmware programs tCCD_S of
-at least four ticks, because a line holds the data bus for two cycles.
+For tCCD and tWTR an MRR counts as a read in every bank group, so tCCD_L
+and tWTR_L apply to it. A relation is judged by the timing set in force
+when the later command issues. A swap of timing sets waits until every
+interval has run out, so no interval started under the old set is judged
+by the new one.
+
+The firmware must program tCCD_S of at least four ticks, because a line
+holds the data bus for two cycles, and tRC >= tRRD, tRFCpb >= tpbR2act,
+tCCD_L >= tCCD_S and tWTR_L >= tWTR_S. Other values are obeyed but make
+the controller wait longer than needed.
 
 Refresh
 -------
@@ -256,9 +268,18 @@ rotation interval is tREFI for all-bank, 16 x tREFIpb and 8 x tREFIp2b.
 
 The refresh clock advances at the tick rate scaled by the MR4 rate code
 (bits 1:0 of the MR4 value returned by MRR): 0 for 1x, 1 for 2x, 2 and 3
-for 4x. The controller polls MR4 by MRR at the interval of REF1 when
-REF0.mr4_enable is set. A new code applies from the cycle its MRR data
-returns, and the past is not rescaled.
+for 4x. Each rank keeps its own code. The controller polls MR4 (mode
+register 4) by MRR when REF0.mr4_enable is set: first in the cycle the bit
+is set, then once every REF1 cycles, alternating between the ranks. A poll
+that falls due while the previous one is still waiting to issue is skipped.
+A new code applies from the cycle its MRR data returns, and the past is not
+rescaled.
+
+The interval phase is held as a fraction of the current interval, and ages
+as whole intervals, so both keep their meaning when the tick length
+changes. The phase step is rounded up, so the refresh clock runs slightly
+fast, never slow. Refresh intervals must be at least 8 ticks. The refresh
+clock starts 26 cycles after reset.
 
 The rules, with P the postponement limit and L the pull-in limit of REF0:
 
@@ -274,8 +295,11 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
   commands to its target and precharges it.
 * The deadline is an age of P + 1 rotation intervals, measured in refresh
   time. No bank may reach it. The testbench checks this for every bank.
+* Debt and ages stand still from SRE to SRX, because the device refreshes
+  itself in self-refresh but does not pay the debt owed before.
 
-Refresh stops while REF0.enable is low, and ages then keep running.
+Refresh stops while REF0.enable is low. Debt then holds and ages keep
+running.
 
 Address map
 -----------

@@ -93,9 +93,19 @@ and kmc_sched masks for that one cycle:
 
 * any pick to the bank of its previous row or column pick,
 * any pick to the rank of a previous rank-wide pick (PREA, REFAB, PDE, PDX,
-  SRE, SRX, MRW, MRR),
+  SRE, SRX, MRW, MRR), and a rank-wide pick after any pick to its rank,
 * ACT and REFPB or REFP2B to the rank of a previous ACT, REFPB or REFP2B,
-* a column pick after a column pick.
+* a column pick or an MRR after a column pick or an MRR, because an MRR
+  uses the data bus like a read.
+
+Within one cycle a column pick is never paired with an ACT or an MRR, with
+a rank-wide pick to its rank, or with a PRE or refresh that covers its
+bank.
+
+A bank is precharged for a miss only when it has no pending row hit of the
+current direction and no capped row hit. Hits of the other direction would
+otherwise hold the page against misses of this one while the watermarks
+hold the direction.
 
 kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
@@ -111,8 +121,10 @@ Issued column commands and data
 
 ``rd_issue_*`` and ``wr_issue_*`` are registered with the PHY slots, so
 they are high in the cycle the command is on the PHY. kmc_dp presents write
-beats WL and WL + 1 cycles after ``wr_issue_valid`` and then raises
-``wr_done_*``. It keeps a tag FIFO of RD and MRR commands in issue order and
+beats WL and WL + 1 cycles after ``wr_issue_valid`` and raises ``wr_done_*``
+in the cycle of the second beat. ``merge_done_*`` pulses once per merge, one
+cycle after its second half is written. ``fwd_done_*`` pulses one cycle
+after the second forwarded beat is on ``ret_*``. It keeps a tag FIFO of RD and MRR commands in issue order and
 pairs it with ``phy_rd_valid`` beats. PHY data has priority on ``ret_*``;
 forwarded beats use the free cycles. MRR data leaves on ``mrr_*`` instead of
 ``ret_*``.
@@ -125,6 +137,14 @@ register. On ``ref_grant`` it counts the command as paid and moves the
 rotation pointer, and the request it shows in the next cycle may already be
 the next one. The scheduler's mask keeps it from granting a second refresh
 to that rank in the blind cycle.
+
+Timing set swap
+---------------
+
+``swap_req`` is a level held until ``swap_done``. kmc_bank swaps in a cycle
+in which every counter has run out and no pick is placed, and pulses
+``swap_done`` in the cycle ``timing_sel`` shows the new set. A request
+still high in that cycle is ignored.
 
 Maintenance
 -----------

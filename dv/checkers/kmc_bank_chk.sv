@@ -1,0 +1,184 @@
+`include "kmc_defs.vh"
+
+module kmc_bank_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic swap_req,
+    input logic swap_done,
+    input logic timing_sel,
+    input logic row_cmd_valid,
+    input logic [`KMC_CMD_W-1:0] row_cmd_type,
+    input logic [`KMC_RANK_W-1:0] row_cmd_rank,
+    input logic [`KMC_BANK_W-1:0] row_cmd_bank,
+    input logic col_cmd_valid,
+    input logic col_cmd_write,
+    input logic [`KMC_RANK_W-1:0] col_cmd_rank,
+    input logic [`KMC_BANK_W-1:0] col_cmd_bank,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] pre_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] refpb_ok,
+    input logic [`KMC_RANKS-1:0] prea_ok,
+    input logic [`KMC_RANKS-1:0] refab_ok,
+    input logic [`KMC_RANKS-1:0] mrw_ok,
+    input logic [`KMC_RANKS-1:0] mrr_ok,
+    input logic [`KMC_RANKS-1:0] pde_ok,
+    input logic [`KMC_RANKS-1:0] pdx_ok,
+    input logic [`KMC_RANKS-1:0] sre_ok,
+    input logic [`KMC_RANKS-1:0] srx_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] bank_open,
+    input logic rd_issue_valid,
+    input logic rd_issue_mrr,
+    input logic wr_issue_valid,
+    input logic [`KMC_SLOTS-1:0] phy_cmd_valid,
+    input logic [`KMC_SLOTS*`KMC_CMD_W-1:0] phy_cmd_type
+);
+
+    localparam NB = `KMC_RANKS * `KMC_BANKS;
+    localparam BANK_W = `KMC_BANK_W;
+
+    // FLAGS AND PICKS OF THE PREVIOUS CYCLE
+    logic [NB-1:0] act_q, pre_q, rd_q, wr_q, refpb_q;
+    logic [`KMC_RANKS-1:0] prea_q, refab_q, mrw_q, mrr_q, pde_q, pdx_q, sre_q, srx_q;
+    logic prev_row_valid, prev_col_valid;
+    logic [`KMC_CMD_W-1:0] prev_row_type;
+    logic [`KMC_RANK_W-1:0] prev_row_rank, prev_col_rank;
+    logic [BANK_W-1:0] prev_row_bank, prev_col_bank;
+    logic prev_swap_req, prev_swap_done, prev_timing_sel, prev_valid;
+
+    always_ff @(posedge clk) begin
+        act_q <= act_ok;
+        pre_q <= pre_ok;
+        rd_q <= rd_ok;
+        wr_q <= wr_ok;
+        refpb_q <= refpb_ok;
+        prea_q <= prea_ok;
+        refab_q <= refab_ok;
+        mrw_q <= mrw_ok;
+        mrr_q <= mrr_ok;
+        pde_q <= pde_ok;
+        pdx_q <= pdx_ok;
+        sre_q <= sre_ok;
+        srx_q <= srx_ok;
+        prev_row_valid <= rst_n & row_cmd_valid;
+        prev_row_type <= row_cmd_type;
+        prev_row_rank <= row_cmd_rank;
+        prev_row_bank <= row_cmd_bank;
+        prev_col_valid <= rst_n & col_cmd_valid;
+        prev_col_rank <= col_cmd_rank;
+        prev_col_bank <= col_cmd_bank;
+        prev_swap_req <= swap_req;
+        prev_swap_done <= swap_done;
+        prev_timing_sel <= timing_sel;
+        prev_valid <= rst_n;
+    end
+
+    // COMMAND CLASSES
+    function automatic logic rankwide(input logic [`KMC_CMD_W-1:0] kind);
+        return kind inside {`KMC_CMD_PREA, `KMC_CMD_REFAB, `KMC_CMD_PDE, `KMC_CMD_PDX, `KMC_CMD_SRE,
+                            `KMC_CMD_SRX, `KMC_CMD_MRW, `KMC_CMD_MRR};
+    endfunction
+
+    function automatic logic actref(input logic [`KMC_CMD_W-1:0] kind);
+        return kind inside {`KMC_CMD_ACT, `KMC_CMD_REFPB, `KMC_CMD_REFP2B};
+    endfunction
+
+    // Banks a row command names: one, a pair, or none for rank-wide ones.
+    function automatic logic covers(input logic [`KMC_CMD_W-1:0] kind, input logic [BANK_W-1:0] named,
+                                    input logic [BANK_W-1:0] bank);
+        if (kind == `KMC_CMD_REFP2B) return named[BANK_W-2:0] == bank[BANK_W-2:0];
+        return kind inside {`KMC_CMD_ACT, `KMC_CMD_PRE, `KMC_CMD_REFPB} && named == bank;
+    endfunction
+
+    // FLAG OF THE ROW PICK
+    wire [`KMC_RANK_W+BANK_W-1:0] row_index = {row_cmd_rank, row_cmd_bank};
+    wire [`KMC_RANK_W+BANK_W-1:0] pair_low = {row_cmd_rank, 1'b0, row_cmd_bank[BANK_W-2:0]};
+    wire [`KMC_RANK_W+BANK_W-1:0] pair_high = {row_cmd_rank, 1'b1, row_cmd_bank[BANK_W-2:0]};
+    logic row_flag;
+
+    always_comb begin
+        case (row_cmd_type)
+            `KMC_CMD_ACT: row_flag = act_q[row_index];
+            `KMC_CMD_PRE: row_flag = pre_q[row_index];
+            `KMC_CMD_PREA: row_flag = prea_q[row_cmd_rank];
+            `KMC_CMD_REFAB: row_flag = refab_q[row_cmd_rank];
+            `KMC_CMD_REFPB: row_flag = refpb_q[row_index];
+            `KMC_CMD_REFP2B: row_flag = !row_cmd_bank[BANK_W-1] && refpb_q[pair_low] && refpb_q[pair_high];
+            `KMC_CMD_PDE: row_flag = pde_q[row_cmd_rank];
+            `KMC_CMD_PDX: row_flag = pdx_q[row_cmd_rank];
+            `KMC_CMD_SRE: row_flag = sre_q[row_cmd_rank];
+            `KMC_CMD_SRX: row_flag = srx_q[row_cmd_rank];
+            `KMC_CMD_MRW: row_flag = mrw_q[row_cmd_rank];
+            `KMC_CMD_MRR: row_flag = mrr_q[row_cmd_rank];
+            default: row_flag = 1'b0;
+        endcase
+    end
+
+    wire [`KMC_RANK_W+BANK_W-1:0] col_index = {col_cmd_rank, col_cmd_bank};
+    wire col_flag = col_cmd_write ? wr_q[col_index] : rd_q[col_index];
+
+    // MASK RULE AGAINST THE PICKS PLACED IN THE PREVIOUS CYCLE
+    wire row_same_rank = prev_row_valid && prev_row_rank == row_cmd_rank;
+    wire col_same_rank = prev_col_valid && prev_col_rank == row_cmd_rank;
+    wire row_clash = row_same_rank && (rankwide(prev_row_type) || rankwide(row_cmd_type) ||
+        (actref(prev_row_type) && actref(row_cmd_type)) ||
+        covers(prev_row_type, prev_row_bank, row_cmd_bank) || covers(row_cmd_type, row_cmd_bank, prev_row_bank));
+    wire col_clash_row = col_same_rank && (rankwide(row_cmd_type) || covers(row_cmd_type, row_cmd_bank, prev_col_bank));
+    wire mrr_after_column = row_cmd_type == `KMC_CMD_MRR &&
+        (prev_col_valid || (prev_row_valid && prev_row_type == `KMC_CMD_MRR));
+    wire column_after_column = prev_col_valid ||
+        (prev_row_valid && prev_row_type == `KMC_CMD_MRR);
+    wire column_after_row = prev_row_valid && prev_row_rank == col_cmd_rank &&
+        (rankwide(prev_row_type) || covers(prev_row_type, prev_row_bank, col_cmd_bank));
+
+    // PROPERTIES
+    wire row_pick_legal = !row_cmd_valid || (row_flag && !row_clash && !col_clash_row && !mrr_after_column);
+    wire col_pick_legal = !col_cmd_valid || (col_flag && !column_after_column && !column_after_row);
+    wire pair_legal = !(row_cmd_valid && col_cmd_valid) ||
+        (row_cmd_type != `KMC_CMD_ACT && row_cmd_type != `KMC_CMD_MRR &&
+         !(row_cmd_rank == col_cmd_rank && (rankwide(row_cmd_type) || covers(row_cmd_type, row_cmd_bank, col_cmd_bank))));
+    wire one_read_issue = !(rd_issue_valid && rd_issue_mrr && phy_cmd_valid[1] &&
+        phy_cmd_type[`KMC_CMD_W+:`KMC_CMD_W] == `KMC_CMD_RD);
+    wire slots_typed = (!phy_cmd_valid[1] || phy_cmd_type[`KMC_CMD_W+:`KMC_CMD_W] inside {`KMC_CMD_RD, `KMC_CMD_WR}) &&
+        (!phy_cmd_valid[0] || !(phy_cmd_type[0+:`KMC_CMD_W] inside {`KMC_CMD_NOP, `KMC_CMD_RD, `KMC_CMD_WR}));
+    wire issue_matches = (wr_issue_valid == (phy_cmd_valid[1] && phy_cmd_type[`KMC_CMD_W+:`KMC_CMD_W] == `KMC_CMD_WR));
+    wire swap_pulse = !(prev_valid && prev_swap_done && swap_done);
+    wire swap_flips = !prev_valid || (timing_sel == (prev_timing_sel ^ swap_done));
+    wire swap_asked = !swap_done || !prev_valid || prev_swap_req;
+    wire swap_quiet = !swap_done || !prev_valid || (!prev_row_valid && !prev_col_valid);
+    wire open_consistent = !(|(act_ok & bank_open)) && !(|((pre_ok | rd_ok | wr_ok) & ~bank_open)) &&
+        !(|(refpb_ok & bank_open));
+
+    a_row_pick_legal: assert property (@(posedge clk) disable iff (!rst_n) row_pick_legal);
+    a_col_pick_legal: assert property (@(posedge clk) disable iff (!rst_n) col_pick_legal);
+    a_pair_legal: assert property (@(posedge clk) disable iff (!rst_n) pair_legal);
+    a_one_read_issue: assert property (@(posedge clk) disable iff (!rst_n) one_read_issue);
+    a_slots_typed: assert property (@(posedge clk) disable iff (!rst_n) slots_typed);
+    a_issue_matches: assert property (@(posedge clk) disable iff (!rst_n) issue_matches);
+    a_swap_pulse: assert property (@(posedge clk) disable iff (!rst_n) swap_pulse);
+    a_swap_flips: assert property (@(posedge clk) disable iff (!rst_n) swap_flips);
+    a_swap_asked: assert property (@(posedge clk) disable iff (!rst_n) swap_asked);
+    a_swap_quiet: assert property (@(posedge clk) disable iff (!rst_n) swap_quiet);
+    a_open_consistent: assert property (@(posedge clk) disable iff (!rst_n) open_consistent);
+
+    // Immediate form for formal
+    always @(posedge clk) begin
+        if (rst_n) begin
+            f_row_pick_legal: assert (row_pick_legal);
+            f_col_pick_legal: assert (col_pick_legal);
+            f_pair_legal: assert (pair_legal);
+            f_one_read_issue: assert (one_read_issue);
+            f_slots_typed: assert (slots_typed);
+            f_issue_matches: assert (issue_matches);
+            f_swap_pulse: assert (swap_pulse);
+            f_swap_flips: assert (swap_flips);
+            f_swap_asked: assert (swap_asked);
+            f_swap_quiet: assert (swap_quiet);
+            f_open_consistent: assert (open_consistent);
+        end
+    end
+
+endmodule
+
+bind kmc_bank kmc_bank_chk u_kmc_bank_chk (.*);

@@ -1,0 +1,216 @@
+`include "kmc_defs.vh"
+
+module kmc_sched_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic traffic_hold,
+    input logic [`KMC_RDQ_DEPTH-1:0] rdq_valid,
+    input logic [`KMC_RDQ_DEPTH-1:0] rdq_ready,
+    input logic [`KMC_RDQ_DEPTH*`KMC_RANK_W-1:0] rdq_rank,
+    input logic [`KMC_RDQ_DEPTH*`KMC_BANK_W-1:0] rdq_bank,
+    input logic [`KMC_RDQ_DEPTH*`KMC_ROW_W-1:0] rdq_row,
+    input logic [`KMC_RDQ_DEPTH*`KMC_LCOL_W-1:0] rdq_lcol,
+    input logic [`KMC_RDQ_DEPTH-1:0] rdq_hit,
+    input logic [`KMC_RDQ_DEPTH*`KMC_CTAG_W-1:0] rdq_ctag,
+    input logic [`KMC_WRQ_DEPTH-1:0] wrq_valid,
+    input logic [`KMC_WRQ_DEPTH-1:0] wrq_ready,
+    input logic [`KMC_WRQ_DEPTH*`KMC_RANK_W-1:0] wrq_rank,
+    input logic [`KMC_WRQ_DEPTH*`KMC_BANK_W-1:0] wrq_bank,
+    input logic [`KMC_WRQ_DEPTH*`KMC_ROW_W-1:0] wrq_row,
+    input logic [`KMC_WRQ_DEPTH*`KMC_LCOL_W-1:0] wrq_lcol,
+    input logic [`KMC_WRQ_DEPTH-1:0] wrq_hit,
+    input logic [`KMC_RANKS-1:0] ref_req,
+    input logic [`KMC_RANKS-1:0] ref_urgent,
+    input logic [`KMC_RANKS*`KMC_CMD_W-1:0] ref_type,
+    input logic [`KMC_RANKS*`KMC_BANK_W-1:0] ref_bank,
+    input logic [`KMC_RANKS-1:0] ref_grant,
+    input logic ref_mrr_req,
+    input logic [`KMC_RANK_W-1:0] ref_mrr_rank,
+    input logic ref_mrr_grant,
+    input logic maint_valid,
+    input logic [`KMC_CMD_W-1:0] maint_type,
+    input logic [`KMC_RANK_W-1:0] maint_rank,
+    input logic [`KMC_BANK_W-1:0] maint_bank,
+    input logic maint_ready,
+    input logic row_cmd_valid,
+    input logic [`KMC_CMD_W-1:0] row_cmd_type,
+    input logic [`KMC_RANK_W-1:0] row_cmd_rank,
+    input logic [`KMC_BANK_W-1:0] row_cmd_bank,
+    input logic [`KMC_ROW_W-1:0] row_cmd_row,
+    input logic [`KMC_CTAG_W-1:0] row_cmd_ctag,
+    input logic col_cmd_valid,
+    input logic col_cmd_write,
+    input logic [`KMC_RANK_W-1:0] col_cmd_rank,
+    input logic [`KMC_BANK_W-1:0] col_cmd_bank,
+    input logic [`KMC_LCOL_W-1:0] col_cmd_lcol,
+    input logic [`KMC_CTAG_W-1:0] col_cmd_ctag,
+    input logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index
+);
+
+    localparam RDQ = `KMC_RDQ_DEPTH;
+    localparam WRQ = `KMC_WRQ_DEPTH;
+    localparam NR = `KMC_RANKS;
+    localparam BANK_W = `KMC_BANK_W;
+    localparam RANK_W = `KMC_RANK_W;
+    localparam ROW_W = `KMC_ROW_W;
+    localparam LCOL_W = `KMC_LCOL_W;
+    localparam CTAG_W = `KMC_CTAG_W;
+    localparam CMD_W = `KMC_CMD_W;
+
+    // INPUTS OF THE PREVIOUS CYCLE
+    logic prev_valid;
+    logic prev_hold;
+    logic [RDQ-1:0] rd_live_q, rd_hit_q;
+    logic [RDQ*RANK_W-1:0] rd_rank_q;
+    logic [RDQ*BANK_W-1:0] rd_bank_q;
+    logic [RDQ*ROW_W-1:0] rd_row_q;
+    logic [RDQ*LCOL_W-1:0] rd_lcol_q;
+    logic [RDQ*CTAG_W-1:0] rd_ctag_q;
+    logic [WRQ-1:0] wr_live_q, wr_hit_q;
+    logic [WRQ*RANK_W-1:0] wr_rank_q;
+    logic [WRQ*BANK_W-1:0] wr_bank_q;
+    logic [WRQ*ROW_W-1:0] wr_row_q;
+    logic [WRQ*LCOL_W-1:0] wr_lcol_q;
+    logic [NR-1:0] ref_req_q, ref_urgent_q;
+    logic [NR*CMD_W-1:0] ref_type_q;
+    logic [NR*BANK_W-1:0] ref_bank_q;
+    logic ref_mrr_req_q;
+    logic [RANK_W-1:0] ref_mrr_rank_q;
+    logic maint_valid_q;
+    logic [CMD_W-1:0] maint_type_q;
+    logic [RANK_W-1:0] maint_rank_q;
+    logic [BANK_W-1:0] maint_bank_q;
+    logic prev_col_valid;
+
+    always_ff @(posedge clk) begin
+        prev_valid <= rst_n;
+        prev_hold <= traffic_hold;
+        rd_live_q <= rdq_valid & rdq_ready;
+        rd_hit_q <= rdq_hit;
+        rd_rank_q <= rdq_rank;
+        rd_bank_q <= rdq_bank;
+        rd_row_q <= rdq_row;
+        rd_lcol_q <= rdq_lcol;
+        rd_ctag_q <= rdq_ctag;
+        wr_live_q <= wrq_valid & wrq_ready;
+        wr_hit_q <= wrq_hit;
+        wr_rank_q <= wrq_rank;
+        wr_bank_q <= wrq_bank;
+        wr_row_q <= wrq_row;
+        wr_lcol_q <= wrq_lcol;
+        ref_req_q <= ref_req;
+        ref_urgent_q <= ref_urgent;
+        ref_type_q <= ref_type;
+        ref_bank_q <= ref_bank;
+        ref_mrr_req_q <= ref_mrr_req;
+        ref_mrr_rank_q <= ref_mrr_rank;
+        maint_valid_q <= maint_valid;
+        maint_type_q <= maint_type;
+        maint_rank_q <= maint_rank;
+        maint_bank_q <= maint_bank;
+        prev_col_valid <= rst_n & col_cmd_valid;
+    end
+
+    // URGENT REFRESH TARGETS OF THE PREVIOUS CYCLE
+    function automatic logic urgent_target(input logic [RANK_W-1:0] rank, input logic [BANK_W-1:0] bank);
+        logic [CMD_W-1:0] kind = ref_type_q[rank*CMD_W+:CMD_W];
+        logic [BANK_W-1:0] named = ref_bank_q[rank*BANK_W+:BANK_W];
+        if (!(ref_req_q[rank] && ref_urgent_q[rank])) return 1'b0;
+        if (kind == `KMC_CMD_REFAB) return 1'b1;
+        if (kind == `KMC_CMD_REFP2B) return named[BANK_W-2:0] == bank[BANK_W-2:0];
+        return named == bank;
+    endfunction
+
+    // ENTRY BEHIND EACH PICK
+    logic col_entry_ok;
+    logic act_entry_ok;
+
+    always_comb begin
+        int index;
+        index = int'(col_cmd_index);
+        if (col_cmd_write) begin
+            col_entry_ok = index < WRQ && wr_live_q[index] && wr_hit_q[index] &&
+                wr_rank_q[index*RANK_W+:RANK_W] == col_cmd_rank && wr_bank_q[index*BANK_W+:BANK_W] == col_cmd_bank &&
+                wr_lcol_q[index*LCOL_W+:LCOL_W] == col_cmd_lcol && col_cmd_ctag == CTAG_W'(index);
+        end else begin
+            col_entry_ok = rd_live_q[index] && rd_hit_q[index] &&
+                rd_rank_q[index*RANK_W+:RANK_W] == col_cmd_rank && rd_bank_q[index*BANK_W+:BANK_W] == col_cmd_bank &&
+                rd_lcol_q[index*LCOL_W+:LCOL_W] == col_cmd_lcol && rd_ctag_q[index*CTAG_W+:CTAG_W] == col_cmd_ctag;
+        end
+        act_entry_ok = 1'b0;
+        for (int i = 0; i < RDQ; i++) begin
+            if (rd_live_q[i] && rd_rank_q[i*RANK_W+:RANK_W] == row_cmd_rank && rd_bank_q[i*BANK_W+:BANK_W] == row_cmd_bank &&
+                rd_row_q[i*ROW_W+:ROW_W] == row_cmd_row)
+                act_entry_ok = 1'b1;
+        end
+        for (int i = 0; i < WRQ; i++) begin
+            if (wr_live_q[i] && wr_rank_q[i*RANK_W+:RANK_W] == row_cmd_rank && wr_bank_q[i*BANK_W+:BANK_W] == row_cmd_bank &&
+                wr_row_q[i*ROW_W+:ROW_W] == row_cmd_row)
+                act_entry_ok = 1'b1;
+        end
+    end
+
+    wire row_act = row_cmd_valid && row_cmd_type == `KMC_CMD_ACT;
+    wire refresh_pick = row_cmd_valid && row_cmd_type inside {`KMC_CMD_REFAB, `KMC_CMD_REFPB, `KMC_CMD_REFP2B};
+
+    // PROPERTIES
+    wire row_typed = !row_cmd_valid || !(row_cmd_type inside {`KMC_CMD_NOP, `KMC_CMD_RD, `KMC_CMD_WR});
+    wire act_alone = !(row_cmd_valid && col_cmd_valid && row_cmd_type inside {`KMC_CMD_ACT, `KMC_CMD_MRR});
+    wire col_spaced = !(col_cmd_valid && prev_col_valid);
+    wire col_from_entry = !col_cmd_valid || col_entry_ok;
+    wire act_from_entry = !row_act || act_entry_ok;
+    wire urgent_respected = (!row_act || !urgent_target(row_cmd_rank, row_cmd_bank)) &&
+        (!col_cmd_valid || !urgent_target(col_cmd_rank, col_cmd_bank));
+    wire hold_respected = !prev_hold || (!col_cmd_valid && !row_act && !ref_mrr_grant);
+    wire maint_match = !maint_ready || (maint_valid_q && row_cmd_valid && row_cmd_type == maint_type_q &&
+        row_cmd_rank == maint_rank_q);
+    wire mrr_match = !ref_mrr_grant || (ref_mrr_req_q && row_cmd_valid && row_cmd_type == `KMC_CMD_MRR &&
+        row_cmd_rank == ref_mrr_rank_q && row_cmd_ctag == CTAG_W'({ref_mrr_rank_q, 1'b1}));
+    wire grant_single = $onehot0({ref_grant, ref_mrr_grant, maint_ready});
+    logic grant_match;
+
+    always_comb begin
+        grant_match = 1'b1;
+        for (int r = 0; r < NR; r++) begin
+            if (ref_grant[r]) begin
+                grant_match &= ref_req_q[r] && refresh_pick && row_cmd_rank == RANK_W'(r) &&
+                    row_cmd_type == ref_type_q[r*CMD_W+:CMD_W];
+            end
+        end
+        if (refresh_pick && !maint_ready) grant_match &= ref_grant[row_cmd_rank];
+    end
+
+    a_row_typed: assert property (@(posedge clk) disable iff (!rst_n) row_typed);
+    a_act_alone: assert property (@(posedge clk) disable iff (!rst_n) act_alone);
+    a_col_spaced: assert property (@(posedge clk) disable iff (!rst_n) col_spaced);
+    a_col_from_entry: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> col_from_entry);
+    a_act_from_entry: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> act_from_entry);
+    a_urgent_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> urgent_respected);
+    a_hold_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> hold_respected);
+    a_maint_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> maint_match);
+    a_mrr_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mrr_match);
+    a_grant_single: assert property (@(posedge clk) disable iff (!rst_n) grant_single);
+    a_grant_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> grant_match);
+
+    // Immediate form for formal
+    always @(posedge clk) begin
+        if (rst_n) begin
+            f_row_typed: assert (row_typed);
+            f_act_alone: assert (act_alone);
+            f_col_spaced: assert (col_spaced);
+            f_grant_single: assert (grant_single);
+            if (prev_valid) begin
+                f_col_from_entry: assert (col_from_entry);
+                f_act_from_entry: assert (act_from_entry);
+                f_urgent_respected: assert (urgent_respected);
+                f_hold_respected: assert (hold_respected);
+                f_maint_match: assert (maint_match);
+                f_mrr_match: assert (mrr_match);
+                f_grant_match: assert (grant_match);
+            end
+        end
+    end
+
+endmodule
+
+bind kmc_sched kmc_sched_chk u_kmc_sched_chk (.*);

@@ -1,0 +1,790 @@
+`timescale 1ns / 1ps
+`include "kmc_defs.vh"
+`include "kmc_proto_ref.svh"
+`include "kmc_pick_rules.svh"
+`include "kmc_queue_model.svh"
+
+module tb_kmc_sched;
+
+    localparam int NR = `KMC_RANKS;
+    localparam int NBR = `KMC_BANKS;
+    localparam int NB = NR * NBR;
+    localparam int RDQ = `KMC_RDQ_DEPTH;
+    localparam int WRQ = `KMC_WRQ_DEPTH;
+    localparam int CMD_W = `KMC_CMD_W;
+    localparam int ROW_W = `KMC_ROW_W;
+
+    logic clk = 1'b0;
+    logic rst_n = 1'b0;
+    always #1 clk = ~clk;
+
+    // SETTINGS AND INPUTS
+    logic [5:0] wm_high = 6'd20, wm_low = 6'd6;
+    logic [15:0] idle_close = 16'd0;
+    logic traffic_hold = 1'b0;
+    logic [`KMC_TSET_W-1:0] set0, set1;
+    kmc_queue_image image = new();
+    logic [RDQ-1:0] rdq_valid = '0, rdq_ready = '0, rdq_hit = '0, rdq_urgent = '0, rdq_capped = '0;
+    logic [RDQ*`KMC_RANK_W-1:0] rdq_rank = '0;
+    logic [RDQ*`KMC_BANK_W-1:0] rdq_bank = '0;
+    logic [RDQ*ROW_W-1:0] rdq_row = '0;
+    logic [RDQ*`KMC_LCOL_W-1:0] rdq_lcol = '0;
+    logic [RDQ*`KMC_CTAG_W-1:0] rdq_ctag = '0;
+    logic [RDQ*RDQ-1:0] rdq_older = '0;
+    logic [WRQ-1:0] wrq_valid = '0, wrq_ready = '0, wrq_hit = '0, wrq_urgent = '0, wrq_capped = '0;
+    logic [WRQ*`KMC_RANK_W-1:0] wrq_rank = '0;
+    logic [WRQ*`KMC_BANK_W-1:0] wrq_bank = '0;
+    logic [WRQ*ROW_W-1:0] wrq_row = '0;
+    logic [WRQ*`KMC_LCOL_W-1:0] wrq_lcol = '0;
+    logic [WRQ*WRQ-1:0] wrq_older = '0;
+    logic [`KMC_RDQ_IDX_W:0] rdq_count = '0;
+    logic [`KMC_WRQ_IDX_W:0] wrq_count = '0;
+    logic rd_wait_wr = 1'b0, wr_wait_rd = 1'b0;
+    logic [NB-1:0] bank_busy = '0;
+    logic [NR-1:0] ref_req = '0, ref_urgent = '0;
+    logic [NR*CMD_W-1:0] ref_type = '0;
+    logic [NR*`KMC_BANK_W-1:0] ref_bank = '0;
+    logic ref_mrr_req = 1'b0;
+    logic [`KMC_RANK_W-1:0] ref_mrr_rank = '0;
+    logic maint_valid = 1'b0;
+    logic [CMD_W-1:0] maint_type = '0;
+    logic [`KMC_RANK_W-1:0] maint_rank = '0;
+    logic [`KMC_BANK_W-1:0] maint_bank = '0;
+    logic [`KMC_MRA_W-1:0] maint_mra = '0;
+    logic [`KMC_MRD_W-1:0] maint_mrd = '0;
+
+    // OUTPUTS
+    logic [NR-1:0] ref_grant;
+    logic ref_mrr_grant, maint_ready;
+    logic row_cmd_valid, col_cmd_valid, col_cmd_write;
+    logic [CMD_W-1:0] row_cmd_type;
+    logic [`KMC_RANK_W-1:0] row_cmd_rank, col_cmd_rank;
+    logic [`KMC_BANK_W-1:0] row_cmd_bank, col_cmd_bank;
+    logic [ROW_W-1:0] row_cmd_row;
+    logic [`KMC_MRA_W-1:0] row_cmd_mra;
+    logic [`KMC_MRD_W-1:0] row_cmd_mrd;
+    logic [`KMC_CTAG_W-1:0] row_cmd_ctag, col_cmd_ctag;
+    logic [`KMC_LCOL_W-1:0] col_cmd_lcol;
+    logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index;
+    logic [NB-1:0] act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, bank_open;
+    logic [NR-1:0] prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok, sre_ok, srx_ok;
+    logic [NB*ROW_W-1:0] bank_row;
+    logic swap_done, timing_sel, rd_issue_valid, rd_issue_mrr, wr_issue_valid, ev_ref;
+    logic [`KMC_TSET_W-1:0] timing_active;
+    logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
+    logic [`KMC_WRQ_IDX_W-1:0] wr_issue_slot;
+    logic [`KMC_SLOTS-1:0] phy_cmd_valid;
+    logic [`KMC_SLOTS*CMD_W-1:0] phy_cmd_type;
+    logic [`KMC_SLOTS*`KMC_RANK_W-1:0] phy_cmd_rank;
+    logic [`KMC_SLOTS*`KMC_BANK_W-1:0] phy_cmd_bank;
+    logic [`KMC_SLOTS*ROW_W-1:0] phy_cmd_row;
+    logic [`KMC_SLOTS*`KMC_LCOL_W-1:0] phy_cmd_col;
+    logic [`KMC_SLOTS*`KMC_MRA_W-1:0] phy_cmd_mra;
+    logic [`KMC_SLOTS*`KMC_MRD_W-1:0] phy_cmd_mrd;
+
+    kmc_sched u_sched (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .wm_high      (wm_high),
+        .wm_low       (wm_low),
+        .idle_close   (idle_close),
+        .traffic_hold (traffic_hold),
+        .rdq_valid    (rdq_valid),
+        .rdq_ready    (rdq_ready),
+        .rdq_rank     (rdq_rank),
+        .rdq_bank     (rdq_bank),
+        .rdq_row      (rdq_row),
+        .rdq_lcol     (rdq_lcol),
+        .rdq_hit      (rdq_hit),
+        .rdq_urgent   (rdq_urgent),
+        .rdq_capped   (rdq_capped),
+        .rdq_ctag     (rdq_ctag),
+        .rdq_older    (rdq_older),
+        .wrq_valid    (wrq_valid),
+        .wrq_ready    (wrq_ready),
+        .wrq_rank     (wrq_rank),
+        .wrq_bank     (wrq_bank),
+        .wrq_row      (wrq_row),
+        .wrq_lcol     (wrq_lcol),
+        .wrq_hit      (wrq_hit),
+        .wrq_urgent   (wrq_urgent),
+        .wrq_capped   (wrq_capped),
+        .wrq_older    (wrq_older),
+        .rdq_count    (rdq_count),
+        .wrq_count    (wrq_count),
+        .rd_wait_wr   (rd_wait_wr),
+        .wr_wait_rd   (wr_wait_rd),
+        .bank_busy    (bank_busy),
+        .act_ok       (act_ok),
+        .pre_ok       (pre_ok),
+        .rd_ok        (rd_ok),
+        .wr_ok        (wr_ok),
+        .refpb_ok     (refpb_ok),
+        .prea_ok      (prea_ok),
+        .refab_ok     (refab_ok),
+        .mrw_ok       (mrw_ok),
+        .mrr_ok       (mrr_ok),
+        .pde_ok       (pde_ok),
+        .pdx_ok       (pdx_ok),
+        .sre_ok       (sre_ok),
+        .srx_ok       (srx_ok),
+        .bank_open    (bank_open),
+        .ref_req      (ref_req),
+        .ref_urgent   (ref_urgent),
+        .ref_type     (ref_type),
+        .ref_bank     (ref_bank),
+        .ref_grant    (ref_grant),
+        .ref_mrr_req  (ref_mrr_req),
+        .ref_mrr_rank (ref_mrr_rank),
+        .ref_mrr_grant(ref_mrr_grant),
+        .maint_valid  (maint_valid),
+        .maint_type   (maint_type),
+        .maint_rank   (maint_rank),
+        .maint_bank   (maint_bank),
+        .maint_mra    (maint_mra),
+        .maint_mrd    (maint_mrd),
+        .maint_ready  (maint_ready),
+        .row_cmd_valid(row_cmd_valid),
+        .row_cmd_type (row_cmd_type),
+        .row_cmd_rank (row_cmd_rank),
+        .row_cmd_bank (row_cmd_bank),
+        .row_cmd_row  (row_cmd_row),
+        .row_cmd_mra  (row_cmd_mra),
+        .row_cmd_mrd  (row_cmd_mrd),
+        .row_cmd_ctag (row_cmd_ctag),
+        .col_cmd_valid(col_cmd_valid),
+        .col_cmd_write(col_cmd_write),
+        .col_cmd_rank (col_cmd_rank),
+        .col_cmd_bank (col_cmd_bank),
+        .col_cmd_lcol (col_cmd_lcol),
+        .col_cmd_ctag (col_cmd_ctag),
+        .col_cmd_index(col_cmd_index)
+    );
+
+    kmc_bank u_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .timing_set0   (set0),
+        .timing_set1   (set1),
+        .swap_req      (1'b0),
+        .swap_done     (swap_done),
+        .timing_sel    (timing_sel),
+        .timing_active (timing_active),
+        .row_cmd_valid (row_cmd_valid),
+        .row_cmd_type  (row_cmd_type),
+        .row_cmd_rank  (row_cmd_rank),
+        .row_cmd_bank  (row_cmd_bank),
+        .row_cmd_row   (row_cmd_row),
+        .row_cmd_mra   (row_cmd_mra),
+        .row_cmd_mrd   (row_cmd_mrd),
+        .row_cmd_ctag  (row_cmd_ctag),
+        .col_cmd_valid (col_cmd_valid),
+        .col_cmd_write (col_cmd_write),
+        .col_cmd_rank  (col_cmd_rank),
+        .col_cmd_bank  (col_cmd_bank),
+        .col_cmd_lcol  (col_cmd_lcol),
+        .col_cmd_ctag  (col_cmd_ctag),
+        .act_ok        (act_ok),
+        .pre_ok        (pre_ok),
+        .rd_ok         (rd_ok),
+        .wr_ok         (wr_ok),
+        .refpb_ok      (refpb_ok),
+        .prea_ok       (prea_ok),
+        .refab_ok      (refab_ok),
+        .mrw_ok        (mrw_ok),
+        .mrr_ok        (mrr_ok),
+        .pde_ok        (pde_ok),
+        .pdx_ok        (pdx_ok),
+        .sre_ok        (sre_ok),
+        .srx_ok        (srx_ok),
+        .bank_open     (bank_open),
+        .bank_row      (bank_row),
+        .rd_issue_valid(rd_issue_valid),
+        .rd_issue_mrr  (rd_issue_mrr),
+        .rd_issue_ctag (rd_issue_ctag),
+        .wr_issue_valid(wr_issue_valid),
+        .wr_issue_slot (wr_issue_slot),
+        .ev_ref        (ev_ref),
+        .phy_cmd_valid (phy_cmd_valid),
+        .phy_cmd_type  (phy_cmd_type),
+        .phy_cmd_rank  (phy_cmd_rank),
+        .phy_cmd_bank  (phy_cmd_bank),
+        .phy_cmd_row   (phy_cmd_row),
+        .phy_cmd_col   (phy_cmd_col),
+        .phy_cmd_mra   (phy_cmd_mra),
+        .phy_cmd_mrd   (phy_cmd_mrd)
+    );
+
+    // MODELS AND RESULTS
+    kmc_queue_model queue = new();
+    kmc_proto_ref proto = new();
+    kmc_pick_rules rules = new();
+    longint cycle = 0;
+    longint checks = 0;
+    longint placed[16];
+    int errors = 0;
+
+    task automatic fail(string text);
+        errors++;
+        $display("ERROR at cycle %0d: %s", cycle, text);
+        if (errors > 10) begin
+            $display("TEST FAILED: too many errors");
+            $fatal(1);
+        end
+    endtask
+
+    // TRAFFIC SETTINGS
+    int rd_percent = 0;  // insert chance per cycle
+    int wr_percent = 0;
+    int bank_span = NB;  // banks used, from bank 0 of rank 0
+    int row_span = 4;
+    int urgent_percent = 0;
+    int fixed_bank = -1;  // every request to this bank and row 0 when set
+    int rd_keep = -1;  // keep this many reads queued when set
+    int wr_keep = -1;
+    int ref_percent = 0;  // refresh request chance per cycle and rank
+    int ref_urgent_percent = 0;
+    int ref_kind = `KMC_CMD_REFPB;
+    int mrr_percent = 0;
+    int urgent_limit = 400;  // cycles an urgent refresh may wait
+    bit next_reset = 1'b0;
+    bit insert_after_reset = 1'b0;
+
+    // REFRESH REQUESTER
+    int ref_pointer[NR];
+    longint ref_since[NR];
+    longint mrr_since;
+    longint ref_grants = 0;
+    longint urgent_grants = 0;
+    longint worst_urgent = 0;
+    longint mrr_grants = 0;
+
+    // MAINTENANCE SCRIPT
+    int maint_script_type[$], maint_script_rank[$];
+    longint maint_since;
+    longint maint_done = 0;
+
+    // MEASUREMENTS
+    longint last_rd_cycle = -1;
+    longint rd_gap_hist[8];
+    longint col_commands = 0;
+    longint act_commands = 0;
+    longint first_reset_act = -1;
+    longint reset_release_cycle = -1;
+    longint refpb_cycle[NR];
+    longint pbr_then_act = 0;
+    longint pre_cycle[NR][NBR];
+    longint rd_cycle_bank[NR][NBR];
+
+    function automatic logic [`KMC_TSET_W-1:0] make_set(int short_max, int long_max);
+        logic [`KMC_TSET_W-1:0] set = '0;
+        int ccds = 4 + $urandom_range(0, short_max > 4 ? short_max - 4 : 0);
+        int wtrs = $urandom_range(0, short_max);
+        int rrd = $urandom_range(0, short_max);
+        int pbr2act = $urandom_range(0, short_max);
+        set[`KMC_T_RCD] = $urandom_range(0, short_max);
+        set[`KMC_T_RPPB] = $urandom_range(0, short_max);
+        set[`KMC_T_RPAB] = $urandom_range(0, short_max);
+        set[`KMC_T_RAS] = $urandom_range(0, short_max);
+        set[`KMC_T_RRD] = rrd;
+        set[`KMC_T_RC] = rrd + $urandom_range(0, short_max);
+        set[`KMC_T_FAW] = $urandom_range(0, 4 * short_max);
+        set[`KMC_T_RTP] = $urandom_range(0, short_max);
+        set[`KMC_T_CCDS] = ccds;
+        set[`KMC_T_CCDL] = ccds + $urandom_range(0, 2);
+        set[`KMC_T_WTRS] = wtrs;
+        set[`KMC_T_WTRL] = wtrs + $urandom_range(0, short_max);
+        set[`KMC_T_WR] = $urandom_range(0, short_max);
+        set[`KMC_T_RTW] = $urandom_range(0, short_max);
+        set[`KMC_T_CCDR] = $urandom_range(0, short_max);
+        set[`KMC_T_MRD] = $urandom_range(0, short_max);
+        set[`KMC_T_MRW] = $urandom_range(0, short_max);
+        set[`KMC_T_MRR] = $urandom_range(0, short_max);
+        set[`KMC_T_XP] = $urandom_range(0, short_max);
+        set[`KMC_T_CKE] = $urandom_range(0, short_max);
+        set[`KMC_T_RFCAB] = $urandom_range(0, long_max);
+        set[`KMC_T_PBR2ACT] = pbr2act;
+        set[`KMC_T_RFCPB] = pbr2act + $urandom_range(0, long_max);
+        set[`KMC_T_XSR] = $urandom_range(0, long_max);
+        set[`KMC_T_SR] = $urandom_range(0, long_max);
+        set[`KMC_T_PBR2PBR] = $urandom_range(0, short_max);
+        return set;
+    endfunction
+
+    // Smallest legal timings: every relation zero but the column spacing
+    function automatic logic [`KMC_TSET_W-1:0] minimum_set();
+        logic [`KMC_TSET_W-1:0] set = '0;
+        set[`KMC_T_CCDS] = 4;
+        set[`KMC_T_CCDL] = 4;
+        return set;
+    endfunction
+
+    // MAIN LOOP
+    int expect_rd = -1, expect_wr = -1;
+    bit blocked[NR][NBR];
+
+    always @(posedge clk) begin
+        string reason;
+        int kind, r, b, index;
+        longint tick;
+        bit mrr_poll;
+
+        rst_n <= !next_reset;
+        if (!rst_n) begin
+            queue.reset();
+            proto.reset();
+            proto.set_timing(set0);
+            ref_req <= '0;
+            ref_urgent <= '0;
+            ref_mrr_req <= 1'b0;
+            maint_valid <= 1'b0;
+            expect_rd = -1;
+            expect_wr = -1;
+            for (r = 0; r < NR; r++) ref_pointer[r] = 0;
+        end else begin
+            // PHY slots against the protocol reference
+            for (int slot = 0; slot < 2; slot++) begin
+                if (!phy_cmd_valid[slot]) continue;
+                kind = phy_cmd_type[slot*CMD_W+:CMD_W];
+                r = phy_cmd_rank[slot];
+                b = phy_cmd_bank[slot*4+:4];
+                tick = 2 * cycle + slot;
+                if (slot == 0 && kind == `KMC_CMD_ACT && phy_cmd_valid[1]) fail("ACT shares its cycle");
+                reason = proto.check(kind, r, b, tick);
+                if (reason != "") fail($sformatf("illegal command %0d rank %0d bank %0d: %s", kind, r, b, reason));
+                proto.apply(kind, r, b, tick);
+                placed[kind]++;
+                checks++;
+                if (kind == `KMC_CMD_RD) begin
+                    if (last_rd_cycle >= 0) rd_gap_hist[(cycle - last_rd_cycle) > 7 ? 7 : (cycle - last_rd_cycle)]++;
+                    last_rd_cycle = cycle;
+                    rd_cycle_bank[r][b] = cycle;
+                end
+                if (kind == `KMC_CMD_RD || kind == `KMC_CMD_WR) col_commands++;
+                if (kind == `KMC_CMD_ACT) begin
+                    act_commands++;
+                    if (first_reset_act < 0 && reset_release_cycle >= 0) first_reset_act = cycle - reset_release_cycle;
+                    if (refpb_cycle[r] >= 0 && b != 0) begin
+                        pbr_then_act++;
+                        refpb_cycle[r] = -1;
+                    end
+                end
+                if (kind == `KMC_CMD_REFPB) refpb_cycle[r] = cycle;
+                if (kind == `KMC_CMD_PRE) pre_cycle[r][b] = cycle;
+            end
+
+            // Column pick against the expected first-ready, oldest-first winner
+            if (col_cmd_valid) begin
+                index = col_cmd_index;
+                if (col_cmd_write ? (index != expect_wr) : (index != expect_rd)) begin
+                    fail($sformatf("column pick %s entry %0d, expected %0d", col_cmd_write ? "write" : "read", index,
+                                   col_cmd_write ? expect_wr : expect_rd));
+                end
+                reason = queue.col_pick(col_cmd_write, index, col_cmd_rank, col_cmd_bank, col_cmd_lcol, col_cmd_ctag,
+                                        cycle);
+                if (reason != "") fail(reason);
+                checks++;
+            end
+
+            // Expected winners of the pick made in this cycle
+            rules.set_flags(act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok,
+                            sre_ok, srx_ok);
+            rules.set_picks(row_cmd_valid, row_cmd_type, row_cmd_rank, row_cmd_bank, col_cmd_valid, col_cmd_rank,
+                            col_cmd_bank);
+            mrr_poll = ref_mrr_req && rules.row_allowed(`KMC_CMD_MRR, ref_mrr_rank, 0) && !traffic_hold;
+            for (r = 0; r < NR; r++)
+                for (b = 0; b < NBR; b++) begin
+                    bit urgent_here, maint_here;
+                    urgent_here = ref_req[r] && ref_urgent[r] &&
+                        (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFAB ||
+                         (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFPB && ref_bank[r*4+:4] == b) ||
+                         (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && ref_bank[r*4+:3] == (b & 7)));
+                    maint_here = maint_valid && maint_rank == r &&
+                        (kmc_pick_rules::rankwide(maint_type) || (maint_type == `KMC_CMD_PRE && maint_bank == b));
+                    blocked[r][b] = urgent_here || maint_here || queue.cap_block(r, b) || traffic_hold || mrr_poll ||
+                        (maint_valid && maint_type == `KMC_CMD_MRR);
+                end
+            expect_rd = queue.best(0, rules, blocked);
+            expect_wr = queue.best(1, rules, blocked);
+
+            // Row pick in the pick register updates the open rows
+            if (row_cmd_valid) queue.row_pick(row_cmd_type, row_cmd_rank, row_cmd_bank, row_cmd_row);
+
+            // Refresh requester
+            for (r = 0; r < NR; r++) begin
+                if (ref_grant[r]) begin
+                    ref_grants++;
+                    if (ref_urgent[r]) begin
+                        urgent_grants++;
+                        if (cycle - ref_since[r] > worst_urgent) worst_urgent = cycle - ref_since[r];
+                    end
+                    ref_req[r] <= 1'b0;
+                    ref_urgent[r] <= 1'b0;
+                    ref_pointer[r] = (ref_pointer[r] + 1) % (ref_kind == `KMC_CMD_REFP2B ? 8 : NBR);
+                end else if (!ref_req[r] && $urandom_range(0, 999) < ref_percent) begin
+                    ref_req[r] <= 1'b1;
+                    ref_urgent[r] <= $urandom_range(0, 99) < ref_urgent_percent;
+                    ref_type[r*CMD_W+:CMD_W] <= ref_kind;
+                    ref_bank[r*4+:4] <= ref_pointer[r];
+                    ref_since[r] = cycle;
+                end else if (ref_req[r] && !ref_urgent[r] && cycle - ref_since[r] > 300) begin
+                    // Postponed too long
+                    ref_urgent[r] <= 1'b1;
+                    ref_since[r] = cycle;
+                end
+                if (ref_req[r] && ref_urgent[r] && cycle - ref_since[r] > urgent_limit)
+                    fail($sformatf("urgent refresh of rank %0d waits %0d cycles", r, cycle - ref_since[r]));
+            end
+            if (ref_mrr_grant) begin
+                mrr_grants++;
+                ref_mrr_req <= 1'b0;
+            end else if (!ref_mrr_req && $urandom_range(0, 999) < mrr_percent) begin
+                ref_mrr_req <= 1'b1;
+                ref_mrr_rank <= $urandom_range(0, NR - 1);
+                mrr_since = cycle;
+            end else if (ref_mrr_req && cycle - mrr_since > 3000) begin
+                fail("MR4 poll never granted");
+                mrr_since = cycle;
+            end
+
+            // Maintenance
+            if (maint_ready) begin
+                maint_done++;
+                maint_valid <= 1'b0;
+            end else if (!maint_valid && maint_script_type.size() > 0) begin
+                maint_valid <= 1'b1;
+                maint_type <= maint_script_type.pop_front();
+                maint_rank <= maint_script_rank.pop_front();
+                maint_mra <= $urandom;
+                maint_mrd <= $urandom;
+                maint_since = cycle;
+            end else if (maint_valid && cycle - maint_since > 2000) begin
+                fail($sformatf("maintenance command %0d never accepted", maint_type));
+                maint_since = cycle;
+            end
+
+            // New requests
+            insert_traffic();
+            queue.age(cycle);
+            if (queue.stalled(cycle) > queue.wait_limit) begin
+                fail($sformatf("an entry waits %0d cycles", queue.stalled(cycle)));
+                queue.reset();
+            end
+        end
+
+        // A request in the first cycle after reset
+        if (next_reset == 1'b0 && !rst_n && insert_after_reset) begin
+            void'(queue.insert(0, 1, 3, 5, 0, cycle));
+            insert_after_reset = 1'b0;
+            reset_release_cycle = cycle + 1;
+        end
+
+        // Present the queue as registers
+        image.take(queue);
+        rdq_valid <= image.rd_valid;
+        rdq_ready <= image.rd_ready;
+        rdq_hit <= image.rd_hit;
+        rdq_urgent <= image.rd_urgent;
+        rdq_capped <= image.rd_capped;
+        rdq_rank <= image.rd_rank;
+        rdq_bank <= image.rd_bank;
+        rdq_row <= image.rd_row;
+        rdq_lcol <= image.rd_lcol;
+        rdq_ctag <= image.rd_ctag;
+        rdq_older <= image.rd_older;
+        wrq_valid <= image.wr_valid;
+        wrq_ready <= image.wr_ready;
+        wrq_hit <= image.wr_hit;
+        wrq_urgent <= image.wr_urgent;
+        wrq_capped <= image.wr_capped;
+        wrq_rank <= image.wr_rank;
+        wrq_bank <= image.wr_bank;
+        wrq_row <= image.wr_row;
+        wrq_lcol <= image.wr_lcol;
+        wrq_older <= image.wr_older;
+        rdq_count <= image.rd_count;
+        wrq_count <= image.wr_count;
+        rd_wait_wr <= image.rd_wait_wr;
+        wr_wait_rd <= image.wr_wait_rd;
+        bank_busy <= image.busy;
+        cycle <= cycle + 1;
+    end
+
+    task automatic insert_traffic();
+        int rank, bank, row;
+        for (int write = 0; write < 2; write++) begin
+            int keep = write ? wr_keep : rd_keep;
+            int percent = write ? wr_percent : rd_percent;
+            int inserts = 0;
+            if (keep >= 0) inserts = (queue.count(write) < keep) ? 1 : 0;
+            else if ($urandom_range(0, 99) < percent) inserts = 1;
+            if (inserts == 0) continue;
+            if (fixed_bank >= 0) begin
+                rank = fixed_bank / NBR;
+                bank = fixed_bank % NBR;
+                row = 0;
+            end else begin
+                int flat = $urandom_range(0, bank_span - 1);
+                rank = flat / NBR;
+                bank = flat % NBR;
+                row = $urandom_range(0, row_span - 1);
+            end
+            void'(queue.insert(write, rank, bank, row, $urandom_range(0, 99) < urgent_percent, cycle));
+        end
+    endtask
+
+    // SEQUENCE
+    task automatic run(int cycles);
+        repeat (cycles) @(posedge clk);
+    endtask
+
+    task automatic quiet_traffic();
+        rd_percent = 0;
+        wr_percent = 0;
+        rd_keep = -1;
+        wr_keep = -1;
+        fixed_bank = -1;
+        ref_percent = 0;
+        mrr_percent = 0;
+        for (int i = 0; i < 5000 && (queue.count(0) + queue.count(1) > 0 || ref_req != 0 || ref_mrr_req); i++)
+            @(posedge clk);
+        if (queue.count(0) + queue.count(1) > 0) begin
+            foreach (queue.rd[i])
+                if (queue.rd[i].valid)
+                    $display("left: read %0d rank %0d bank %0d row %0d hit %0d ready %0d capped %0d", i,
+                             queue.rd[i].rank, queue.rd[i].bank, queue.rd[i].row, queue.hit(queue.rd[i]),
+                             queue.ready(0, i), queue.rd[i].capped);
+            foreach (queue.wr[i])
+                if (queue.wr[i].valid)
+                    $display("left: write %0d rank %0d bank %0d row %0d hit %0d ready %0d capped %0d", i,
+                             queue.wr[i].rank, queue.wr[i].bank, queue.wr[i].row, queue.hit(queue.wr[i]),
+                             queue.ready(1, i), queue.wr[i].capped);
+            fail("queue did not drain");
+        end
+        run(20);
+    endtask
+
+    // New timing values, applied once every interval has run out
+    task automatic new_timing(logic [`KMC_TSET_W-1:0] set);
+        run(600);
+        if (!proto.quiet(2 * cycle)) fail("intervals still running before a timing change");
+        set0 = set;
+        @(posedge clk);
+        proto.set_timing(set);
+        proto.clear_history();
+        run(2);
+    endtask
+
+    task automatic expect_issue_within(bit write, int rank, int bank, int row, int limit, string name,
+                                       int wait_on = -1);
+        int index = queue.insert(write, rank, bank, row, 0, cycle, wait_on);
+        longint start = cycle;
+        if (index < 0) begin
+            fail({name, ": no free entry"});
+            return;
+        end
+        while ((write ? queue.wr[index].valid : queue.rd[index].valid) && cycle - start < limit) @(posedge clk);
+        if (write ? queue.wr[index].valid : queue.rd[index].valid)
+            fail($sformatf("%s: not issued within %0d cycles", name, limit));
+        else $display("%s: issued after %0d cycles", name, cycle - start);
+        checks++;
+    endtask
+
+    initial begin
+        int seed;
+        longint count_before;
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        void'($urandom(seed));
+        for (int r = 0; r < NR; r++) begin
+            refpb_cycle[r] = -1;
+            for (int b = 0; b < NBR; b++) begin
+                pre_cycle[r][b] = -1;
+                rd_cycle_bank[r][b] = -1;
+            end
+        end
+        set0 = minimum_set();
+        set1 = '0;
+        next_reset = 1'b1;
+        run(4);
+        next_reset = 1'b0;
+        run(4);
+
+        // DR-1: back-to-back row hits at minimum timings
+        fixed_bank = 5;
+        rd_keep = 8;
+        run(2000);
+        quiet_traffic();
+        $display("DR-1 read spacing in cycles: 2:%0d 3:%0d 4+:%0d", rd_gap_hist[2], rd_gap_hist[3],
+                 rd_gap_hist[4] + rd_gap_hist[5] + rd_gap_hist[6] + rd_gap_hist[7]);
+        if (rd_gap_hist[2] < 900 || rd_gap_hist[3] != 0) fail("row hits are not placed every other cycle");
+
+        // ACT, PRE and column interleaving at minimum timings, random banks and rows
+        count_before = col_commands;
+        queue.rd_cap = 400;
+        queue.wr_cap = 400;
+        rd_percent = 60;
+        wr_percent = 30;
+        row_span = 2;
+        run(10000);
+        $display("minimum timings, random traffic: %0d column commands in 10000 cycles, %0d ACT",
+                 col_commands - count_before, act_commands);
+        quiet_traffic();
+
+        // Random traffic with refresh, MR4 polls, urgency and backpressure at random timings
+        new_timing(make_set(12, 60));
+        rd_percent = 45;
+        wr_percent = 25;
+        row_span = 4;
+        urgent_percent = 10;
+        ref_percent = 20;
+        ref_urgent_percent = 30;
+        mrr_percent = 5;
+        idle_close = 16'd30;
+        run(15000);
+        ref_kind = `KMC_CMD_REFP2B;
+        run(5000);
+        ref_kind = `KMC_CMD_REFAB;
+        run(5000);
+        ref_kind = `KMC_CMD_REFPB;
+
+        // Reset in mid-traffic, then a request in the first cycle after it
+        next_reset = 1'b1;
+        insert_after_reset = 1'b1;
+        run(3);
+        next_reset = 1'b0;
+        run(50);
+        $display("first ACT %0d cycles after reset", first_reset_act);
+        if (first_reset_act != 2) fail("the request of the first cycle after reset was not activated at once");
+        run(5000);
+        quiet_traffic();
+
+        // DR-4: one write among streaming reads, released by its age cap
+        new_timing(minimum_set());
+        idle_close = 16'd0;
+        queue.rd_cap = 0;
+        queue.wr_cap = 150;
+        wm_high = 6'd20;
+        wm_low = 6'd6;
+        rd_keep = 24;
+        bank_span = 16;
+        run(200);
+        expect_issue_within(1, 0, 9, 1, 150 + 60, "DR-4 write among streaming reads");
+
+        // DR-4: a read that waits on a queued write turns the direction
+        queue.wr_cap = 0;
+        begin
+            int write_index;
+            write_index = queue.insert(1, 0, 10, 2, 0, cycle);
+            run(2);
+            expect_issue_within(0, 0, 10, 2, 80, "DR-4 read waiting on a write", write_index);
+        end
+        rd_keep = -1;
+        quiet_traffic();
+
+        // DR-4 mirror: one read among streaming writes, released by its age cap
+        queue.rd_cap = 150;
+        wr_keep = 26;
+        run(200);
+        expect_issue_within(0, 0, 11, 3, 150 + 60, "DR-4 read among streaming writes");
+        queue.rd_cap = 0;
+        wr_keep = -1;
+        quiet_traffic();
+
+        // DR-5: urgent per-bank refresh while row hits stream to its bank
+        fixed_bank = 4;
+        rd_keep = 16;
+        run(300);
+        urgent_limit = 60;
+        count_before = urgent_grants;
+        ref_req[0] <= 1'b1;
+        ref_urgent[0] <= 1'b1;
+        ref_type[0+:CMD_W] <= `KMC_CMD_REFPB;
+        ref_bank[0+:4] <= 4'd4;
+        ref_since[0] = cycle;
+        run(100);
+        if (urgent_grants == count_before) fail("DR-5 urgent refresh not granted");
+        else $display("DR-5 urgent refresh under streaming hits granted after %0d cycles", worst_urgent);
+        run(200);
+        urgent_limit = 400;
+        quiet_traffic();
+
+        // Per-bank refresh followed by ACT to another bank of the rank
+        begin
+            logic [`KMC_TSET_W-1:0] set;
+            set = minimum_set();
+            set[`KMC_T_PBR2ACT] = 30;
+            set[`KMC_T_RFCPB] = 60;
+            set[`KMC_T_RRD] = 2;
+            new_timing(set);
+        end
+        for (int round = 0; round < 20; round++) begin
+            ref_req[0] <= 1'b1;
+            ref_urgent[0] <= 1'b0;
+            ref_type[0+:CMD_W] <= `KMC_CMD_REFPB;
+            ref_bank[0+:4] <= 4'd0;
+            ref_since[0] = cycle;
+            @(posedge clk);
+            while (ref_req[0]) @(posedge clk);
+            for (int b = 1; b < 5; b++) void'(queue.insert(0, 0, b, round % 3, 0, cycle));
+            run(60);
+        end
+        $display("per-bank refresh followed by ACT to another bank: %0d times", pbr_then_act);
+        if (pbr_then_act < 20) fail("per-bank refresh then ACT case not reached");
+        quiet_traffic();
+
+        // DR-13: idle close after the last request of a bank, and pages kept open at zero
+        new_timing(minimum_set());
+        idle_close = 16'd25;
+        pre_cycle[1][7] = -1;
+        rd_cycle_bank[1][7] = -1;
+        void'(queue.insert(0, 1, 7, 9, 0, cycle));
+        run(80);
+        if (pre_cycle[1][7] < 0) fail("DR-13 bank not closed by the idle timer");
+        else begin
+            longint idle;
+            idle = pre_cycle[1][7] - rd_cycle_bank[1][7];
+            $display("DR-13 idle close %0d cycles after the last read (setting 25)", idle);
+            if (idle < 25 || idle > 29) fail("DR-13 idle close time is off");
+        end
+        idle_close = 16'd0;
+        pre_cycle[1][6] = -1;
+        void'(queue.insert(0, 1, 6, 9, 0, cycle));
+        run(1000);
+        if (pre_cycle[1][6] >= 0) fail("DR-13 page closed with idle close at zero");
+        checks += 2;
+
+        // Traffic hold with queued requests: maintenance still served
+        rd_percent = 30;
+        wr_percent = 20;
+        bank_span = NB;
+        run(500);
+        traffic_hold = 1'b1;
+        rd_percent = 0;
+        wr_percent = 0;
+        queue.wait_limit = 1 << 30;
+        maint_script_type = {`KMC_CMD_PREA, `KMC_CMD_PREA, `KMC_CMD_MRW, `KMC_CMD_MRR, `KMC_CMD_SRE, `KMC_CMD_SRE,
+                             `KMC_CMD_SRX, `KMC_CMD_SRX, `KMC_CMD_PDE, `KMC_CMD_PDX, `KMC_CMD_REFAB,
+                             `KMC_CMD_MRR};
+        maint_script_rank = {0, 1, 0, 1, 0, 1, 0, 1, 1, 1, 0, 0};
+        count_before = maint_done;
+        run(1500);
+        if (maint_done - count_before != 12) fail("maintenance script did not finish under traffic hold");
+        traffic_hold = 1'b0;
+        quiet_traffic();
+        queue.wait_limit = 3000;
+
+        $display("commands placed: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFAB %0d REFPB %0d REFP2B %0d MRR %0d",
+                 placed[`KMC_CMD_ACT], placed[`KMC_CMD_RD], placed[`KMC_CMD_WR], placed[`KMC_CMD_PRE],
+                 placed[`KMC_CMD_PREA], placed[`KMC_CMD_REFAB], placed[`KMC_CMD_REFPB], placed[`KMC_CMD_REFP2B],
+                 placed[`KMC_CMD_MRR]);
+        $display("entries issued %0d, longest wait %0d cycles, refresh grants %0d (urgent %0d), MR4 polls %0d",
+                 queue.issued, queue.oldest_wait, ref_grants, urgent_grants, mrr_grants);
+        if (errors != 0 || checks == 0 || queue.issued == 0) begin
+            $display("TEST FAILED: %0d errors", errors);
+            $fatal(1);
+        end
+        $display("TEST PASSED");
+        $finish;
+    end
+
+endmodule
