@@ -315,6 +315,8 @@ map must be programmed so that no two used addresses collide.
 A line is a decode error when its address is at or above 2 to the power
 ``cap_log2``, or, while ECC is enabled, when its line column is 28 to 31.
 
+.. include:: ordering.rst
+
 Registers
 ---------
 

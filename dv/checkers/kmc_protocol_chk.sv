@@ -435,7 +435,8 @@ module kmc_protocol_chk #(
       // Row timing
       broken[I_TRC] = is_act && |(young_rc[rank*NUM_BANKS+:NUM_BANKS] & this_bank);
       broken[I_TRCD] = (is_rd || is_wr) && |(young_rcd[rank*NUM_BANKS+:NUM_BANKS] & this_bank);
-      broken[I_TRAS] = is_pre && |(young_ras[rank*NUM_BANKS+:NUM_BANKS] & this_bank);
+      broken[I_TRAS] = (is_pre && |(young_ras[rank*NUM_BANKS+:NUM_BANKS] & this_bank)) ||
+          (is_prea && |young_ras[rank*NUM_BANKS+:NUM_BANKS]);
       broken[I_TRRD] = (is_act && |(rrd_banks & ~this_bank)) || (is_refpb && young_rrd_rank[rank]);
       broken[I_TFAW] = is_act && young_faw[rank];
       broken[I_TRPPB] = ((is_act || is_refpb) && |(rppb_banks & (is_act ? this_bank : refreshed))) ||

@@ -359,6 +359,7 @@ static void build(struct net *n) {
     /* Rank commands */
     t = n->index[PETRI_PREA][r][0];
     for (b = 0; b < PETRI_BANKS; b++) {
+      timed(n, t, act_stamp[r][b], F_RAS, "tRAS");
       timed(n, t, rd_stamp[r][b], F_RTP, "tRTP");
       timed(n, t, wr_stamp[r][b], F_WR, "tWR");
       add_arc(n, t, n->active[r][b], ARC_RESET, F_ONE, 1, "");

@@ -1,0 +1,338 @@
+Ordering and hazards
+--------------------
+
+Every line address maps to exactly one channel, so all requests to a line meet
+in that channel's read and write CAMs. The CAM is the point of coherence: the
+order in which requests to one line are inserted there is the order the
+controller gives them. The ports own only the order of responses, through the
+read reorder buffer and the B queue. Requests to different lines are reordered
+freely by the scheduler, and nothing below applies to them.
+
+We use these terms:
+
+- A line request is one 64-byte line of a burst (one per beat for FIXED
+  bursts). It carries a byte mask and becomes two 32-byte beats.
+- A write is committed when it holds a write CAM entry, either a new one or by
+  merging into an unissued entry. The commits to a line are numbered in insert
+  order, and the line image ``k`` is the contents after the first ``k`` commits.
+- An entry is issued once the scheduler has picked it. An entry picked in the
+  same cycle as an insert compare counts as issued for that compare.
+
+Reads and writes to one line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The insert compare decides every meeting on one line. The outcome is the same
+whether the requests come from one port or from several, because the ports
+keep no order between reads and writes.
+
+=====================================================  ==========================================================
+request meets, at insert                               outcome
+=====================================================  ==========================================================
+read, unissued write with every byte valid             Forwarded. The read takes a read entry and holds the write
+                                                       entry (not pickable, not freed) until both beats have been
+                                                       read from the dp slot. Forwarded beats use return cycles
+                                                       that PHY data leaves free.
+read, unissued write with some bytes missing, or with  Waits until that write has issued, then reads DRAM.
+its read-modify-write not finished
+read, no unissued write                                Reads DRAM.
+write, unissued write                                  Merges its bytes into that entry and sets merge-pending. The
+                                                       entry keeps its age and its waits. A merge adds no wait on
+                                                       reads.
+write, no unissued write                               Takes a new entry. It is not issued until every read of the
+                                                       line that was queued at its insert has issued.
+write, write picked in this cycle or earlier           Takes a new entry, as above.
+=====================================================  ==========================================================
+
+The values a read may return follow from this table. A read inserted after
+``k`` commits to its line returns image ``k`` in each beat. The only exception
+is a read that forwards from, or waits on, an entry into which later writes
+merge: a beat of it may return any image from ``k`` up to the last merge into
+that entry before the beat was read (forward) or before the entry issued
+(wait). The two beats of one line are judged separately, so with merges they
+can come from different images. A testbench must accept exactly this range
+and no other value. In particular a read never sees a write that took a new
+entry after the read was inserted, because that write waits for the read.
+
+The final contents of a line are image ``n`` after its ``n`` commits, so a
+merge never loses bytes and a newer write is never overwritten by an older one.
+
+Responses at a port
+~~~~~~~~~~~~~~~~~~~
+
+- R beats of one ID leave in request order. The reorder buffer keeps a FIFO of
+  slots per ordering queue (IDs hashed to 8 queues per port) and releases the
+  head once its data is there. Same-ID reads split across the two channels can
+  return from the channels in any order and still leave in request order. IDs
+  that share a queue are ordered as well, and IDs of different queues are
+  free.
+- B is sent per burst once every line of the burst is done, in AW order per
+  ID. A line is done when it is committed, or, if it needs read-modify-write,
+  when the merge with the read data has finished. Different IDs are free.
+- Between R and B there is no order, as in AXI. A read whose AR is accepted
+  after the B of a write to the same line returns that write or a newer one,
+  because the commit came before the B. A read accepted before that B may
+  return either.
+- Between ports the order is the insert order at the channel, which the
+  arbiter chooses. A master sees it as free.
+
+Switch, refresh, training and power-down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+None of these changes an ordering outcome. They only delay requests.
+
+- Frequency switch. The schedulers stop issuing traffic commands. The CAMs
+  keep accepting, and writes that get an entry are committed and can return
+  their B during the hold. When an entry kind is full the arbiter stops
+  granting that kind, the port FIFOs fill and the AXI ready signals fall.
+  Forwarded reads keep reading out, because they need no DRAM command. Nothing
+  is dropped, and the entries are issued after resume under the same rules.
+- Refresh. An urgent refresh blocks ACT and column commands to its bank, pair
+  or rank. The entries there wait, and requests to other banks go on.
+- Training. Traffic is held from the grant to the acknowledge, like a switch
+  hold.
+- Power-down and self-refresh. The rank exits before its first command (exit
+  starts on ARVALID or AWVALID). The requests wait in the CAMs.
+
+Inline ECC
+~~~~~~~~~~
+
+Line columns 28 to 31 of every row hold check bytes. AXI requests to them are
+ECC holes (see decode errors below), so only kmc_ecc reads and writes them,
+through the same CAMs and under the same compare.
+
+- A data read whose check bytes are not all valid in the cache inserts an
+  ECC-line read. The data read is not picked before that ECC-line read has
+  been picked, so the fill arrives first. A fill writes only bytes that are
+  not yet valid.
+- An ECC-line read is never forwarded. It waits for an unissued check-byte
+  write-back of the same ECC line to issue.
+- A write's new check bytes do not enter the cache while an older read of the
+  same line is still to be decoded. They wait behind those reads, so each read
+  decodes against the check bytes of the data it read.
+- A cache entry is not evicted while a data read of its lines is queued or in
+  flight, a fill or a deferred check-byte update of it is pending, or a write
+  of its lines is queued with its read-modify-write finished.
+- A write with a partially written 64-bit word inserts a read-modify-write read
+  of its line. That read goes under its own write entry (it neither waits on
+  it nor forwards from it). The entry is not pickable until the read data has
+  been merged and re-encoded. A later merge that writes part of a word the
+  merge has not covered starts another read-modify-write read.
+
+Errors of partial writes are decided per word as follows.
+
+=================================================================  ==========================================
+case                                                               outcome
+=================================================================  ==========================================
+partial write over an uncorrectable word                           word poisoned (written with the two low
+                                                                   check bits inverted), B SLVERR, logged
+word written in full                                               encoded clean, B OKAY
+partial merge into a poisoned word                                 stays poisoned, B SLVERR
+full overwrite of a poisoned word                                  poison cleared
+read forwarded from a poisoned word                                SLVERR on that beat
+read from DRAM of a poisoned or uncorrectable word                 SLVERR on that beat
+=================================================================  ==========================================
+
+In commit order, a write gets B SLVERR exactly when a word it writes in part
+holds uncorrectable or poisoned data just before its commit. A write that
+merges into an entry whose read-modify-write is still outstanding gets its B
+when that read's data has been merged.
+
+Scrub
+~~~~~
+
+The scrubber reads a line as an internal request and writes the corrected data
+back.
+
+- A scrub read is never forwarded. It waits for an unissued write to its line
+  to issue, like a partial hit.
+- The write-back is dropped if any write to the line was inserted after the
+  scrub read entered the read CAM. It is also dropped if the line had an
+  uncorrectable word, which is only logged.
+- A write-back that is kept is not a commit. It writes the data the line
+  already holds, so a read forwarded from it returns that data.
+
+Reserved entries
+~~~~~~~~~~~~~~~~
+
+Each channel reserves four read and four write CAM entries (with their dp
+slots) for kmc_ecc, and the arbiter never counts them. Of these, one read
+entry takes only ECC-line reads and one write entry takes only check-byte
+write-backs. Read-modify-write reads, scrub reads and scrub write-backs share
+the rest, so they can never hold every entry that a fill or a write-back needs.
+
+Decode errors
+~~~~~~~~~~~~~
+
+Decode errors are decided per line. The other lines of a burst are served
+normally, and the response order is unchanged.
+
+=========================================  ===============================  ==============================
+line                                       read                             write
+=========================================  ===============================  ==============================
+within the mapped capacity, not a hole     served                           served
+beyond the mapped capacity                 DECERR on both beats, no access  dropped, not committed
+in an ECC hole (ECC enabled)               DECERR on both beats, no access  dropped, not committed
+=========================================  ===============================  ==============================
+
+A write burst with a dropped line returns DECERR on B. DECERR takes precedence
+over SLVERR when a burst has both.
+
+Ordering models
+~~~~~~~~~~~~~~~
+
+We checked these rules with two Murphi models before the RTL of kmc_cmdq and
+kmc_axi_port was written. ``make model`` builds them with rumur and the C
+compiler (``-O2 -mcx16``), runs each with a limit of five minutes, and writes
+its outputs to ``build/model``. The models check exactly one response per
+request, the read values allowed above, per-ID order, the final contents of
+every line and deadlock freedom (a state that is not finished and has no
+transition to another state). Cover points make sure each scenario reaches the
+meetings it was written for. The runs of an older rule must find their
+counterexample, and the target fails if one does not.
+
+The message model (``model/ordering_msg.m``) has one AXI port with reads and
+writes on ID 0 and a second port that meets it on line 0. Line 0 maps to
+channel 0 and line 1 to channel 1. Each channel has one read entry and two
+write entries, and one FIFO of depth one per port, kind and channel. Port 0
+reads line 0 then line 1 (same ID, split across the channels), writes lines 0
+and 1 in one burst and then beat 1 of line 1. Port 1 reads line 0 and writes
+beat 0 of line 0. A frequency-switch hold can start and end at any point.
+Responses travel as messages, and a message for a request that is not
+outstanding is an error. A run explores 2,941,869 states in about 75 s on
+eight threads of a loaded machine. An earlier version, with the first read a
+two-line burst, ran past five minutes on the loaded machine, so that read now
+covers one line and bursts appear on the write side only. One read entry per
+channel lets the read CAM fill during a hold.
+
+The pipeline model (``model/cam_pipeline.m``) is one channel, cycle by cycle:
+two normal and two reserved entries in each CAM, the dp slots, one
+check-byte cache entry, the PHY return FIFO in command order and the scrub
+state. Each cycle one request or internal request is inserted (internal first:
+check-byte write-back, ECC-line read, read-modify-write read, scrub write-back,
+scrub read), any pickable entry is picked, the previous pick is placed, and
+the PHY may return its oldest read. Merged beats reach the dp slot one cycle
+after the insert. Five scenarios use two data lines and up to four requests
+in any arrival order:
+
+========  ==============================================================  =======  ======
+scenario  requests                                                        states   time
+========  ==============================================================  =======  ======
+1         beat 0 of line 0, read, beat 1 of line 0, read                  1,366    < 1 s
+2         full line 0, read of it, full line 1, read of it                260      < 1 s
+3         ECC, line 0 word 0 uncorrectable, partial word 0 and full       803      < 1 s
+          word 1, read, partial word 0, full word 0
+4         ECC, scrub of line 0, full write of line 0, read                243      < 1 s
+5         ECC, cache holds a dirty foreign ECC line, partial writes to    21,192   4 s
+          lines 0 and 1, scrubs of lines 0 and 1
+========  ==============================================================  =======  ======
+
+The models leave out the row commands, bank timing and refresh (they only
+delay), the direction watermarks and age caps (any pickable entry may be
+picked, which covers every policy), reorder-buffer capacity, IDs of other
+ordering queues, decode errors, and bursts longer than two lines. Byte masks
+are modelled per beat (a write fills a beat or leaves it), with one partial
+word per beat in the ECC scenarios. The pipeline model checks deadlock but not
+livelock, so a schedule that starves an entry forever is not found.
+
+Decisions
+~~~~~~~~~
+
+The architecture leaves these open. The models take them as stated, and the
+RTL must follow them:
+
+- The arbiter grants a write only when a write entry is free, even if the
+  write will merge.
+- Each port has separate read and write FIFOs per channel.
+- The insert compare treats an entry picked in the same cycle as issued, for
+  reads as well as writes.
+- A merge keeps the entry's age and waits and adds no wait on reads. Reads
+  waiting on the entry may return merged data.
+- Read values are judged per beat, as stated above.
+- Merge-pending blocks the pick only. A forwarded beat may be read before or
+  after a merge lands.
+- Forwarded reads keep reading out during a switch hold.
+- Read-modify-write reads go under their own entry. Scrub reads and ECC-line
+  reads are never forwarded and wait for an unissued write of their line.
+- New check bytes wait behind older reads of the line. Cache entries are
+  pinned as listed above.
+- Internal requests are inserted before AXI requests, in the order given for
+  the pipeline model.
+- B SLVERR follows the commit-order rule above, and DECERR takes precedence
+  over SLVERR.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each older rule is kept in ``model/cam_pipeline.m`` as a constant, and each
+counterexample is a top-level test. Line A and line B are two lines of one
+channel. Where requests must queue before anything issues, the test holds the
+channel with a frequency switch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - older rule
+     - trace
+     - test and expected outcome
+   * - Pick leaves the pick set only when placed (``OLD_PICK``)
+     - Port 0 writes beat 0 of A on an idle channel. Next cycle a read of A
+       arrives and the write is picked. The cycle after, a write of beat 1 of
+       A arrives and the same entry is picked again.
+     - Same order on an idle channel at minimum timings. One WR per write on
+       the PHY. The read returns beat 0 of the first write and the old beat 1.
+       A ends with both writes.
+   * - No merge-pending, and a merge into an entry picked in the same cycle
+       (``OLD_MERGE``)
+     - Port 0 writes beat 0 of A. Next cycle port 1 writes beat 1 of A while
+       the first write is picked. The merge lands after the slot was sent.
+     - Same order at the smallest write latency. Two WRs to A, both B OKAY,
+       and a read of A returns both beats.
+   * - Merge adds a wait on older queued reads (``NAIVE_MERGE_WAIT``)
+     - During a switch hold port 0 writes beat 0 of A, port 1 reads A (waits
+       on that write), port 2 writes beat 1 of A (merges). The entry waits
+       for the read and the read waits for the entry.
+     - Same order during a hold, then resume. No hang. One WR with both
+       beats. The read returns beat 0 of the first write, and beat 1 either
+       old or from the second write.
+   * - Forwarded read does not hold its write entry (``OLD_FORWARD``)
+     - Port 0 writes A and reads it back while the write is picked (read goes
+       to DRAM). It writes B and reads B (forwarded). The write to B is
+       picked and freed while the read of A's PHY data has the return path.
+     - Port 0 streams reads and re-reads lines it has just written, with the
+       write CAM above its high watermark. Every forwarded read returns its
+       own line's data, OKAY. No WR issues before its forwarded beats are out.
+   * - Data read may overtake its ECC-line read (``OLD_FILL_ORDER``)
+     - ECC on, cache cold. Port 0 writes a partial word 0 and a full word 1
+       of A (word 0 of A has a double-bit error). The read-modify-write read
+       is picked before the ECC-line read and its data returns first.
+     - Same case. The ECC-line read issues first. Word 0 is poisoned, B is
+       SLVERR and logged. A later read of A returns SLVERR on beat 0 and the
+       written data on beat 1, both forwarded and from DRAM.
+   * - Check bytes enter the cache when the write is placed
+       (``OLD_CHECK_UPDATE``)
+     - ECC on. A write of A is issued, a read of A issues after it, then a
+       partial write of A finishes its read-modify-write and issues while the
+       read's data is still in flight. The read decodes with the new check
+       bytes.
+     - Same order with the second write's WR placed inside the first read's
+       latency. The read returns the first write's data with OKAY and no
+       error is logged.
+   * - Scrub drop window opens when the scrub read issues
+       (``OLD_SCRUB_DROP``)
+     - Scrub of A queues its read. A full write of A is inserted, and the
+       scrub read is picked in the same cycle. A read of A forwards from the
+       write. The scrub write-back is kept and merges over the write.
+     - Scrubber at its highest rate on A, with a full write to A timed
+       between the scrub read's insert and issue, then a read of A. The
+       write-back is dropped, the read returns the write's data and A ends
+       with it.
+   * - Reserved entries shared by every internal request
+       (``SHARED_RESERVE``)
+     - ECC on, cache holds a dirty line of another row. Scrubs of A and B and
+       partial writes to A and B. The scrub read of B (waiting on the write
+       to B) and the read-modify-write read of B (waiting for its fill) hold
+       both reserved read entries, so the fill of B is never inserted.
+     - Cache full of dirty lines of other rows, scrubber at its highest rate,
+       and partial writes to as many distinct lines as there are reserved
+       entries. No hang, all B responses OKAY, data matches.
