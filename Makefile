@@ -24,7 +24,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --top kmc_$* -f rtl/kmc_$*.f; \
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --unroll-limit=1000000 --top kmc_$* -f rtl/kmc_$*.f; \
 	  hierarchy -check -top kmc_$*; proc; flatten; opt_clean; \
 	  check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr"
 

@@ -28,16 +28,19 @@ keep no order between reads and writes.
 =====================================================  ==========================================================
 request meets, at insert                               outcome
 =====================================================  ==========================================================
-read, unissued write with every byte valid             Forwarded. The read takes a read entry and holds the write
-                                                       entry (not pickable, not freed) until both beats have been
+read, unissued write with every byte valid and no      Forwarded. The read takes a read entry and holds the write
+merge pending                                          entry (not pickable, not freed) until both beats have been
                                                        read from the dp slot. Forwarded beats use return cycles
                                                        that PHY data leaves free.
-read, unissued write with some bytes missing, or with  Waits until that write has issued, then reads DRAM.
-its read-modify-write not finished
+read, unissued write with some bytes missing, with a   Waits until that write has issued, then reads DRAM.
+merge pending, or with its read-modify-write not
+finished
 read, no unissued write                                Reads DRAM.
-write, unissued write                                  Merges its bytes into that entry and sets merge-pending. The
+write, unissued write without forwarded reads          Merges its bytes into that entry and sets merge-pending. The
                                                        entry keeps its age and its waits. A merge adds no wait on
                                                        reads.
+write, unissued write held by forwarded reads          Takes a new entry, which is not issued before the held
+                                                       entry has issued. A later read uses the youngest entry.
 write, no unissued write                               Takes a new entry. It is not issued until every read of the
                                                        line that was queued at its insert has issued.
 write, write picked in this cycle or earlier           Takes a new entry, as above.
@@ -45,10 +48,10 @@ write, write picked in this cycle or earlier           Takes a new entry, as abo
 
 The values a read may return follow from this table. A read inserted after
 ``k`` commits to its line returns image ``k`` in each beat. The only exception
-is a read that forwards from, or waits on, an entry into which later writes
-merge: a beat of it may return any image from ``k`` up to the last merge into
-that entry before the beat was read (forward) or before the entry issued
-(wait). The two beats of one line are judged separately, so with merges they
+is a read that waits on an entry into which later writes merge: a beat of it
+may return any image from ``k`` up to the last merge into that entry before
+the entry issued. A forwarded read returns image ``k``, because no write
+merges into an entry that forwarded reads hold. The two beats of one line are judged separately, so with merges they
 can come from different images. A testbench must accept exactly this range
 and no other value. In particular a read never sees a write that took a new
 entry after the read was inserted, because that write waits for the read.
@@ -248,15 +251,19 @@ RTL must follow them:
 - A merge keeps the entry's age and waits and adds no wait on reads. Reads
   waiting on the entry may return merged data.
 - Read values are judged per beat, as stated above.
-- Merge-pending blocks the pick only. A forwarded beat may be read before or
-  after a merge lands.
+- Merge-pending blocks the pick. The models also let a write merge into an
+  entry held by forwarded reads, and a read forward from a merge-pending
+  entry. The command queue is stricter on both: such a read waits for the
+  entry to issue, and such a write takes a new entry ordered behind the held
+  one. Its outcomes are a subset of the modelled ones.
 - Forwarded reads keep reading out during a switch hold.
 - Read-modify-write reads go under their own entry. Scrub reads and ECC-line
   reads are never forwarded and wait for an unissued write of their line.
 - New check bytes wait behind older reads of the line. Cache entries are
   pinned as listed above.
 - Internal requests are inserted before AXI requests, in the order given for
-  the pipeline model.
+  the pipeline model. The command queue as built gives the AXI grant priority
+  over its internal insert port. This must be revisited with inline ECC.
 - B SLVERR follows the commit-order rule above, and DECERR takes precedence
   over SLVERR.
 

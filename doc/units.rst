@@ -72,7 +72,19 @@ is visible to the scheduler from G + 1.
   ``bank_row`` at insert and updated by every ACT, PRE, PREA and REFAB on
   the scheduler's row pick register. ``*q_capped`` is high once the entry
   has waited its age cap. ``bank_busy`` has a bit per bank with any
-  occupied entry.
+  occupied entry, and an issued write stays occupied until ``wr_done``.
+* Age-cap counters tick every 16 cycles, so an entry is capped between cap
+  and cap + 33 cycles after its insert.
+* A granted write takes a write credit in G even when it merges, and
+  ``wr_free`` returns it in G + 1 once the merge is confirmed.
+* A grant always wins over the internal insert port. ``int_ready`` is high
+  only in a cycle without a grant in the grant register and with a reserved
+  entry of the right kind free. Internal writes never merge and never take
+  merges.
+
+The arbiter forces the write bit of ``grant_req`` to the FIFO kind and
+clears its urgent bit when the port's urgent_en is low. Token buckets are
+floored at minus one line per channel.
 
 Scheduler to bank
 -----------------

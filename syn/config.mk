@@ -7,6 +7,7 @@ export SDC_FILE            = $(KMC_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+export SYNTH_SLANG_ARGS    = --unroll-limit=1000000
 export ADDER_MAP_FILE      =
 export SYNTH_HIERARCHICAL  = 1
 

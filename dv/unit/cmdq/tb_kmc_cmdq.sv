@@ -1,0 +1,1027 @@
+`include "kmc_defs.vh"
+
+module tb_kmc_cmdq #(
+    parameter ECC_PRESENT = 1
+);
+
+  localparam RDQ = `KMC_RDQ_DEPTH;
+  localparam WRQ = `KMC_WRQ_DEPTH;
+  localparam RI = `KMC_RDQ_IDX_W;
+  localparam WI = `KMC_WRQ_IDX_W;
+  localparam NB = `KMC_RANKS * `KMC_BANKS;
+  localparam ROW_W = `KMC_ROW_W;
+  localparam RES = ECC_PRESENT ? `KMC_ECC_RESERVED : 0;
+  localparam RD_OPEN = RDQ - RES;
+  localparam WR_OPEN = WRQ - RES;
+  localparam NL = 32;  // lines in play
+  localparam RD_CAP = 40;
+  localparam WR_CAP = 72;
+  localparam CAP_SLACK = 34;
+  localparam WATCHDOG = 3000;
+
+  typedef logic [511:0] line_data_t;
+  typedef logic [63:0] line_mask_t;
+
+  // DUT SIGNALS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic grant_valid;
+  logic [`KMC_PORT_W-1:0] grant_port;
+  logic [`KMC_REQ_W-1:0] grant_req;
+  logic int_valid;
+  logic [`KMC_REQ_W-1:0] int_req;
+  logic int_ready;
+  logic [RI:0] rd_free;
+  logic [WI:0] wr_free;
+  logic [15:0] rd_age_cap;
+  logic [15:0] wr_age_cap;
+  logic wdone_valid;
+  logic [`KMC_PORT_W-1:0] wdone_port;
+  logic [`KMC_TAG_W-1:0] wdone_tag;
+  logic [`KMC_RESP_W-1:0] wdone_resp;
+  logic [RDQ-1:0] rdq_valid, rdq_ready, rdq_hit, rdq_urgent, rdq_capped;
+  logic [RDQ*`KMC_RANK_W-1:0] rdq_rank;
+  logic [RDQ*`KMC_BANK_W-1:0] rdq_bank;
+  logic [RDQ*ROW_W-1:0] rdq_row;
+  logic [RDQ*`KMC_LCOL_W-1:0] rdq_lcol;
+  logic [RDQ*`KMC_CTAG_W-1:0] rdq_ctag;
+  logic [RDQ*RDQ-1:0] rdq_older;
+  logic [WRQ-1:0] wrq_valid, wrq_ready, wrq_hit, wrq_urgent, wrq_capped;
+  logic [WRQ*`KMC_RANK_W-1:0] wrq_rank;
+  logic [WRQ*`KMC_BANK_W-1:0] wrq_bank;
+  logic [WRQ*ROW_W-1:0] wrq_row;
+  logic [WRQ*`KMC_LCOL_W-1:0] wrq_lcol;
+  logic [WRQ*WRQ-1:0] wrq_older;
+  logic [RI:0] rdq_count;
+  logic [WI:0] wrq_count;
+  logic rd_wait_wr, wr_wait_rd;
+  logic [NB-1:0] bank_busy;
+  logic col_pick_valid, col_pick_write;
+  logic [RI-1:0] col_pick_index;
+  logic row_cmd_valid;
+  logic [`KMC_CMD_W-1:0] row_cmd_type;
+  logic [`KMC_RANK_W-1:0] row_cmd_rank;
+  logic [`KMC_BANK_W-1:0] row_cmd_bank;
+  logic [ROW_W-1:0] row_cmd_row;
+  logic [NB-1:0] bank_open;
+  logic [NB*ROW_W-1:0] bank_row;
+  logic wbuf_valid, wbuf_merge;
+  logic [WI-1:0] wbuf_slot;
+  logic merge_done_valid, wr_done_valid, fwd_done_valid;
+  logic [WI-1:0] merge_done_slot, wr_done_slot, fwd_done_slot;
+  logic fwd_valid;
+  logic [WI-1:0] fwd_slot;
+  logic [RI-1:0] fwd_entry, fwd_done_entry;
+  logic [`KMC_CTAG_W-1:0] fwd_ctag;
+
+  kmc_cmdq #(
+      .NUM_PORTS  (4),
+      .ECC_PRESENT(ECC_PRESENT)
+  ) dut (
+      .*
+  );
+
+  always #5 clk = ~clk;
+
+  // TEST STATUS
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  int forwards_seen = 0;
+  int merges_seen = 0;
+  int races_seen = 0;
+  int waits_seen = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
+  endtask
+
+  `define CHECK(cond, what) \
+    begin \
+        checks++; \
+        if (!(cond)) fail(what); \
+    end
+
+  // LINES
+  function automatic logic [`KMC_RANK_W-1:0] line_rank(int n);
+    return n[0];
+  endfunction
+  function automatic logic [`KMC_BANK_W-1:0] line_bank(int n);
+    return {2'b00, n[2:1]};
+  endfunction
+  function automatic logic [ROW_W-1:0] line_row(int n);
+    return {{(ROW_W - 1) {1'b0}}, n[3]};
+  endfunction
+  function automatic logic [`KMC_LCOL_W-1:0] line_lcol(int n);
+    return {4'b0, n[4]};
+  endfunction
+  function automatic int rb_of(int n);
+    return {line_rank(n), line_bank(n)};
+  endfunction
+
+  function automatic line_data_t apply_bytes(line_data_t old, line_data_t data, line_mask_t mask);
+    line_data_t result = old;
+    for (int b = 0; b < 64; b++) if (mask[b]) result[b*8+:8] = data[b*8+:8];
+    return result;
+  endfunction
+
+  function automatic logic [`KMC_REQ_W-1:0] make_req(bit write, int n, line_mask_t mask, int tag,
+                                                     bit urgent);
+    logic [`KMC_REQ_W-1:0] req = '0;
+    req[`KMC_REQ_WRITE] = write;
+    req[`KMC_REQ_RANK] = line_rank(n);
+    req[`KMC_REQ_BANK] = line_bank(n);
+    req[`KMC_REQ_ROW] = line_row(n);
+    req[`KMC_REQ_LCOL] = line_lcol(n);
+    req[`KMC_REQ_TAG] = tag[`KMC_TAG_W-1:0];
+    req[`KMC_REQ_URGENT] = urgent;
+    req[`KMC_REQ_MASK] = write ? mask : '0;
+    return req;
+  endfunction
+
+  function automatic int line_of_fields(logic rank, logic [3:0] bank, logic [ROW_W-1:0] row,
+                                        logic [4:0] lcol);
+    if (bank[3:2] != 0 || row[ROW_W-1:1] != 0 || lcol[4:1] != 0) return -1;
+    return {lcol[0], row[0], bank[1:0], rank};
+  endfunction
+
+  function automatic int line_of_req(logic [`KMC_REQ_W-1:0] req);
+    return line_of_fields(req[`KMC_REQ_RANK], req[`KMC_REQ_BANK], req[`KMC_REQ_ROW],
+                          req[`KMC_REQ_LCOL]);
+  endfunction
+
+  // REFERENCE OF LINE CONTENTS
+  // Every write insert makes a new version of its line. A read returns the
+  // version of its insert, or a later one made only by merges.
+  line_data_t versions[NL][$];
+  bit version_merged[NL][$];
+  line_data_t memory[NL];
+
+  // Write data of the inserts, by insert cycle
+  typedef struct {
+    bit valid;
+    bit write;
+    bit internal;
+    int line;
+    line_data_t data;
+    line_mask_t mask;
+    int version;
+    int port;
+    int tag;
+    longint when;
+  } insert_t;
+
+  insert_t ins_now, ins_last, ins_prev;
+
+  // Entry records
+  typedef struct {
+    bit active;
+    int line;
+    int version;
+    bit fwd;
+    bit internal;
+    longint born;
+    logic [`KMC_CTAG_W-1:0] ctag;
+    longint free_at;
+  } read_rec_t;
+
+  typedef struct {
+    bit active;
+    int line;
+    bit internal;
+    longint born;
+    bit issued;
+    bit written;
+    int merges;
+    int holds;
+    longint free_at;
+  } write_rec_t;
+
+  read_rec_t rd_rec[RDQ];
+  write_rec_t wr_rec[WRQ];
+  line_data_t slot_data[WRQ];
+  line_mask_t slot_mask[WRQ];
+  bit pending_new_valid[WRQ];
+  insert_t pending_new[WRQ];
+  longint pending_new_by[WRQ];
+  int last_rd_entry;
+  int last_wr_slot;
+  int last_wbuf_merge;
+
+  // Forwarded reads awaiting fwd_done
+  line_data_t fwd_snapshot[RDQ];
+  int fwd_source[RDQ];
+
+  // DATAPATH EVENT QUEUES
+  typedef struct {
+    longint when;
+    int slot;
+    int entry;
+  } dp_event_t;
+  dp_event_t merge_q[$];
+  dp_event_t wrdone_q[$];
+  dp_event_t fwd_q[$];
+  int dp_delay_max = 6;
+
+  // STIMULUS CONTROL
+  bit random_grants = 0;
+  bit random_picks = 0;
+  bit random_rows = 0;
+  bit random_internal = 0;
+  bit hold_write_picks = 0;
+  int grant_percent = 70;
+  int write_percent = 40;
+  int full_percent = 50;
+  // Directed requests are posted by sequence number and taken at the next edge
+  int dir_grant_seq = 0;
+  int dir_grant_taken = 0;
+  logic [`KMC_REQ_W-1:0] dir_req;
+  logic [`KMC_PORT_W-1:0] dir_port;
+  int dir_pick_seq = 0;
+  int dir_pick_taken = 0;
+  bit dir_pick_write;
+  int dir_pick_index;
+  bit dir_internal = 0;
+  bit dir_int_valid = 0;
+  logic [`KMC_REQ_W-1:0] dir_int_req;
+  bit do_reset = 0;
+  longint last_progress = 0;
+
+  // BANK MODEL
+  // Row commands are applied at the end of their cycle, so bank_open covers
+  // every command placed before the current one.
+  task automatic bank_apply();
+    int rb;
+    if (!row_cmd_valid) return;
+    rb = {row_cmd_rank, row_cmd_bank};
+    case (row_cmd_type)
+      `KMC_CMD_ACT: begin
+        bank_open[rb] <= 1'b1;
+        bank_row[rb*ROW_W+:ROW_W] <= row_cmd_row;
+      end
+      `KMC_CMD_PRE, `KMC_CMD_REFPB: bank_open[rb] <= 1'b0;
+      `KMC_CMD_REFP2B: begin
+        bank_open[rb]   <= 1'b0;
+        bank_open[rb+8] <= 1'b0;
+      end
+      `KMC_CMD_PREA, `KMC_CMD_REFAB, `KMC_CMD_SRE:
+      for (int b = 0; b < `KMC_BANKS; b++) bank_open[row_cmd_rank*`KMC_BANKS+b] <= 1'b0;
+      default: ;
+    endcase
+  endtask
+
+  task automatic random_row_cmd();
+    int rank = $urandom_range(0, 1);
+    int bank = $urandom_range(0, 3);
+    int rb = rank * `KMC_BANKS + bank;
+    int kind = $urandom_range(0, 99);
+    row_cmd_valid <= 1'b0;
+    if (!random_rows || $urandom_range(0, 99) >= 30) return;
+    row_cmd_rank  <= rank[0];
+    row_cmd_bank  <= bank[3:0];
+    row_cmd_row   <= $urandom_range(0, 2);
+    row_cmd_valid <= 1'b1;
+    if (kind < 45) row_cmd_type <= bank_open[rb] ? `KMC_CMD_PRE : `KMC_CMD_ACT;
+    else if (kind < 75) row_cmd_type <= bank_open[rb] ? `KMC_CMD_PRE : `KMC_CMD_REFPB;
+    else if (kind < 85) row_cmd_type <= `KMC_CMD_PREA;
+    else if (kind < 90) row_cmd_type <= `KMC_CMD_REFP2B;
+    else if (kind < 95) row_cmd_type <= `KMC_CMD_REFAB;
+    else if (kind < 97) row_cmd_type <= `KMC_CMD_SRE;
+    else row_cmd_type <= `KMC_CMD_MRW;
+  endtask
+
+  // READ DATA CHECK
+  task automatic check_read_data(int entry, line_data_t data, string how);
+    int n = rd_rec[entry].line;
+    int v0 = rd_rec[entry].version;
+    bit ok = 0;
+    for (int k = v0; k < versions[n].size(); k++) begin
+      if (k > v0 && !version_merged[n][k]) break;
+      if (versions[n][k] == data) begin
+        ok = 1;
+        break;
+      end
+    end
+    `CHECK(ok, $sformatf(
+           "%s read entry %0d line %0d returned data that is not version %0d or a later merge",
+           how,
+           entry,
+           n,
+           v0));
+  endtask
+
+  // RESET OF THE MODELS
+  task automatic models_reset();
+    for (int n = 0; n < NL; n++) begin
+      versions[n].delete();
+      version_merged[n].delete();
+      versions[n].push_back(memory[n]);
+      version_merged[n].push_back(1'b0);
+    end
+    foreach (rd_rec[i]) rd_rec[i] = '{default: 0};
+    foreach (wr_rec[i]) wr_rec[i] = '{default: 0};
+    foreach (pending_new_valid[i]) pending_new_valid[i] = 0;
+    merge_q.delete();
+    wrdone_q.delete();
+    fwd_q.delete();
+    ins_now  = '{default: 0};
+    ins_last = '{default: 0};
+    ins_prev = '{default: 0};
+    grant_valid <= 1'b0;
+    int_valid <= 1'b0;
+    col_pick_valid <= 1'b0;
+    row_cmd_valid <= 1'b0;
+    merge_done_valid <= 1'b0;
+    wr_done_valid <= 1'b0;
+    fwd_done_valid <= 1'b0;
+    bank_open <= '0;
+  endtask
+
+  function automatic int pop_due(ref dp_event_t q[$]);
+    for (int i = 0; i < q.size(); i++) begin
+      if (q[i].when <= cycle) begin
+        pop_due = i;
+        return pop_due;
+      end
+    end
+    return -1;
+  endfunction
+
+  // MAIN LOOP
+  logic [RDQ-1:0] rdq_valid_last;
+  logic [WRQ-1:0] wrq_valid_last;
+  bit grant_write_last;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      rdq_valid_last <= '0;
+      wrq_valid_last <= '0;
+      grant_write_last = 0;
+    end else begin
+      step();
+    end
+    if (do_reset) begin
+      rst_n <= 1'b0;
+      models_reset();
+    end else begin
+      rst_n <= 1'b1;
+    end
+    drive_next();
+  end
+
+  task automatic step();
+    int s;
+    int e;
+    int n;
+    int idx;
+    bit int_fire;
+    logic [RDQ-1:0] rd_new;
+    logic [WRQ-1:0] wr_new;
+    int new_count;
+
+    // INSERT OF THIS CYCLE
+    ins_prev = ins_last;
+    ins_last = ins_now;
+    ins_now  = '{default: 0};
+    int_fire = int_valid & int_ready;
+    `CHECK(!(int_ready && grant_valid), "int_ready with a grant in the register");
+    if (grant_valid || int_fire) begin
+      logic [`KMC_REQ_W-1:0] req = grant_valid ? grant_req : int_req;
+      ins_now.valid = 1;
+      ins_now.write = req[`KMC_REQ_WRITE];
+      ins_now.internal = !grant_valid;
+      ins_now.line = line_of_req(req);
+      ins_now.mask = req[`KMC_REQ_MASK];
+      ins_now.port = grant_valid ? grant_port : 0;
+      ins_now.tag = req[`KMC_REQ_TAG];
+      ins_now.when = cycle;
+      n = ins_now.line;
+      if (ins_now.write) begin
+        ins_now.data = {16{$urandom()}};
+        versions[n].push_back(apply_bytes(versions[n][$], ins_now.data, ins_now.mask));
+        version_merged[n].push_back(1'b0);
+        ins_now.version = versions[n].size() - 1;
+        `CHECK(!(grant_valid && grant_write_last), "write grants in consecutive cycles");
+      end else begin
+        ins_now.version = versions[n].size() - 1;
+      end
+      last_progress = cycle;
+    end
+    grant_write_last = grant_valid && grant_req[`KMC_REQ_WRITE];
+
+    // COLUMN PICK OF THIS CYCLE
+    if (col_pick_valid && col_pick_write) begin
+      s = col_pick_index;
+      `CHECK(wr_rec[s].active && !wr_rec[s].issued, $sformatf("write pick of slot %0d not queued", s
+             ));
+      `CHECK(wr_rec[s].merges == 0, $sformatf("write slot %0d picked with a merge pending", s));
+      `CHECK(wr_rec[s].holds == 0, $sformatf("write slot %0d picked with forward holds", s));
+      wr_rec[s].issued = 1;
+      n = wr_rec[s].line;
+      memory[n] = apply_bytes(memory[n], slot_data[s], slot_mask[s]);
+      wrdone_q.push_back('{cycle + $urandom_range(2, dp_delay_max + 2), s, 0});
+      last_progress = cycle;
+    end
+    if (col_pick_valid && !col_pick_write) begin
+      e = col_pick_index;
+      `CHECK(rd_rec[e].active && !rd_rec[e].fwd, $sformatf("read pick of entry %0d not queued", e));
+      if (rd_rec[e].active) check_read_data(e, memory[rd_rec[e].line], "picked");
+      rd_rec[e].free_at = cycle + 1;
+      last_progress = cycle;
+    end
+
+    // DATAPATH EVENTS OF THIS CYCLE
+    if (merge_done_valid) begin
+      s = merge_done_slot;
+      wr_rec[s].merges--;
+    end
+    if (wr_done_valid) begin
+      s = wr_done_slot;
+      wr_rec[s].written = 1;
+      if (wr_rec[s].holds == 0) wr_rec[s].free_at = cycle + 1;
+    end
+    if (fwd_done_valid) begin
+      e = fwd_done_entry;
+      s = fwd_done_slot;
+      `CHECK(rd_rec[e].active && rd_rec[e].fwd && fwd_source[e] == s,
+             "fwd_done for an entry not forwarding");
+      `CHECK(slot_data[s] == fwd_snapshot[e], $sformatf("slot %0d changed under a forward", s));
+      check_read_data(e, fwd_snapshot[e], "forwarded");
+      rd_rec[e].free_at = cycle + 1;
+      wr_rec[s].holds--;
+      if (wr_rec[s].written && wr_rec[s].holds == 0) wr_rec[s].free_at = cycle + 1;
+      last_progress = cycle;
+    end
+
+    // NEW ENTRIES FROM THE LAST INSERTS
+    rd_new = rdq_valid & ~rdq_valid_last;
+    wr_new = wrq_valid & ~wrq_valid_last;
+    new_count = 0;
+    for (e = 0; e < RDQ; e++) begin
+      if (rd_new[e]) begin
+        new_count++;
+        `CHECK(ins_last.valid && !ins_last.write, $sformatf(
+               "read entry %0d appeared without an insert", e));
+        `CHECK(ins_last.internal == (e >= RD_OPEN), $sformatf("read entry %0d in the wrong range", e
+               ));
+        `CHECK(!rd_rec[e].active, $sformatf("read entry %0d allocated twice", e));
+        rd_rec[e] = '{
+            1,
+            ins_last.line,
+            ins_last.version,
+            0,
+            ins_last.internal,
+            ins_last.when,
+            {ins_last.port[`KMC_PORT_W-1:0], ins_last.tag[`KMC_TAG_W-1:0]},
+            0
+        };
+        last_rd_entry = e;
+        `CHECK(rdq_ctag[e*`KMC_CTAG_W+:`KMC_CTAG_W] == rd_rec[e].ctag, "read ctag");
+        `CHECK(line_of_fields(
+               rdq_rank[e], rdq_bank[e*4+:4], rdq_row[e*ROW_W+:ROW_W], rdq_lcol[e*5+:5]
+               ) == ins_last.line, "read entry fields");
+      end
+    end
+    `CHECK(new_count == (ins_last.valid && !ins_last.write), "one read entry per read insert");
+
+    // First beat of a granted write names its slot
+    if (ins_last.valid && ins_last.write && !ins_last.internal) begin
+      `CHECK(wbuf_valid, "wbuf_valid missing in G + 1");
+      `CHECK(
+          wdone_valid && wdone_port == ins_last.port[`KMC_PORT_W-1:0] &&
+                  wdone_tag == ins_last.tag[`KMC_TAG_W-1:0] && wdone_resp == `KMC_RESP_OKAY,
+          "wdone in G + 1");
+      s = wbuf_slot;
+      last_wr_slot = s;
+      last_wbuf_merge = wbuf_merge;
+      n = ins_last.line;
+      if (wbuf_merge) begin
+        merges_seen++;
+        `CHECK(wr_rec[s].active && !wr_rec[s].issued && wr_rec[s].line == n, $sformatf(
+               "merge into slot %0d that is not an unissued write of the line", s));
+        `CHECK(wr_rec[s].holds == 0, "merge into a write with forward holds");
+        `CHECK(!(col_pick_valid && col_pick_write && col_pick_index == s),
+               "merge into an entry picked now");
+        slot_data[s] = apply_bytes(slot_data[s], ins_last.data, ins_last.mask);
+        slot_mask[s] = slot_mask[s] | ins_last.mask;
+        wr_rec[s].merges++;
+        merge_q.push_back('{cycle + 1 + $urandom_range(1, dp_delay_max), s, 0});
+        version_merged[n][ins_last.version] = 1'b1;
+      end else begin
+        if (ins_last.valid && wr_rec[s].active) fail($sformatf("new write in busy slot %0d", s));
+        pending_new_valid[s] = 1;
+        pending_new[s] = ins_last;
+        pending_new_by[s] = cycle + 1;
+        if (col_pick_valid && col_pick_write && wr_rec[col_pick_index[WI-1:0]].line == n)
+          races_seen++;
+      end
+    end else if (ins_prev.valid && ins_prev.write && !ins_prev.internal) begin
+      `CHECK(wbuf_valid && wbuf_slot == last_wr_slot && wbuf_merge == last_wbuf_merge,
+             "wbuf in G + 2");
+    end else begin
+      `CHECK(!wbuf_valid && !wdone_valid, "wbuf or wdone without a write");
+    end
+
+    new_count = 0;
+    for (s = 0; s < WRQ; s++) begin
+      if (wr_new[s]) begin
+        insert_t w;
+        new_count++;
+        `CHECK(!wr_rec[s].active, $sformatf("write slot %0d allocated twice", s));
+        if (pending_new_valid[s]) begin
+          w = pending_new[s];
+          pending_new_valid[s] = 0;
+        end else begin
+          `CHECK(ins_last.valid && ins_last.write && ins_last.internal && s >= WR_OPEN, $sformatf(
+                 "write slot %0d appeared without an insert", s));
+          w = ins_last;
+        end
+        wr_rec[s] = '{1, w.line, w.internal, cycle - 1, 0, 0, 0, 0, 0};
+        slot_data[s] = w.data;
+        slot_mask[s] = w.mask;
+        `CHECK(line_of_fields(
+               wrq_rank[s], wrq_bank[s*4+:4], wrq_row[s*ROW_W+:ROW_W], wrq_lcol[s*5+:5]) == w.line,
+               "write entry fields");
+      end
+    end
+    for (s = 0; s < WRQ; s++) begin
+      if (pending_new_valid[s] && pending_new_by[s] < cycle)
+        fail($sformatf("slot %0d never allocated", s));
+    end
+
+    // Forward of the read inserted last cycle
+    if (fwd_valid) begin
+      e = fwd_entry;
+      s = fwd_slot;
+      forwards_seen++;
+      `CHECK(rd_rec[e].active && rd_rec[e].born == cycle - 1, "fwd_entry is not the new read");
+      `CHECK(fwd_ctag == rd_rec[e].ctag, "fwd_ctag");
+      `CHECK(
+          wr_rec[s].active && wr_rec[s].line == rd_rec[e].line && &slot_mask[s] && wr_rec[s].merges == 0,
+          $sformatf("forward from slot %0d that is not a complete write of the line", s));
+      rd_rec[e].fwd   = 1;
+      fwd_source[e]   = s;
+      fwd_snapshot[e] = slot_data[s];
+      wr_rec[s].holds++;
+      fwd_q.push_back('{cycle + $urandom_range(1, dp_delay_max + 2), s, e});
+    end
+
+    // FREES
+    for (e = 0; e < RDQ; e++) begin
+      if (rd_rec[e].active && rd_rec[e].free_at != 0 && rd_rec[e].free_at <= cycle) begin
+        rd_rec[e].active  = 0;
+        rd_rec[e].free_at = 0;
+      end
+    end
+    for (s = 0; s < WRQ; s++) begin
+      if (wr_rec[s].active && wr_rec[s].free_at != 0 && wr_rec[s].free_at <= cycle) begin
+        wr_rec[s] = '{default: 0};
+      end
+    end
+
+    // STATE CHECKS
+    for (e = 0; e < RDQ; e++) begin
+      `CHECK(rdq_valid[e] == rd_rec[e].active, $sformatf("rdq_valid[%0d]", e));
+      if (rd_rec[e].active) begin
+        n = rd_rec[e].line;
+        `CHECK(rdq_hit[e] == (bank_open[rb_of(n)] && bank_row[rb_of(n)*ROW_W+:ROW_W] == line_row(n
+               )), $sformatf("rdq_hit[%0d]", e));
+        if (rd_rec[e].fwd) `CHECK(!rdq_ready[e], "forwarding read is ready");
+        if (cycle - rd_rec[e].born <= RD_CAP) `CHECK(!rdq_capped[e], "read capped early");
+        if (cycle - rd_rec[e].born > RD_CAP + CAP_SLACK) `CHECK(rdq_capped[e], "read not capped");
+        for (int j = 0; j < RDQ; j++) begin
+          if (j != e && rd_rec[j].active) begin
+            `CHECK(rdq_older[e*RDQ+j] == (rd_rec[j].born < rd_rec[e].born), "read age matrix");
+          end
+        end
+      end
+    end
+    for (s = 0; s < WRQ; s++) begin
+      `CHECK(wrq_valid[s] == wr_rec[s].active, $sformatf("wrq_valid[%0d]", s));
+      if (wr_rec[s].active) begin
+        n = wr_rec[s].line;
+        `CHECK(wrq_hit[s] == (bank_open[rb_of(n)] && bank_row[rb_of(n)*ROW_W+:ROW_W] == line_row(n
+               )), $sformatf("wrq_hit[%0d]", s));
+        if (wr_rec[s].issued || wr_rec[s].merges != 0 || wr_rec[s].holds != 0) begin
+          `CHECK(!wrq_ready[s] || (col_pick_valid && col_pick_write && col_pick_index == s),
+                 $sformatf("write slot %0d ready while issued, merging or held", s));
+        end
+        if (cycle - wr_rec[s].born <= WR_CAP) `CHECK(!wrq_capped[s], "write capped early");
+        if (cycle - wr_rec[s].born > WR_CAP + CAP_SLACK) `CHECK(wrq_capped[s], "write not capped");
+        for (int j = 0; j < WRQ; j++) begin
+          if (j != s && wr_rec[j].active) begin
+            `CHECK(wrq_older[s*WRQ+j] == (wr_rec[j].born < wr_rec[s].born), "write age matrix");
+          end
+        end
+      end
+    end
+    `CHECK(rdq_count == $countones(rdq_valid) && wrq_count == $countones(wrq_valid),
+           "occupancy counts");
+    `CHECK(rd_free == RD_OPEN - $countones(rdq_valid[RD_OPEN-1:0]), "rd_free");
+    // A merge holds its credit until the pick check of G + 1
+    `CHECK(wr_free == WR_OPEN - $countones(wrq_valid[WR_OPEN-1:0]
+           ) - ((ins_last.valid && ins_last.write && !ins_last.internal && !wr_new[wbuf_slot]) ? 1 :
+                0),
+           "wr_free");
+    begin
+      logic [NB-1:0] busy = '0;
+      for (e = 0; e < RDQ; e++) if (rd_rec[e].active) busy[rb_of(rd_rec[e].line)] = 1'b1;
+      for (s = 0; s < WRQ; s++) if (wr_rec[s].active) busy[rb_of(wr_rec[s].line)] = 1'b1;
+      `CHECK(bank_busy == busy, "bank_busy");
+    end
+
+    if (rdq_count == 0 && wrq_count == 0) last_progress = cycle;
+    if (cycle - last_progress > WATCHDOG)
+      $fatal(1, "TEST FAILED: no progress for %0d cycles", WATCHDOG);
+
+    rdq_valid_last <= rdq_valid;
+    wrq_valid_last <= wrq_valid;
+    bank_apply();
+  endtask
+
+  // NEXT-CYCLE INPUTS
+  task automatic drive_next();
+    int idx;
+    int candidates[$];
+    bit grant_read_now = grant_valid && !grant_req[`KMC_REQ_WRITE];
+    bit grant_write_now = grant_valid && grant_req[`KMC_REQ_WRITE];
+
+    // Grants
+    grant_valid <= 1'b0;
+    if (dir_grant_seq != dir_grant_taken) begin
+      grant_valid <= 1'b1;
+      grant_req   <= dir_req;
+      grant_port  <= dir_port;
+      dir_grant_taken = dir_grant_seq;
+    end else if (rst_n && !do_reset && random_grants && $urandom_range(0, 99) < grant_percent) begin
+      bit write = $urandom_range(0, 99) < write_percent;
+      bit rd_ok = rd_free > (grant_read_now ? 1 : 0);
+      bit wr_ok = wr_free > 0 && !grant_write_now;
+      line_mask_t mask = $urandom_range(
+          0, 99
+      ) < full_percent ? '1 : {$urandom(), $urandom()} | 64'h1;
+      if (write ? wr_ok : rd_ok) begin
+        grant_valid <= 1'b1;
+        grant_port <= $urandom_range(0, 3);
+        grant_req <= make_req(
+            write, $urandom_range(0, NL - 1), mask, $urandom_range(0, 31), $urandom_range(0, 3) == 0
+        );
+      end
+    end
+
+    // Internal requests
+    if (dir_internal) begin
+      int_valid <= dir_int_valid;
+      int_req   <= dir_int_req;
+    end else if (random_internal && rst_n && !do_reset) begin
+      if (!int_valid || int_ready) begin
+        int_valid <= $urandom_range(0, 99) < 20;
+        int_req <= make_req(
+            $urandom_range(0, 1), $urandom_range(0, NL - 1), '1, $urandom_range(0, 31), 0
+        );
+      end
+    end else begin
+      int_valid <= 1'b0;
+    end
+
+    // Column picks. The entry in the pick register now still shows ready,
+    // so it is masked as kmc_sched masks its bank.
+    col_pick_valid <= 1'b0;
+    if (dir_pick_seq != dir_pick_taken) begin
+      col_pick_valid <= 1'b1;
+      col_pick_write <= dir_pick_write;
+      col_pick_index <= dir_pick_index;
+      dir_pick_taken = dir_pick_seq;
+    end else if (random_picks && rst_n && $urandom_range(0, 99) < 60) begin
+      for (int e = 0; e < RDQ; e++) begin
+        if (rdq_ready[e] && !(col_pick_valid && !col_pick_write && col_pick_index == e))
+          candidates.push_back(e);
+      end
+      if (!hold_write_picks) begin
+        for (int s = 0; s < WRQ; s++) begin
+          if (wrq_ready[s] && !(col_pick_valid && col_pick_write && col_pick_index == s))
+            candidates.push_back(RDQ + s);
+        end
+      end
+      if (candidates.size() > 0) begin
+        idx = candidates[$urandom_range(0, candidates.size()-1)];
+        col_pick_valid <= 1'b1;
+        col_pick_write <= idx >= RDQ;
+        col_pick_index <= (idx >= RDQ) ? idx - RDQ : idx;
+      end
+    end
+
+    random_row_cmd();
+
+    // Datapath handshakes
+    merge_done_valid <= 1'b0;
+    wr_done_valid <= 1'b0;
+    fwd_done_valid <= 1'b0;
+    if (rst_n && !do_reset) begin
+      idx = pop_due(merge_q);
+      if (idx >= 0) begin
+        merge_done_valid <= 1'b1;
+        merge_done_slot  <= merge_q[idx].slot;
+        merge_q.delete(idx);
+      end
+      idx = pop_due(wrdone_q);
+      if (idx >= 0) begin
+        wr_done_valid <= 1'b1;
+        wr_done_slot  <= wrdone_q[idx].slot;
+        wrdone_q.delete(idx);
+      end
+      idx = pop_due(fwd_q);
+      if (idx >= 0) begin
+        fwd_done_valid <= 1'b1;
+        fwd_done_slot  <= fwd_q[idx].slot;
+        fwd_done_entry <= fwd_q[idx].entry;
+        fwd_q.delete(idx);
+      end
+    end
+  endtask
+
+  // DIRECTED HELPERS
+  // tick() returns just after an edge, so DUT outputs show the new cycle.
+  task automatic tick(int count = 1);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  function automatic int new_read_entry();
+    for (int e = 0; e < RDQ; e++) if (rdq_valid[e] && !rdq_valid_last[e]) return e;
+    return -1;
+  endfunction
+
+  // Posts a grant for the next edge and returns in its insert cycle G
+  task automatic grant(bit write, int n, line_mask_t mask, int port = 1, int tag = 3);
+    dir_req  = make_req(write, n, mask, tag, 0);
+    dir_port = port[`KMC_PORT_W-1:0];
+    dir_grant_seq++;
+    tick();
+  endtask
+
+  // Grant, then return in G + 1 with the entry or slot it got
+  task automatic insert(bit write, int n, line_mask_t mask, output int index);
+    grant(write, n, mask);
+    tick();
+    index = write ? int'(wbuf_slot) : new_read_entry();
+  endtask
+
+  // Posts a column pick that shows in the pick register after the next edge
+  task automatic pick(bit write, int index);
+    dir_pick_write = write;
+    dir_pick_index = index;
+    dir_pick_seq++;
+  endtask
+
+  task automatic drain(int limit = 2000);
+    int waited = 0;
+    random_picks = 1;
+    while ((rdq_count != 0 || wrq_count != 0 || merge_q.size() != 0 || wrdone_q.size() != 0 ||
+                fwd_q.size() != 0) && waited < limit) begin
+      tick();
+      waited++;
+    end
+    `CHECK(rdq_count == 0 && wrq_count == 0, "queues did not drain")
+    random_picks = 0;
+    tick(2);
+  endtask
+
+  task automatic expect_memory();
+    for (int n = 0; n < NL; n++) begin
+      `CHECK(memory[n] == versions[n][$], $sformatf("line %0d holds a stale version", n))
+    end
+  endtask
+
+  // DIRECTED CASES
+  task automatic case_forward();
+    int w;
+    int r;
+    insert(1, 1, '1, w);
+    insert(0, 1, '0, r);
+    `CHECK(fwd_valid && fwd_slot == w && fwd_entry == r, "full write hit is forwarded")
+    `CHECK(!wrq_ready[w] && !rdq_ready[r], "forward source and forwarding read not ready")
+    tick(14);
+    `CHECK(!rdq_valid[r], "forwarding read freed by fwd_done")
+    `CHECK(wrq_ready[w], "forward source ready after fwd_done")
+    drain();
+  endtask
+
+  task automatic case_partial_wait();
+    int w;
+    int r;
+    insert(1, 2, 64'h00ff, w);
+    insert(0, 2, '0, r);
+    `CHECK(!fwd_valid, "partial hit is not forwarded")
+    tick(3);
+    `CHECK(rdq_valid[r] && !rdq_ready[r] && rd_wait_wr, "read waits on a partial write")
+    pick(1, w);
+    tick();
+    `CHECK(col_pick_valid && col_pick_write && col_pick_index == w, "directed pick")
+    tick();
+    `CHECK(rdq_ready[r] && !rd_wait_wr, "read ready after the write was picked")
+    waits_seen++;
+    drain();
+  endtask
+
+  task automatic case_merge();
+    int w;
+    int w2;
+    insert(1, 3, 64'h0f0f, w);
+    insert(1, 3, 64'hf000_0000_0000_f0f0, w2);
+    `CHECK(wbuf_valid && wbuf_merge && w2 == w, "partial write merges into the queued write")
+    `CHECK(!wrq_ready[w], "merge target not ready while merge pending")
+    tick();
+    `CHECK(wbuf_valid && wbuf_merge && wbuf_slot == w, "merge beat in G + 2")
+    drain();
+  endtask
+
+  task automatic case_hold_waw();
+    int w1;
+    int w2;
+    int r;
+    insert(1, 4, '1, w1);
+    insert(0, 4, '0, r);
+    `CHECK(fwd_valid, "read of a complete write forwards")
+    insert(1, 4, 64'h3, w2);
+    `CHECK(!wbuf_merge && w2 != w1, "write after a forwarded write takes a new entry")
+    `CHECK(wrq_valid[w2] && !wrq_ready[w2], "newer write waits for the older one")
+    tick(14);
+    `CHECK(wrq_ready[w1] && !wrq_ready[w2], "older write ready once its holds are gone")
+    pick(1, w1);
+    tick(2);
+    `CHECK(wrq_ready[w2], "newer write ready after the older one was picked")
+    drain();
+  endtask
+
+  task automatic case_war();
+    int r;
+    int w;
+    insert(0, 5, '0, r);
+    insert(1, 5, '1, w);
+    `CHECK(!wrq_ready[w] && wr_wait_rd, "write waits on the older read of its line")
+    pick(0, r);
+    tick(2);
+    `CHECK(wrq_ready[w] && !wr_wait_rd, "write ready after the read was picked")
+    drain();
+  endtask
+
+  task automatic case_other_lines();
+    int r;
+    int w;
+    insert(0, 6, '0, r);
+    insert(1, 7, 64'h1, w);
+    `CHECK(rdq_ready[r] && wrq_ready[w], "requests to different lines are not ordered")
+    drain();
+  endtask
+
+  // DR-3: the merge target is picked in the insert cycle of the new write,
+  // or one cycle before it
+  task automatic case_merge_race(bit early);
+    int w1;
+    insert(1, 8, 64'h00ff_00ff, w1);
+    if (early) pick(1, w1);
+    grant(1, 8, 64'hff00_0000, 2, 5);
+    `CHECK(early == (col_pick_valid && col_pick_write && col_pick_index == w1),
+           "pick placement around G")
+    if (!early) pick(1, w1);
+    tick();
+    `CHECK(wbuf_valid && !wbuf_merge && wbuf_slot != w1,
+           "write takes a new entry when its target was picked")
+    if (early) `CHECK(wrq_valid[wbuf_slot], "new entry written in G")
+    tick();
+    `CHECK(wrq_valid[last_wr_slot] && !wrq_ready[w1], "new entry after the lost merge")
+    races_seen++;
+    drain();
+  endtask
+
+  // W1 partial, R waits on it, W2 merges into W1
+  task automatic case_wait_then_merge();
+    int w1;
+    int w2;
+    int r;
+    insert(1, 9, 64'h000f, w1);
+    insert(0, 9, '0, r);
+    insert(1, 9, 64'hf000, w2);
+    `CHECK(wbuf_merge && w2 == w1, "merge into the write a read waits on")
+    tick(2);
+    `CHECK(!wr_wait_rd && rd_wait_wr, "merge adds no wait on the older read")
+    drain(300);
+    `CHECK(!rdq_valid[r], "read waiting on a merged write completes")
+  endtask
+
+  // DR-2: re-read of lines just written while write picks are held back
+  task automatic case_reread(int count);
+    int forwards_before = forwards_seen;
+    hold_write_picks = 1;
+    random_picks = 1;
+    for (int i = 0; i < count; i++) begin
+      grant(1, 10 + i, '1, 3, i);
+      tick();
+    end
+    for (int i = 0; i < count; i++) grant(0, 10 + i, '0, 0, i);
+    tick(3);
+    `CHECK(forwards_seen - forwards_before == count, "every re-read is forwarded")
+    hold_write_picks = 0;
+    drain();
+  endtask
+
+  task automatic case_internal();
+    dir_int_req   = make_req(0, 12, '0, 7, 0);
+    dir_int_valid = 1;
+    dir_internal  = 1;
+    grant(0, 13, '0, 0, 1);
+    `CHECK(grant_valid && int_valid && !int_ready, "grant has priority over the internal port")
+    tick();
+    `CHECK(int_ready, "internal port ready without a grant")
+    dir_int_valid = 0;
+    tick();
+    `CHECK(new_read_entry() >= RD_OPEN, "internal read uses a reserved entry")
+    dir_internal = 0;
+    drain();
+  endtask
+
+  // RANDOM PHASES
+  task automatic run_random(int cycles);
+    random_grants = 1;
+    random_picks = 1;
+    random_rows = 1;
+    random_internal = ECC_PRESENT != 0;
+    tick(cycles);
+    random_grants   = 0;
+    random_internal = 0;
+    tick(2);
+    drain(4000);
+    random_rows = 0;
+  endtask
+
+  initial begin
+    automatic int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    rd_age_cap = RD_CAP;
+    wr_age_cap = WR_CAP;
+    for (int n = 0; n < NL; n++) memory[n] = {16{$urandom()}};
+    do_reset = 1;
+    tick(4);
+    do_reset = 0;
+    tick(2);
+
+    case_forward();
+    case_partial_wait();
+    case_merge();
+    case_hold_waw();
+    case_war();
+    case_other_lines();
+    case_merge_race(0);
+    case_merge_race(1);
+    case_wait_then_merge();
+    case_reread(16);
+    if (ECC_PRESENT) case_internal();
+    expect_memory();
+
+    // Random traffic with backpressure and datapath delays
+    run_random(15000);
+    expect_memory();
+    dp_delay_max  = 1;
+    write_percent = 60;
+    full_percent  = 20;
+    run_random(10000);
+    expect_memory();
+
+    // Reset in mid-traffic, then a read in the first cycle after reset
+    dp_delay_max  = 6;
+    random_grants = 1;
+    random_picks  = 1;
+    random_rows   = 1;
+    tick(500);
+    random_grants = 0;
+    random_picks = 0;
+    random_rows = 0;
+    do_reset = 1;
+    tick(3);
+    `CHECK(!rst_n && rdq_count == 0 && wrq_count == 0 && !wbuf_valid && !fwd_valid,
+           "state cleared in reset")
+    do_reset = 0;
+    grant(0, 14, '0, 1, 9);
+    `CHECK(rst_n && grant_valid, "grant in the first cycle after reset")
+    tick();
+    `CHECK(new_read_entry() >= 0 && rdq_count == 1 && rdq_ready[new_read_entry()],
+           "first read after reset inserted")
+    drain();
+    run_random(2000);
+    expect_memory();
+
+    `CHECK(forwards_seen > 20 && merges_seen > 20 && races_seen >= 2,
+           "random run reached forwards and merges");
+    $display("checks %0d, forwards %0d, merges %0d, merge races %0d", checks, forwards_seen,
+             merges_seen, races_seen);
+    if (errors != 0 || checks == 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

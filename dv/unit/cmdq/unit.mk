@@ -1,0 +1,22 @@
+UNIT_TESTS += cmdq_full cmdq_single
+.PHONY: cmdq_full cmdq_single
+
+CMDQ_SOURCES := rtl/kmc_cmdq_age.v rtl/kmc_cmdq.v dv/checkers/kmc_cmdq_chk.sv dv/unit/cmdq/tb_kmc_cmdq.sv
+
+# Loops over the 64 entries are kept rolled, which cuts the C++ build from
+# minutes to about one.
+$(BUILD)/cmdq/full/Vtb_kmc_cmdq: $(CMDQ_SOURCES) rtl/kmc_defs.vh
+	@mkdir -p $(BUILD)/cmdq/full
+	$(VERILATOR) $(SIMFLAGS) --unroll-count 4 --top-module tb_kmc_cmdq -Mdir $(BUILD)/cmdq/full \
+	  -GECC_PRESENT=1 $(CMDQ_SOURCES)
+
+$(BUILD)/cmdq/single/Vtb_kmc_cmdq: $(CMDQ_SOURCES) rtl/kmc_defs.vh
+	@mkdir -p $(BUILD)/cmdq/single
+	$(VERILATOR) $(SIMFLAGS) --unroll-count 4 --top-module tb_kmc_cmdq -Mdir $(BUILD)/cmdq/single \
+	  -GECC_PRESENT=0 $(CMDQ_SOURCES)
+
+cmdq_full: $(BUILD)/cmdq/full/Vtb_kmc_cmdq
+	$(call run_test,cmdq_full,$< +verilator+rand+reset+2 +verilator+seed+21 +seed=21)
+
+cmdq_single: $(BUILD)/cmdq/single/Vtb_kmc_cmdq
+	$(call run_test,cmdq_single,$< +verilator+rand+reset+2 +verilator+seed+22 +seed=22)
