@@ -27,7 +27,7 @@ operators=(
 )
 control_pattern='if \(|case|valid|ready|state|busy|full|empty|grant|pick|hold|done|pending|urgent|_ok'
 
-[ -f "$table" ] || printf '# Deliberate test bugs. Each row is applied to a copy of the RTL and must be caught by its test.\nid\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+[ -f "$table" ] || printf '# Deliberate test bugs. Each row is applied to a copy of the RTL and must be caught by its test.\nid\tunit\tfile\tline\tkind\told\tnew\ttest\tnote\n' > "$table"
 if grep -q -P "^[0-9]+\t$unit\t" "$table"; then
     echo "mutants of $unit were drawn already" >&2
     exit 1
@@ -63,7 +63,7 @@ emit() {
         new=${op#*@@}
         if [[ "$text" == *"$old"* ]]; then
             local mutated=${text/"$old"/"$new"}
-            printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$kind" \
+            printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t\n' "$next" "$unit" "$file" "$line" "$kind" \
                 "$(echo "$text" | sed 's/^\s*//')" "$(echo "$mutated" | sed 's/^\s*//')" "$test" >> "$table"
             next=$((next + 1))
             picked=$((picked + 1))

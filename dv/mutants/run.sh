@@ -40,7 +40,7 @@ export -f run_one
 export work
 
 [ -f "$active" ] || { echo "no active units"; exit 1; }
-rows=$(grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+rows=$(grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line kind old new test note; do
     grep -qx "$unit" "$active" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
 done)
 [ -n "$rows" ] || { echo "no mutants to run"; exit 1; }
@@ -50,7 +50,7 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0
 failed=0
-waived=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$8 ~ /^waived/ {print $1}')
+waived=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^waived/ {print $1}')
 for status in "$work"/*.status; do
     read -r id outcome < "$status"
     echo "mutant $id: $outcome"
