@@ -111,8 +111,9 @@ apb_pready       out  1
 apb_pslverr      out  1
 ===============  ===  =====  ===========================================
 
-The APB port answers in the first cycle after reset ends. An access takes
-two or three cycles (PREADY may be low for one cycle in the access phase).
+The APB port answers in the first cycle after reset ends. Every access
+takes three cycles: PREADY is low in the first cycle of the access phase.
+PRDATA is zero for writes and for accesses that end with PSLVERR.
 
 PHY interface
 ~~~~~~~~~~~~~
@@ -330,6 +331,23 @@ Registers marked S are shadowed: a write goes to the shadow copy, which
 reads back, and a write of 1 to COMMIT bit 0 copies every shadow to the
 active copy in one cycle. The active copy is what the units use.
 
+Every register resets to zero except ID and TRAIN_TIMEOUT (0x00FFFFFF).
+The microcode store and the MRW tables are cleared by reset as well. In the
+single-channel build the QoS registers of ports 1 to 3 end with PSLVERR.
+Timing-set words 11 to 15 read zero and ignore writes.
+
+More rules of the register file:
+
+* CTRL.init_start has no effect while STATUS.init_busy is set or after
+  STATUS.init_done. A write of CTRL.ecc_enable after init_done is ignored,
+  and the bit reads zero in the single-channel build.
+* SWITCH_CTRL.start is refused, because the switch sequencer is not part of
+  this release: it sets SWITCH_STATUS.error, STATUS.switch_error and
+  IRQ_STATUS.switch_error, which stay set until reset.
+* A counter shows an event two cycles after it. An interrupt event wins over
+  a W1C of the same bit in the same cycle, and ``irq`` follows IRQ_STATUS
+  and IRQ_ENABLE one cycle later.
+
 =======  ==============  ====  ===========================================
 offset   name            acc   fields
 =======  ==============  ====  ===========================================
@@ -473,9 +491,15 @@ opcode  name     fields
 ======  =======  ===============================================
 
 An MRW table entry is 31 valid, 25:24 rank mask, 15:8 address and 7:0
-data. An entry without valid is skipped. A training step that is not
-acknowledged within TRAIN_TIMEOUT cycles sets init_error and
-IRQ_STATUS.train_timeout and leaves the engine waiting.
+data. An entry without valid is skipped and costs one cycle. The entry index
+wraps at 32, and the table is chosen by bit 0 of the point. WAIT n takes n
+cycles, and at least one. Opcodes 11 to 15 and CMD codes other than those
+listed take one cycle and issue nothing. MRR waits for the data of every
+channel. With both ranks in its mask, MRR_RESULT holds rank 1's value. A training step that is not
+acknowledged by every channel within TRAIN_TIMEOUT cycles of the rise of
+``train_req`` sets init_error and IRQ_STATUS.train_timeout once and leaves
+the engine waiting. Each channel's ``train_req`` drops in the cycle after its
+own acknowledge.
 
 Resets
 ------

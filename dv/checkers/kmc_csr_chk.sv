@@ -1,0 +1,168 @@
+// Assertions bound to kmc_csr.
+`include "kmc_defs.vh"
+
+module kmc_csr_chk #(
+    parameter NUM_PORTS    = 4,
+    parameter NUM_CHANNELS = 2,
+    parameter ECC_PRESENT  = 1
+) (
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire                               apb_psel,
+    input wire                               apb_penable,
+    input wire                               apb_pwrite,
+    input wire [        `KMC_APB_ADDR_W-1:0] apb_paddr,
+    input wire [                       31:0] apb_pwdata,
+    input wire [                        3:0] apb_pstrb,
+    input wire                               apb_pready,
+    input wire                               irq,
+    input wire                               init_start,
+    input wire                               init_busy,
+    input wire                               init_done,
+    input wire                               store_wr_valid,
+    input wire                               ecc_enable,
+    input wire [                        5:0] irq_status_reg,
+    input wire [                        5:0] irq_enable_reg,
+    input wire                               commit,
+    input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_shadow_reg,
+    input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_cfg,
+    input wire [        `KMC_SCHEDCFG_W-1:0] sched_shadow_reg,
+    input wire [        `KMC_SCHEDCFG_W-1:0] sched_cfg,
+    input wire [          `KMC_REFCFG_W-1:0] ref_shadow_reg,
+    input wire [          `KMC_REFCFG_W-1:0] ref_cfg,
+    input wire [                       63:0] pwr_shadow_reg,
+    input wire [                       63:0] pwr_active_reg,
+    input wire [                       31:0] ecc_ctrl_shadow_reg,
+    input wire [                       31:0] ecc_ctrl_active_reg
+);
+
+  wire setup = apb_psel & ~apb_penable;
+  wire access = apb_psel & apb_penable;
+  wire [5:0] irq_pending = irq_status_reg & irq_enable_reg;
+
+  // CONCURRENT FORM
+  // Master side
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_pwdata
+  ) && $stable(
+      apb_pstrb
+  ));
+
+  // Slave side
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> access);
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !apb_pready |=> apb_pready);
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) init_start |=> !init_start);
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) init_start |-> !init_busy && !init_done);
+  a_store_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) store_wr_valid |-> !init_busy);
+  a_store_write_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) store_wr_valid |=> !store_wr_valid);
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq == $past(|irq_pending));
+  a_no_ecc_enable :
+  assert property (@(posedge clk) ECC_PRESENT == 0 |-> !ecc_enable);
+  a_commit_all :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |=> qos_cfg == $past(
+      qos_shadow_reg
+  ) && sched_cfg == $past(
+      sched_shadow_reg
+  ) && ref_cfg == $past(
+      ref_shadow_reg
+  ) && pwr_active_reg == $past(
+      pwr_shadow_reg
+  ) && ecc_ctrl_active_reg == $past(
+      ecc_ctrl_shadow_reg
+  ));
+  a_active_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(
+      qos_cfg
+  ) && $stable(
+      sched_cfg
+  ) && $stable(
+      ref_cfg
+  ) && $stable(
+      pwr_active_reg
+  ) && $stable(
+      ecc_ctrl_active_reg
+  ));
+
+  // IMMEDIATE FORM
+  reg past_valid = 1'b0;
+  reg past_setup;
+  reg past_wait;
+  reg past_start;
+  reg past_store_write;
+  reg past_irq_pending;
+  reg past_commit;
+  reg [`KMC_APB_ADDR_W+36:0] past_request;
+  reg [NUM_PORTS*`KMC_QOSCFG_W-1:0] past_qos;
+  reg [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] past_shadows;
+  reg [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] past_actives;
+
+  wire [`KMC_APB_ADDR_W+36:0] request = {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb};
+  wire [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] shadows = {
+    sched_shadow_reg, ref_shadow_reg, pwr_shadow_reg, ecc_ctrl_shadow_reg
+  };
+  wire [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] actives = {
+    sched_cfg, ref_cfg, pwr_active_reg, ecc_ctrl_active_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+    past_setup       <= setup;
+    past_wait        <= access & ~apb_pready;
+    past_start       <= init_start;
+    past_store_write <= store_wr_valid;
+    past_irq_pending <= |irq_pending;
+    past_commit      <= commit;
+    past_request     <= request;
+    past_qos         <= commit ? qos_shadow_reg : qos_cfg;
+    past_shadows     <= shadows;
+    past_actives     <= actives;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assert (!apb_pready);
+    end else begin
+      assert (!apb_pready || access);
+      assert (!init_start || (!init_busy && !init_done));
+      assert (!store_wr_valid || !init_busy);
+      assert (ECC_PRESENT != 0 || !ecc_enable);
+      if (past_valid) begin
+        assert (!past_setup || access);
+        assert (!past_setup || request == past_request);
+        assert (!past_wait || apb_pready);
+        assert (!past_start || !init_start);
+        assert (!past_store_write || !store_wr_valid);
+        assert (irq == past_irq_pending);
+        assert (qos_cfg == past_qos);
+        assert (actives == (past_commit ? past_shadows : past_actives));
+      end
+    end
+  end
+
+endmodule
+
+bind kmc_csr kmc_csr_chk #(
+    .NUM_PORTS   (NUM_PORTS),
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .ECC_PRESENT (ECC_PRESENT)
+) u_kmc_csr_chk (.*);

@@ -1,0 +1,848 @@
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+`include "kmc_defs.vh"
+
+module tb_kmc_csr #(
+    parameter NUM_PORTS    = 4,
+    parameter NUM_CHANNELS = 2,
+    parameter ECC_PRESENT  = 1
+);
+
+  localparam NP = NUM_PORTS;
+  localparam NC = NUM_CHANNELS;
+  localparam int unsigned MAX_CYCLES = 2_000_000;
+
+  // DUT SIGNALS
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        apb_psel = 1'b0;
+  logic                        apb_penable = 1'b0;
+  logic                        apb_pwrite = 1'b0;
+  logic [ `KMC_APB_ADDR_W-1:0] apb_paddr = '0;
+  logic [                31:0] apb_pwdata = '0;
+  logic [                 3:0] apb_pstrb = '0;
+  wire  [                31:0] apb_prdata;
+  wire                         apb_pready;
+  wire                         apb_pslverr;
+  wire                         irq;
+  wire  [   `KMC_MAPCFG_W-1:0] map_cfg;
+  wire                         ecc_enable;
+  wire  [NP*`KMC_QOSCFG_W-1:0] qos_cfg;
+  wire  [ `KMC_SCHEDCFG_W-1:0] sched_cfg;
+  wire  [   `KMC_REFCFG_W-1:0] ref_cfg;
+  wire  [     `KMC_TSET_W-1:0] timing_set0;
+  wire  [     `KMC_TSET_W-1:0] timing_set1;
+  logic                        timing_sel = 1'b0;
+  wire                         init_start;
+  wire  [                31:0] uc_entry;
+  wire  [                23:0] train_timeout;
+  wire                         store_wr_valid;
+  wire                         store_wr_table;
+  wire  [    `KMC_UC_ADDR_W:0] store_index;
+  wire  [                31:0] store_wr_data;
+  logic [                31:0] store_rd_data;
+  logic                        init_busy = 1'b0;
+  logic                        init_done = 1'b0;
+  logic                        init_error = 1'b0;
+  logic                        ev_train_timeout = 1'b0;
+  logic [                15:0] mrr_result = '0;
+  logic [              NC-1:0] ev_rd = '0;
+  logic [              NC-1:0] ev_wr = '0;
+  logic [              NC-1:0] ev_ref = '0;
+  logic [              NP-1:0] ev_decerr = '0;
+
+  kmc_csr #(
+      .NUM_PORTS   (NP),
+      .NUM_CHANNELS(NC),
+      .ECC_PRESENT (ECC_PRESENT)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_psel        (apb_psel),
+      .apb_penable     (apb_penable),
+      .apb_pwrite      (apb_pwrite),
+      .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_pstrb       (apb_pstrb),
+      .apb_prdata      (apb_prdata),
+      .apb_pready      (apb_pready),
+      .apb_pslverr     (apb_pslverr),
+      .irq             (irq),
+      .map_cfg         (map_cfg),
+      .ecc_enable      (ecc_enable),
+      .qos_cfg         (qos_cfg),
+      .sched_cfg       (sched_cfg),
+      .ref_cfg         (ref_cfg),
+      .timing_set0     (timing_set0),
+      .timing_set1     (timing_set1),
+      .timing_sel      (timing_sel),
+      .init_start      (init_start),
+      .uc_entry        (uc_entry),
+      .train_timeout   (train_timeout),
+      .store_wr_valid  (store_wr_valid),
+      .store_wr_table  (store_wr_table),
+      .store_index     (store_index),
+      .store_wr_data   (store_wr_data),
+      .store_rd_data   (store_rd_data),
+      .init_busy       (init_busy),
+      .init_done       (init_done),
+      .init_error      (init_error),
+      .ev_train_timeout(ev_train_timeout),
+      .mrr_result      (mrr_result),
+      .ev_rd           (ev_rd),
+      .ev_wr           (ev_wr),
+      .ev_ref          (ev_ref),
+      .ev_decerr       (ev_decerr)
+  );
+
+  always #1 clk = ~clk;
+
+  // CHECK BOOKKEEPING
+  int unsigned checks = 0;
+  int unsigned cycle = 0;
+
+  task automatic fail(input string message);
+    $display("TEST FAILED: %s (cycle %0d)", message, cycle);
+    $fatal(1, "%s", message);
+  endtask
+
+  task automatic check_equal(input string what, input logic [511:0] got,
+                             input logic [511:0] expected);
+    checks++;
+    if (got !== expected) begin
+      fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, expected));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) fail("watchdog");
+  end
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // MICROCODE STORE STAND-IN
+  // Plays the part of kmc_init: one word per index, read combinationally.
+  logic [31:0] store_mem[2][64];
+  int unsigned store_writes_seen = 0;
+
+  always_comb store_rd_data = store_mem[store_wr_table][store_index[5:0]];
+
+  // MODEL
+  localparam logic [11:0] A_ID = 12'h000, A_CTRL = 12'h004, A_STATUS = 12'h008;
+  localparam logic [11:0] A_COMMIT = 12'h00C, A_IRQ_STATUS = 12'h010, A_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] A_MRR_RESULT = 12'h018, A_UC_ENTRY = 12'h01C;
+  localparam logic [11:0] A_TRAIN_TIMEOUT = 12'h020, A_MAP0 = 12'h040, A_QOS0 = 12'h060;
+  localparam logic [11:0] A_SCHED0 = 12'h080, A_SCHED1 = 12'h084, A_REF0 = 12'h088;
+  localparam logic [11:0] A_REF1 = 12'h08C, A_PWR0 = 12'h090, A_PWR1 = 12'h094;
+  localparam logic [11:0] A_SWITCH_CTRL = 12'h098, A_SWITCH_STATUS = 12'h09C;
+  localparam logic [11:0] A_ECC_CTRL = 12'h0A0, A_ECC_ERR_ADDR = 12'h0A4;
+  localparam logic [11:0] A_ECC_ERR_INFO = 12'h0A8, A_CNT0 = 12'h0C0, A_TSET0 = 12'h100;
+  localparam logic [11:0] A_TSET1 = 12'h140, A_UCODE = 12'h200, A_MRWTBL0 = 12'h300;
+
+  logic        [31:0] m_val           [int];  // readback of storage registers
+  logic        [31:0] m_act           [int];  // active copies of shadowed registers
+  logic        [31:0] m_store         [2]                                           [64];
+  logic               m_ecc_enable;
+  logic        [ 5:0] m_irq_status;
+  logic               m_switch_error;
+  logic        [31:0] m_cnt           [6];
+  int unsigned        m_starts = 0;
+  int unsigned        starts_seen = 0;
+
+  typedef struct {
+    logic        table_sel;
+    logic [5:0]  index;
+    logic [31:0] data;
+  } store_write_t;
+  store_write_t expected_store_writes[$];
+
+  function automatic logic [31:0] byte_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    return (old_value & ~byte_mask(strb)) | (data & byte_mask(strb));
+  endfunction
+
+  function automatic bit in_range(input logic [11:0] a, input int low, input int high);
+    return int'(a) >= low && int'(a) <= high;
+  endfunction
+
+  function automatic bit is_map(input logic [11:0] a);
+    return in_range(a, 'h040, 'h05C);
+  endfunction
+
+  function automatic bit is_qos(input logic [11:0] a);
+    return in_range(a, 'h060, 'h07C) && ((int'(a) - 'h060) / 8) < NP;
+  endfunction
+
+  function automatic bit is_tset(input logic [11:0] a);
+    return in_range(a, 'h100, 'h17C);
+  endfunction
+
+  function automatic bit is_store(input logic [11:0] a);
+    return in_range(a, 'h200, 'h3FC);
+  endfunction
+
+  function automatic bit is_counter(input logic [11:0] a);
+    return in_range(a, 'h0C0, 'h0D4);
+  endfunction
+
+  function automatic bit is_shadowed(input logic [11:0] a);
+    return is_qos(a) || in_range(a, 'h080, 'h094) || a == A_ECC_CTRL;
+  endfunction
+
+  function automatic bit listed(input logic [11:0] a);
+    if (in_range(a, 'h000, 'h020)) return 1;
+    if (is_map(a) || is_qos(a) || is_tset(a) || is_store(a) || is_counter(a)) return 1;
+    if (in_range(a, 'h080, 'h0A8)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit read_only(input logic [11:0] a);
+    return a == A_ID || a == A_STATUS || a == A_MRR_RESULT || a == A_SWITCH_STATUS ||
+            a == A_ECC_ERR_ADDR || a == A_ECC_ERR_INFO || is_counter(a);
+  endfunction
+
+  // Writable bits of the plain storage registers, from the register table
+  function automatic logic [31:0] storage_mask(input logic [11:0] a);
+    int word;
+    if (a == A_IRQ_ENABLE) return 32'h0000_003F;
+    if (a == A_UC_ENTRY) return 32'h3F3F_3F3F;
+    if (a == A_TRAIN_TIMEOUT) return 32'h00FF_FFFF;
+    if (a == A_MAP0 || a == A_MAP0 + 4) return 32'h3F3F_3F3F;
+    if (a == A_MAP0 + 8) return 32'h0000_3F1F;
+    if (is_map(a)) return 32'hFFFF_FFFF;
+    if (is_qos(a)) return a[2] ? 32'h0FFF_0FFF : 32'h0013_FFFF;
+    if (a == A_SCHED0) return 32'hFFFF_3F3F;
+    if (a == A_SCHED1 || a == A_REF1 || a == A_PWR0) return 32'hFFFF_FFFF;
+    if (a == A_REF0) return 32'h0000_1FF1;
+    if (a == A_PWR1) return 32'h0000_0007;
+    if (a == A_ECC_CTRL) return 32'hFFFF_FF01;
+    if (is_tset(a)) begin
+      word = int'(a[5:2]);
+      if (word <= 4 || word == 7 || word == 8) return 32'hFFFF_FFFF;
+      if (word == 5 || word == 6) return 32'h0FFF_0FFF;
+      if (word == 9) return 32'h0003_FFFF;
+      if (word == 10) return 32'h0000_0003;
+      return 32'h0;
+    end
+    return 32'h0;
+  endfunction
+
+  function automatic bit is_storage(input logic [11:0] a);
+    return a == A_IRQ_ENABLE || a == A_UC_ENTRY || a == A_TRAIN_TIMEOUT || is_map(a) || is_qos(a) ||
+        in_range(a, 'h080, 'h094) || a == A_ECC_CTRL || is_tset(a);
+  endfunction
+
+  task automatic model_reset();
+    for (int a = 0; a < 'h400; a += 4) begin
+      if (is_storage(12'(a))) begin
+        m_val[a] = (12'(a) == A_TRAIN_TIMEOUT) ? 32'h00FF_FFFF : 32'h0;
+        if (is_shadowed(12'(a))) m_act[a] = 32'h0;
+      end
+    end
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < 64; i++) m_store[t][i] = 32'h0;
+    end
+    m_ecc_enable   = 1'b0;
+    m_irq_status   = '0;
+    m_switch_error = 1'b0;
+    for (int i = 0; i < 6; i++) m_cnt[i] = 32'h0;
+    expected_store_writes.delete();
+  endtask
+
+  function automatic logic [31:0] model_read(input logic [11:0] a, output bit error);
+    error = !listed(a);
+    if (error) return 32'h0;
+    if (a == A_ID) return 32'h4B4D_4301;
+    if (a == A_CTRL) return {30'h0, m_ecc_enable & (ECC_PRESENT != 0), 1'b0};
+    if (a == A_STATUS) begin
+      return {
+        22'h0, m_switch_error, 1'b0, 3'h0, timing_sel, 1'b0, init_error, init_busy, init_done
+      };
+    end
+    if (a == A_IRQ_STATUS) return {26'h0, m_irq_status};
+    if (a == A_MRR_RESULT) return {16'h0, mrr_result};
+    if (a == A_SWITCH_STATUS) return {30'h0, m_switch_error, 1'b0};
+    if (is_counter(a)) return m_cnt[a[4:2]];
+    if (is_store(a)) return m_store[a[8]][a[7:2]];
+    if (is_storage(a)) return m_val[int'(a)];
+    return 32'h0;
+  endfunction
+
+  function automatic bit model_write(input logic [11:0] a, input logic [31:0] data,
+                                     input logic [3:0] strb);
+    if (!listed(a) || read_only(a)) return 1;
+    if (is_map(a) && init_done) return 1;
+    if (is_tset(a) && init_done && a[6] == timing_sel) return 1;
+    if (is_store(a) && init_busy) return 1;
+
+    if (a == A_CTRL && strb[0]) begin
+      if (!init_done) m_ecc_enable = data[1];
+      if (data[0] && !init_busy && !init_done) m_starts++;
+    end
+    if (a == A_COMMIT && strb[0] && data[0]) begin
+      foreach (m_act[k]) m_act[k] = m_val[k];
+    end
+    if (a == A_IRQ_STATUS) m_irq_status &= ~(data[5:0] & byte_mask(strb) [5:0]);
+    if (a == A_SWITCH_CTRL && strb[0] && data[0]) begin
+      m_switch_error  = 1'b1;
+      m_irq_status[5] = 1'b1;
+    end
+    if (is_store(a)) begin
+      store_write_t write;
+      write.table_sel = a[8];
+      write.index = a[7:2];
+      write.data = merge(m_store[a[8]][a[7:2]], data, strb);
+      m_store[a[8]][a[7:2]] = write.data;
+      expected_store_writes.push_back(write);
+    end
+    if (is_storage(a)) m_val[int'(a)] = merge(m_val[int'(a)], data, strb) & storage_mask(a);
+    return 0;
+  endfunction
+
+  // Expected outputs
+  function automatic logic [`KMC_MAPCFG_W-1:0] expected_map();
+    logic [`KMC_MAPCFG_W-1:0] value;
+    for (int w = 0; w < 8; w++) value[w*32+:32] = m_val[int'(A_MAP0)+4*w];
+    return value;
+  endfunction
+
+  function automatic logic [`KMC_TSET_W-1:0] expected_tset(input int set);
+    logic [`KMC_TSET_W-1:0] value;
+    for (int w = 0; w < 16; w++) value[w*32+:32] = m_val[int'(A_TSET0)+64*set+4*w];
+    return value;
+  endfunction
+
+  function automatic logic [NP*64-1:0] expected_qos();
+    logic [NP*64-1:0] value;
+    for (int p = 0; p < NP; p++) begin
+      value[p*64+:32]    = m_act[int'(A_QOS0)+8*p];
+      value[p*64+32+:32] = m_act[int'(A_QOS0)+8*p+4];
+    end
+    return value;
+  endfunction
+
+  task automatic check_outputs();
+    check_equal("map_cfg", map_cfg, expected_map());
+    check_equal("timing_set0", timing_set0, expected_tset(0));
+    check_equal("timing_set1", timing_set1, expected_tset(1));
+    check_equal("qos_cfg", qos_cfg, expected_qos());
+    check_equal("sched_cfg", sched_cfg, {m_act[int'(A_SCHED1)], m_act[int'(A_SCHED0)]});
+    check_equal("ref_cfg", ref_cfg, {m_act[int'(A_REF1)], m_act[int'(A_REF0)]});
+    check_equal("pwr active", dut.pwr_active_reg, {m_act[int'(A_PWR1)], m_act[int'(A_PWR0)]});
+    check_equal("ecc_ctrl active", dut.ecc_ctrl_active_reg, m_act[int'(A_ECC_CTRL)]);
+    check_equal("ecc_enable", ecc_enable, m_ecc_enable & (ECC_PRESENT != 0));
+    check_equal("uc_entry", uc_entry, m_val[int'(A_UC_ENTRY)]);
+    check_equal("train_timeout", train_timeout, m_val[int'(A_TRAIN_TIMEOUT)][23:0]);
+    check_equal("init_start pulses", starts_seen, m_starts);
+    check_equal("store writes pending", expected_store_writes.size(), 0);
+  endtask
+
+  // Interrupt line settles two cycles after its inputs
+  task automatic check_irq();
+    tick(2);
+    check_equal("irq", irq, |(m_irq_status & m_val[int'(A_IRQ_ENABLE)][5:0]));
+  endtask
+
+  // MONITORS
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (init_start) starts_seen++;
+      if (store_wr_valid) begin
+        store_write_t write;
+        if (expected_store_writes.size() == 0) fail("unexpected store write");
+        write = expected_store_writes.pop_front();
+        check_equal("store table", store_wr_table, write.table_sel);
+        check_equal("store index", store_index, {1'b0, write.index});
+        check_equal("store data", store_wr_data, write.data);
+        store_writes_seen++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 2; t++) for (int i = 0; i < 64; i++) store_mem[t][i] <= '0;
+    end else if (store_wr_valid) begin
+      store_mem[store_wr_table][store_index[5:0]] <= store_wr_data;
+    end
+  end
+
+  // Event generator, counted by the model at the cycle it is driven
+  bit events_on = 0;
+  int unsigned event_percent = 50;
+
+  function automatic int unsigned ones(input logic [7:0] bits);
+    return $countones(bits);
+  endfunction
+
+  always @(negedge clk) begin
+    if (events_on && rst_n) begin
+      for (int c = 0; c < NC; c++) begin
+        ev_rd[c]  = ($urandom_range(99) < event_percent);
+        ev_wr[c]  = ($urandom_range(99) < event_percent);
+        ev_ref[c] = ($urandom_range(99) < event_percent);
+      end
+      for (int p = 0; p < NP; p++) ev_decerr[p] = ($urandom_range(99) < event_percent);
+      m_cnt[0] += ones(8'(ev_rd));
+      m_cnt[1] += ones(8'(ev_wr));
+      m_cnt[2] += ones(8'(ev_ref));
+      m_cnt[5] += ones(8'(ev_decerr));
+    end else begin
+      ev_rd     = '0;
+      ev_wr     = '0;
+      ev_ref    = '0;
+      ev_decerr = '0;
+    end
+  end
+
+  // APB DRIVER
+  // Signals change at the falling edge. The access ends at the rising edge
+  // after the cycle in which PREADY is seen high.
+  bit abort_on_reset = 0;
+
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    int waits = 0;
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = addr;
+    apb_pwdata  = data;
+    apb_pstrb   = write ? strb : 4'h0;
+    tick();
+    apb_penable = 1'b1;
+    forever begin
+      tick();
+      if (apb_pready) break;
+      waits++;
+      if (waits > 1) fail("PREADY low for more than one access cycle");
+    end
+    rdata = apb_prdata;
+    error = apb_pslverr;
+    tick();
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = $urandom;
+    apb_pwdata  = $urandom;
+  endtask
+
+  // Access with model check; returns whether it erred
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit error;
+    bit expected_error;
+    expected_error = model_write(addr & 12'hFFC, data, strb);
+    apb_transfer(1'b1, addr, data, strb, rdata, error);
+    check_equal($sformatf("PSLVERR of write 0x%03h", addr), error, expected_error);
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] value);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    bit error;
+    bit expected_error;
+    expected = model_read(addr & 12'hFFC, expected_error);
+    apb_transfer(1'b0, addr, 32'h0, 4'h0, rdata, error);
+    check_equal($sformatf("PSLVERR of read 0x%03h", addr), error, expected_error);
+    if (!expected_error) check_equal($sformatf("read 0x%03h", addr), rdata, expected);
+    value = rdata;
+  endtask
+
+  task automatic reg_check(input logic [11:0] addr);
+    logic [31:0] value;
+    reg_read(addr, value);
+  endtask
+
+  task automatic idle(input int max_cycles);
+    tick($urandom_range(max_cycles));
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    events_on = 0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    init_busy = 1'b0;
+    init_done = 1'b0;
+    init_error = 1'b0;
+    timing_sel = 1'b0;
+    ev_train_timeout = 1'b0;
+    model_reset();
+    repeat (cycles) begin
+      tick();
+      check_equal("PREADY in reset", apb_pready, 1'b0);
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // Every offset of the 4 KB window, each of its four byte addresses in turn
+  task automatic sweep_reads();
+    for (int a = 0; a < 'h1000; a += 4) begin
+      reg_check(12'(a + (a / 4) % 4));
+    end
+  endtask
+
+  // DIRECTED CASES
+  task automatic test_reset_values();
+    sweep_reads();
+    check_outputs();
+    check_irq();
+  endtask
+
+  task automatic test_write_sweep();
+    // Every writable bit set, then cleared, away from side-effect registers
+    for (int a = 0; a < 'h1000; a += 4) begin
+      logic [11:0] addr = 12'(a);
+      if (addr == A_CTRL || addr == A_COMMIT || addr == A_SWITCH_CTRL || addr == A_IRQ_STATUS)
+        continue;
+      reg_write(addr, 32'hFFFF_FFFF);
+      reg_check(addr);
+    end
+    check_outputs();
+    for (int a = 0; a < 'h400; a += 4) begin
+      logic [11:0] addr = 12'(a);
+      if (!listed(addr) || addr == A_CTRL || addr == A_COMMIT || addr == A_SWITCH_CTRL) continue;
+      reg_write(addr, $urandom);
+      reg_check(addr);
+    end
+    check_outputs();
+  endtask
+
+  task automatic test_strobes();
+    logic [11:0] targets[] = '{
+        A_UC_ENTRY,
+        A_MAP0 + 12,
+        A_TSET1 + 4,
+        A_SCHED1,
+        A_IRQ_ENABLE,
+        A_TRAIN_TIMEOUT,
+        A_UCODE + 8,
+        A_MRWTBL0 + 12'h84,
+        A_REF1
+    };
+    foreach (targets[i]) begin
+      for (int strb = 0; strb < 16; strb++) begin
+        reg_write(targets[i], $urandom, 4'(strb));
+        reg_check(targets[i]);
+      end
+    end
+    check_outputs();
+  endtask
+
+  // Shadows change nothing until COMMIT, which moves all of them at one edge
+  task automatic test_commit();
+    logic [NP*64-1:0] old_qos, new_qos;
+    logic [63:0] old_sched, new_sched, old_ref, new_ref, old_pwr, new_pwr;
+    logic [31:0] old_ecc, new_ecc;
+    logic [31:0] rdata;
+    bit error;
+    int switch_cycle = -1;
+    int sample = 0;
+
+    for (int a = 'h060; a <= 'h0A0; a += 4) begin
+      if (is_shadowed(12'(a))) reg_write(12'(a), $urandom);
+    end
+    tick(3);
+    old_qos   = expected_qos();
+    old_sched = {m_act[int'(A_SCHED1)], m_act[int'(A_SCHED0)]};
+    old_ref   = {m_act[int'(A_REF1)], m_act[int'(A_REF0)]};
+    old_pwr   = {m_act[int'(A_PWR1)], m_act[int'(A_PWR0)]};
+    old_ecc   = m_act[int'(A_ECC_CTRL)];
+    check_outputs();
+    void'(model_write(A_COMMIT, 32'h1, 4'h1));
+    new_qos   = expected_qos();
+    new_sched = {m_act[int'(A_SCHED1)], m_act[int'(A_SCHED0)]};
+    new_ref   = {m_act[int'(A_REF1)], m_act[int'(A_REF0)]};
+    new_pwr   = {m_act[int'(A_PWR1)], m_act[int'(A_PWR0)]};
+    new_ecc   = m_act[int'(A_ECC_CTRL)];
+    if (old_sched == new_sched || old_ref == new_ref || old_pwr == new_pwr)
+      fail("commit test needs changed shadows");
+
+    fork
+      apb_transfer(1'b1, A_COMMIT, 32'h1, 4'h1, rdata, error);
+      repeat (6) begin
+        bit all_old, all_new;
+        @(negedge clk);
+        #0;
+        all_old = qos_cfg == old_qos && sched_cfg == old_sched && ref_cfg == old_ref &&
+                    dut.pwr_active_reg == old_pwr && dut.ecc_ctrl_active_reg == old_ecc;
+        all_new = qos_cfg == new_qos && sched_cfg == new_sched && ref_cfg == new_ref &&
+                    dut.pwr_active_reg == new_pwr && dut.ecc_ctrl_active_reg == new_ecc;
+        checks++;
+        if (!(all_old || all_new)) fail("active copies changed in different cycles");
+        if (all_new && switch_cycle < 0) switch_cycle = sample;
+        if (all_old && switch_cycle >= 0) fail("active copies went back");
+        sample ++;
+      end
+    join
+    check_equal("PSLVERR of COMMIT", error, 1'b0);
+    if (switch_cycle < 0) fail("COMMIT did not apply");
+    check_outputs();
+
+    // A zero write and a write without byte 0 apply nothing
+    for (int a = 'h060; a <= 'h0A0; a += 4) begin
+      if (is_shadowed(12'(a))) reg_write(12'(a), $urandom);
+    end
+    reg_write(A_COMMIT, 32'hFFFF_FFFE);
+    reg_write(A_COMMIT, 32'h0000_0001, 4'hE);
+    check_outputs();
+    reg_write(A_COMMIT, 32'h0000_0001, 4'h1);
+    check_outputs();
+  endtask
+
+  // Map lock, timing-set lock by timing_sel, ECC enable lock, init_start gating
+  task automatic test_locks();
+    init_busy = 1'b1;
+    tick();
+    reg_write(A_CTRL, 32'h1);
+    reg_write(A_UCODE + 4, $urandom);
+    reg_write(A_MRWTBL0 + 12'h80, $urandom);
+    reg_check(A_UCODE + 4);
+    reg_check(A_STATUS);
+    init_busy = 1'b0;
+    tick();
+    reg_write(A_CTRL, 32'h3);
+    init_busy = 1'b1;
+    tick(2);
+    reg_write(A_CTRL, 32'h1);
+    init_busy = 1'b0;
+    init_done = 1'b1;
+    m_irq_status[0] = 1'b1;
+    tick(2);
+    reg_check(A_IRQ_STATUS);
+    reg_write(A_CTRL, 32'h1);
+    reg_write(A_CTRL, 32'h0);
+    reg_check(A_CTRL);
+    check_outputs();
+    for (int set = 0; set < 2; set++) begin
+      timing_sel = 1'(set);
+      tick();
+      reg_check(A_STATUS);
+      for (int w = 0; w < 16; w++) begin
+        reg_write(A_TSET0 + 12'(4 * w), $urandom);
+        reg_write(A_TSET1 + 12'(4 * w), $urandom);
+      end
+      for (int w = 0; w < 8; w++) reg_write(A_MAP0 + 12'(4 * w), $urandom);
+      check_outputs();
+    end
+    reg_write(A_UCODE + 12'h10, $urandom, 4'h6);
+    reg_check(A_UCODE + 12'h10);
+    check_outputs();
+  endtask
+
+  task automatic test_interrupts();
+    reg_write(A_IRQ_ENABLE, 32'h3F);
+    check_irq();
+    ev_train_timeout = 1'b1;
+    m_irq_status[1]  = 1'b1;
+    tick();
+    ev_train_timeout = 1'b0;
+    check_irq();
+    reg_check(A_IRQ_STATUS);
+    reg_write(A_SWITCH_CTRL, 32'h1);
+    reg_check(A_SWITCH_STATUS);
+    reg_check(A_STATUS);
+    reg_check(A_SWITCH_CTRL);
+    check_irq();
+    reg_write(A_IRQ_ENABLE, 32'h01);
+    check_irq();
+    reg_write(A_IRQ_STATUS, 32'h3F, 4'h0);
+    reg_check(A_IRQ_STATUS);
+    reg_write(A_IRQ_STATUS, 32'h01);
+    check_irq();
+    reg_check(A_IRQ_STATUS);
+    reg_write(A_IRQ_ENABLE, 32'h22);
+    check_irq();
+    reg_write(A_IRQ_STATUS, 32'h20);
+    check_irq();
+    reg_write(A_IRQ_STATUS, 32'h3F);
+    check_irq();
+    reg_check(A_IRQ_STATUS);
+  endtask
+
+  task automatic read_counters();
+    events_on = 0;
+    tick(3);
+    for (int i = 0; i < 6; i++) reg_check(A_CNT0 + 12'(4 * i));
+  endtask
+
+  task automatic test_counters();
+    for (int round = 0; round < 4; round++) begin
+      event_percent = (round == 3) ? 100 : 25 * (round + 1);
+      events_on = 1;
+      tick($urandom_range(200, 20));
+      read_counters();
+    end
+    // Traffic to other registers while counting
+    events_on = 1;
+    for (int i = 0; i < 20; i++) reg_write(A_SCHED1, $urandom);
+    read_counters();
+    reg_write(A_CNT0, 32'h0);
+
+    // Wrap at 2^32, from a preset near the top
+    tick();
+    force dut.cnt_rd_reg = 32'hFFFF_FFF0;
+    force dut.cnt_decerr_reg = 32'hFFFF_FFFC;
+    tick();
+    release dut.cnt_rd_reg;
+    release dut.cnt_decerr_reg;
+    m_cnt[0] = 32'hFFFF_FFF0;
+    m_cnt[5] = 32'hFFFF_FFFC;
+    event_percent = 100;
+    events_on = 1;
+    tick(12);
+    read_counters();
+  endtask
+
+  task automatic test_store();
+    for (int i = 0; i < 64; i++) begin
+      reg_write(A_UCODE + 12'(4 * i), $urandom);
+      reg_write(A_MRWTBL0 + 12'(4 * i), $urandom, 4'($urandom));
+    end
+    for (int i = 0; i < 128; i++) reg_check(A_UCODE + 12'(4 * i));
+    check_equal("store writes", store_writes_seen >= 128, 1'b1);
+    check_outputs();
+  endtask
+
+  // Reset lands in the access phase of a write, then the first cycle after
+  // reset starts a read
+  task automatic test_reset_in_access();
+    logic [31:0] value;
+    reg_write(A_MAP0 + 16, 32'h1234_5678);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = A_UC_ENTRY;
+    apb_pwdata  = 32'h0101_0101;
+    apb_pstrb   = 4'hF;
+    tick();
+    apb_penable = 1'b1;
+    events_on   = 1;
+    do_reset(3);
+    apb_psel = 1'b0;
+    reg_read(A_UC_ENTRY, value);
+    reg_check(A_MAP0 + 16);
+    reg_check(A_TRAIN_TIMEOUT);
+    check_outputs();
+  endtask
+
+  // Back-to-back reads right after reset, no idle cycle in between
+  task automatic test_first_cycle_after_reset();
+    do_reset(2);
+    reg_check(A_ID);
+    reg_check(A_TRAIN_TIMEOUT);
+    reg_write(A_UC_ENTRY, 32'hFFFF_FFFF);
+    reg_check(A_UC_ENTRY);
+  endtask
+
+  // RANDOM RUN
+  function automatic logic [11:0] random_address();
+    int pick = $urandom_range(99);
+    if (pick < 10) return 12'($urandom);
+    if (pick < 25) return A_TSET0 + 12'($urandom_range(31) * 4);
+    if (pick < 35) return A_UCODE + 12'($urandom_range(127) * 4);
+    if (pick < 45) return A_MAP0 + 12'($urandom_range(7) * 4);
+    if (pick < 60) return A_QOS0 + 12'($urandom_range(7) * 4);
+    return 12'($urandom_range('h0A8 / 4) * 4) + 12'($urandom_range(3));
+  endfunction
+
+  task automatic random_run(input int operations);
+    for (int n = 0; n < operations; n++) begin
+      int pick = $urandom_range(99);
+      logic [11:0] addr = random_address();
+      if (pick < 35) begin
+        if ((addr & 12'hFFC) == A_CTRL && init_busy == 0 && init_done == 0 && $urandom_range(
+                3
+            ) != 0)
+          continue;
+        reg_write(addr, $urandom, 4'($urandom));
+      end else if (pick < 70) begin
+        if (is_counter(addr & 12'hFFC)) read_counters();
+        reg_check(addr);
+      end else if (pick < 75) begin
+        reg_write(A_COMMIT, 32'h1);
+      end else if (pick < 80) begin
+        timing_sel = $urandom;
+        init_busy  = ($urandom_range(3) == 0);
+        init_error = $urandom;
+        mrr_result = $urandom;
+        tick();
+      end else if (pick < 82) begin
+        if (!init_done && $urandom_range(3) == 0) begin
+          init_done = 1'b1;
+          m_irq_status[0] = 1'b1;
+          tick();
+        end
+      end else if (pick < 85) begin
+        ev_train_timeout = 1'b1;
+        m_irq_status[1]  = 1'b1;
+        tick();
+        ev_train_timeout = 1'b0;
+      end else if (pick < 90) begin
+        events_on = !events_on;
+        event_percent = $urandom_range(100);
+      end else if (pick < 95) begin
+        check_outputs();
+        check_irq();
+      end else begin
+        idle(4);
+      end
+    end
+    read_counters();
+    check_outputs();
+    check_irq();
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_kmc_csr: ports %0d channels %0d ecc %0d seed %0d", NP, NC, ECC_PRESENT, seed);
+
+    do_reset(4);
+    test_reset_values();
+    test_write_sweep();
+    test_strobes();
+    test_commit();
+    test_store();
+    test_interrupts();
+    test_counters();
+    test_locks();
+    test_reset_in_access();
+    test_first_cycle_after_reset();
+    test_reset_values();
+    for (int round = 0; round < 4; round++) begin
+      do_reset($urandom_range(3, 1));
+      random_run(8000);
+    end
+
+    // Reset in the middle of random traffic
+    fork
+      random_run(100000);
+      begin
+        tick(2000);
+      end
+    join_any
+    disable fork;
+    do_reset(2);
+    test_reset_values();
+    random_run(500);
+
+    if (checks == 0) fail("no checks ran");
+    $display("cycles: %0d, checks: %0d, init_start pulses: %0d, store writes: %0d", cycle, checks,
+             starts_seen, store_writes_seen);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
