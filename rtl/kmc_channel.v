@@ -35,7 +35,10 @@ module kmc_channel #(
     // CONFIGURATION
     input  wire [`KMC_TSET_W-1:0]            timing_set0,
     input  wire [`KMC_TSET_W-1:0]            timing_set1,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Reserved bits of the scheduler words
     input  wire [`KMC_SCHEDCFG_W-1:0]        sched_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`KMC_REFCFG_W-1:0]          ref_cfg,
 
     // MAINTENANCE COMMANDS
@@ -182,7 +185,9 @@ module kmc_channel #(
     wire                           ref_mrr_grant;
 
     // Internal insert port, used by inline ECC
+    /* verilator lint_off UNUSEDSIGNAL */
     wire                           int_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     kmc_cmdq #(
         .NUM_PORTS  (NUM_PORTS),

@@ -2,10 +2,16 @@
 rtl/kmc_ram_1p.v
 rtl/kmc_ram_1r1w.v
 rtl/kmc_map.v
+rtl/kmc_axi_port_fifo.v
+rtl/kmc_axi_port_split.v
+rtl/kmc_axi_port_wbuf.v
+rtl/kmc_axi_port_rob.v
 rtl/kmc_axi_port.v
 rtl/kmc_arb.v
+rtl/kmc_cmdq_age.v
 rtl/kmc_cmdq.v
 rtl/kmc_sched.v
+rtl/kmc_bank_timer.v
 rtl/kmc_bank.v
 rtl/kmc_dp.v
 rtl/kmc_ref.v

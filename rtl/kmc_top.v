@@ -58,7 +58,10 @@ module kmc_top #(
     input  wire [`KMC_APB_ADDR_W-1:0]                 apb_paddr,
     input  wire [31:0]                                apb_pwdata,
     input  wire [3:0]                                 apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection attributes are ignored by specification
     input  wire [2:0]                                 apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [31:0]                                apb_prdata,
     output wire                                       apb_pready,
     output wire                                       apb_pslverr,
@@ -80,10 +83,13 @@ module kmc_top #(
     output wire [NUM_CHANNELS-1:0]                        phy_train_req,
     output wire [NUM_CHANNELS*4-1:0]                      phy_train_step,
     input  wire [NUM_CHANNELS-1:0]                        phy_train_ack,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Periodic training and frequency change are answered by the switch sequencer
     input  wire [NUM_CHANNELS-1:0]                        phy_train_phy_req,
     output wire [NUM_CHANNELS-1:0]                        phy_freq_req,
     output wire [NUM_CHANNELS*2-1:0]                      phy_freq_point,
     input  wire [NUM_CHANNELS-1:0]                        phy_freq_ack,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [NUM_CHANNELS-1:0]                        phy_dram_reset_n,
     input  wire [NUM_CHANNELS-1:0]                        phy_ready
 );
@@ -124,6 +130,8 @@ module kmc_top #(
     wire [NPC-1:0]                  port_wd_valid;
     wire [NPC*`KMC_DATA_W-1:0]      port_wd_data;
     wire [NPC*`KMC_STRB_W-1:0]      port_wd_strb;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Wake hints and swap status go to the power and switch sequencer
     wire [NP-1:0]                   port_wake;
     wire [NP-1:0]                   ev_decerr;
 
@@ -160,12 +168,14 @@ module kmc_top #(
     wire [NC-1:0]                   ch_mrr_valid;
     wire [NC*`KMC_MRD_W-1:0]        ch_mrr_data;
     wire [NC-1:0]                   ch_swap_done;
+    // Channels swap in lockstep, so channel 0 speaks for all
     wire [NC-1:0]                   ch_timing_sel;
     wire [NC*`KMC_TSET_W-1:0]       ch_timing_active;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [NC-1:0]                   ev_rd;
     wire [NC-1:0]                   ev_wr;
     wire [NC-1:0]                   ev_ref;
-    wire                            train_req;
+    wire [NC-1:0]                   train_req;
     wire [3:0]                      train_step;
     wire                            dram_reset_n;
 
@@ -364,7 +374,7 @@ module kmc_top #(
                 .phy_rd_data  (phy_rd_data[c*`KMC_DATA_W +: `KMC_DATA_W])
             );
 
-            assign phy_train_req[c]              = train_req;
+            assign phy_train_req[c]              = train_req[c];
             assign phy_train_step[c*4 +: 4]      = train_step;
             assign phy_dram_reset_n[c]           = dram_reset_n;
             // Frequency change belongs to the switch sequencer
