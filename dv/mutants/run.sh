@@ -40,8 +40,9 @@ export -f run_one
 export work
 
 [ -f "$active" ] || { echo "no active units"; exit 1; }
+units=${MUTANT_UNITS:-$(cat "$active")}
 rows=$(grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line kind old new test note; do
-    grep -qx "$unit" "$active" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+    echo "$units" | tr ' ' '\n' | grep -qx "$unit" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
 done)
 [ -n "$rows" ] || { echo "no mutants to run"; exit 1; }
 echo "$rows" | while IFS=$'\t' read -r id file line old new test; do
