@@ -299,8 +299,9 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
 * Debt and ages stand still from SRE to SRX, because the device refreshes
   itself in self-refresh but does not pay the debt owed before.
 
-Refresh stops while REF0.enable is low. Debt then holds and ages keep
-running.
+Refresh and MR4 polling start when initialization has ended (STATUS.init_done)
+and REF0.enable (REF0.mr4_enable for polling) is set. Refresh stops while
+REF0.enable is low. Debt then holds and ages keep running.
 
 Address map
 -----------

@@ -157,6 +157,15 @@ module kmc_top #(
     wire [NC*`KMC_TAG_W-1:0]        ch_wdone_tag;
     wire [NC*`KMC_RESP_W-1:0]       ch_wdone_resp;
 
+    // Refresh and MR4 polling start once initialization has ended, because
+    // the DRAM is held in reset or is being set up before that
+    wire [`KMC_REFCFG_W-1:0]        ref_cfg_run;
+
+    assign ref_cfg_run[`KMC_REF_ENABLE] = ref_cfg[`KMC_REF_ENABLE] & init_done;
+    assign ref_cfg_run[`KMC_REF_MR4_EN] = ref_cfg[`KMC_REF_MR4_EN] & init_done;
+    assign ref_cfg_run[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1] = ref_cfg[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1];
+    assign ref_cfg_run[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1] = ref_cfg[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1];
+
     // MAINTENANCE AND STATUS
     wire [NC-1:0]                   maint_valid;
     wire [`KMC_CMD_W-1:0]           maint_type;
@@ -340,7 +349,7 @@ module kmc_top #(
                 .timing_set0  (timing_set0),
                 .timing_set1  (timing_set1),
                 .sched_cfg    (sched_cfg),
-                .ref_cfg      (ref_cfg),
+                .ref_cfg      (ref_cfg_run),
                 .maint_valid  (maint_valid[c]),
                 .maint_type   (maint_type),
                 .maint_rank   (maint_rank),
