@@ -18,9 +18,15 @@ run_one() {
     git ls-files -z | xargs -0 cp --parents -t "$copy"
     local current
     current=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
+    # Follow a line that moved since the draw, when its text is still unique
     if [ "$current" != "$old" ]; then
-        echo "$id stale" > "$work/$id.status"
-        return
+        local matches
+        matches=$(sed 's/^\s*//' "$copy/$file" | grep -n -x -F -- "$old" | cut -d: -f1)
+        if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+            echo "$id stale" > "$work/$id.status"
+            return
+        fi
+        line=$matches
     fi
     local indent
     indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
