@@ -60,10 +60,10 @@ module kmc_axi_port_chk #(
 );
 
   localparam int TAG_W = `KMC_TAG_W;
-  localparam int AR_DEPTH = 64;
-  localparam int AW_DEPTH = 16;
-  localparam int AR_PTR_W = 6;
-  localparam int AW_PTR_W = 4;
+  localparam int AR_DEPTH = 256;
+  localparam int AW_DEPTH = 64;
+  localparam int AR_PTR_W = 8;
+  localparam int AW_PTR_W = 6;
 
   wire ar_fire = s_axi_arvalid & s_axi_arready;
   wire aw_fire = s_axi_awvalid & s_axi_awready;
