@@ -6,7 +6,7 @@ VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
 SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl
 
-.PHONY: all ci lint elab test model mutants clean
+.PHONY: all ci lint elab test model mutants equiv synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration
@@ -55,6 +55,20 @@ model:
 # DELIBERATE TEST BUGS
 mutants:
 	dv/mutants/run.sh
+
+# Equivalence proofs of the surviving mutants that the table marks as proved
+equiv:
+	@for id in $$(awk -F'\t' '$$9 ~ /^equivalent: proved by make equiv/ {print $$1}' dv/mutants/mutants.tsv); do \
+	  dv/mutants/equiv/run_equiv.sh $$id || exit 1; done
+
+# SYNTHESIS AND FLOORPLAN TIMING OF ONE UNIT, OUTSIDE CONTINUOUS INTEGRATION
+UNIT ?= kmc_ref
+synth:
+	mkdir -p $(BUILD)/syn/$(UNIT)
+	cd $(BUILD)/syn/$(UNIT) && TMPDIR=/tmp KMC_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) \
+	  KMC_FILES="$(wildcard $(CURDIR)/rtl/$(UNIT)_*.v) $(CURDIR)/rtl/$(UNIT).v" NUM_CORES=$(JOBS) \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(UNIT) floorplan
+	grep -A1 'report_worst_slack' $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
 
 clean:
 	rm -rf $(BUILD)

@@ -6,6 +6,11 @@ in ``rtl/kmc_top.v`` and ``rtl/kmc_channel.v``, and widths and field layouts
 in ``rtl/kmc_defs.vh``. Bank vectors are indexed ``rank * 16 + bank``, queue
 vectors by entry, and flat buses put element ``i`` in field ``i``.
 
+The fields of a bus that has a valid carry meaning only in cycles with that
+valid high, and may hold any value otherwise. The store address and data from
+kmc_csr to kmc_init are used only with ``store_wr_valid`` or in the cycles of
+an APB access.
+
 Pipeline of a read in an idle controller
 ----------------------------------------
 

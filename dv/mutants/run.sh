@@ -58,11 +58,19 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 killed=0
 failed=0
 waived=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^waived/ {print $1}')
+proved=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^equivalent: proved by make equiv/ {print $1}')
 for status in "$work"/*.status; do
     read -r id outcome < "$status"
     echo "mutant $id: $outcome"
     if [ "$outcome" = killed ]; then
         killed=$((killed + 1))
+    elif [ "$outcome" = survived ] && echo "$proved" | grep -qx "$id"; then
+        # A proved survivor counts only when its proof passes in this run
+        if dv/mutants/equiv/run_equiv.sh "$id"; then
+            echo "mutant $id proved equivalent"
+        else
+            failed=$((failed + 1))
+        fi
     elif echo "$waived" | grep -qx "$id"; then
         echo "mutant $id waived"
     else
