@@ -276,6 +276,11 @@ that falls due while the previous one is still waiting to issue is skipped.
 A new code applies from the cycle its MRR data returns, and the past is not
 rescaled.
 
+The firmware must give refresh room to keep up at the 4x rate: tREFI / 4 of
+at least tRFCab, and tREFIpb / 4 and tREFIp2b / 4 of at least tpbR2pbR.
+Debt saturates at +31, so intervals owed beyond that under an overload that
+breaks this rule are not counted.
+
 The interval phase is held as a fraction of the current interval, and ages
 as whole intervals, so both keep their meaning when the tick length
 changes. The phase step is rounded up, so the refresh clock runs slightly

@@ -82,6 +82,9 @@ is visible to the scheduler from G + 1.
   and cap + 33 cycles after its insert.
 * A granted write takes a write credit in G even when it merges, and
   ``wr_free`` returns it in G + 1 once the merge is confirmed.
+* A forward whose source write shows in the column pick register in G + 1
+  is dropped: no ``fwd_valid`` is sent, the hold is released and the read
+  becomes an ordinary read behind the write.
 * A grant always wins over the internal insert port. ``int_ready`` is high
   only in a cycle without a grant in the grant register and with a reserved
   entry of the right kind free. Internal writes never merge and never take

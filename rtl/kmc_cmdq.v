@@ -310,6 +310,18 @@ module kmc_cmdq #(
   wire pm_line_match = pm_valid_reg && (pm_rank_reg == ins_rank) && (pm_bank_reg == ins_bank) &&
         (pm_row_reg == ins_row) && (pm_lcol_reg == ins_lcol);
 
+  // FORWARD RESOLUTION
+  // A forward decided in G is checked against the pick register in G + 1 in
+  // the same way. A source picked in G reaches DRAM ahead of the read, so the
+  // read is kept as a plain DRAM read, the hold is dropped and no fwd_valid
+  // is sent.
+  wire fwd_cancel = fwd_valid_reg & pick_write &
+        (col_pick_index == {{(RI - WI) {1'b0}}, fwd_slot_reg});
+  wire [RDQ-1:0] rd_fwd_cancel = fwd_cancel ?
+        ({{(RDQ - 1) {1'b0}}, 1'b1} << fwd_entry_reg) : {RDQ{1'b0}};
+  wire [WRQ-1:0] wr_hold_cancel = fwd_cancel ? wr_picked : {WRQ{1'b0}};
+  wire [RDQ-1:0] rd_fwd_live = rd_fwd_reg & ~rd_fwd_cancel;
+
   // READ DECISION
   // A merge-pending source is not forwarded because its merged bytes may
   // not be in the buffer yet. The read waits for the pick instead.
@@ -320,7 +332,7 @@ module kmc_cmdq #(
   // WRITE DECISION
   wire wr_do_merge = ~ins_internal & cand_any & ~cand_held & ~cand_internal & ~cand_merge_full;
   wire wr_do_waw = cand_any & ~wr_do_merge;
-  wire [RDQ-1:0] war_new = rd_valid_reg & rd_match & ~rd_fwd_reg & ~rd_picked;
+  wire [RDQ-1:0] war_new = rd_valid_reg & rd_match & ~rd_fwd_live & ~rd_picked;
 
   // FREE ENTRY SELECT
   reg [RI-1:0] rd_open_index;
@@ -411,7 +423,7 @@ module kmc_cmdq #(
       end else begin
         rd_valid_next[i] = rd_valid_reg[i] & ~rd_release[i];
         rd_wait_next[i] = rd_wait_kept[i];
-        rd_fwd_next[i] = rd_fwd_reg[i];
+        rd_fwd_next[i] = rd_fwd_live[i];
         rd_hit_next[i] = row_hit_update(
           rd_hit_reg[i],
           rd_rank_reg[i*RANK_W+:RANK_W],
@@ -450,7 +462,7 @@ module kmc_cmdq #(
       wr_hold_add[j] = ins_read & rd_do_fwd & wr_cand[j];
       wr_merge_add[j] = ins_write & wr_do_merge & wr_cand[j];
       holds_tmp = wr_holds_reg[j*HOLD_W+:HOLD_W] + {{(HOLD_W - 1) {1'b0}}, wr_hold_add[j]} -
-                {{(HOLD_W - 1) {1'b0}}, wr_hold_drop[j]};
+                {{(HOLD_W - 1) {1'b0}}, wr_hold_drop[j] | wr_hold_cancel[j]};
       merges_tmp = wr_merges_reg[j*MERGE_W+:MERGE_W] + {{(MERGE_W - 1) {1'b0}}, wr_merge_add[j]} -
                 {{(MERGE_W - 1) {1'b0}}, wr_merge_done[j]} -
                 {{(MERGE_W - 1) {1'b0}}, (race_lost && (pm_target_reg == j[WI-1:0]))};
@@ -761,7 +773,7 @@ module kmc_cmdq #(
   assign wbuf_slot   = wb_first_valid_reg ? (race_lost ? pm_new_reg : wb_first_slot_reg) : wb_second_slot_reg;
   assign wbuf_merge = wb_first_valid_reg ? (wb_first_merge_reg & ~race_lost) : wb_second_merge_reg;
 
-  assign fwd_valid = fwd_valid_reg;
+  assign fwd_valid = fwd_valid_reg & ~fwd_cancel;
   assign fwd_slot = fwd_slot_reg;
   assign fwd_entry = fwd_entry_reg;
   assign fwd_ctag = fwd_ctag_reg;

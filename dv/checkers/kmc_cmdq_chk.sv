@@ -44,6 +44,7 @@ module kmc_cmdq_chk #(
     input logic [`KMC_WRQ_IDX_W-1:0] pm_target_reg,
     input logic pm_commit,
     input logic race_lost,
+    input logic fwd_cancel,
     input logic ins_valid,
     input logic ins_read,
     input logic ins_write,
@@ -105,6 +106,8 @@ module kmc_cmdq_chk #(
   logic merge_keeps_age;
   logic one_unissued_write;
   logic forward_source_full;
+  logic forward_source_unissued;
+  logic picked_not_held;
   logic waits_on_queued;
   logic handshakes_owed;
   logic grant_credit;
@@ -146,6 +149,17 @@ module kmc_cmdq_chk #(
       end
     end
     forward_source_full = !(ins_read && rd_do_fwd && !cand_full) && !(fwd_valid && !wr_full_reg[fwd_slot]);
+    forward_source_unissued = !(fwd_valid && (wr_issued_reg[fwd_slot] ||
+        (col_pick_valid && col_pick_write && col_pick_index[WI-1:0] == fwd_slot)));
+    // The hold set in G by a forward whose source was picked in G is still
+    // in the register in G + 1 and is dropped by the cancel of that cycle.
+    picked_not_held = !(col_pick_valid && col_pick_write &&
+        wr_holds_reg[col_pick_index[WI-1:0]*HOLD_W+:HOLD_W] != HOLD_W'(fwd_cancel));
+    for (int j = 0; j < WRQ; j++) begin
+      if (wr_valid_reg[j] && wr_issued_reg[j] && wr_holds_reg[j*HOLD_W+:HOLD_W] != 0) begin
+        picked_not_held = 1'b0;
+      end
+    end
     waits_on_queued = 1'b1;
     for (int i = 0; i < RDQ; i++) begin
       if (rd_valid_reg[i] && rd_wait_reg[i]) begin
@@ -192,6 +206,10 @@ module kmc_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) one_unissued_write);
   a_forward_source_full :
   assert property (@(posedge clk) disable iff (!rst_n) forward_source_full);
+  a_forward_source_unissued :
+  assert property (@(posedge clk) disable iff (!rst_n) forward_source_unissued);
+  a_picked_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) picked_not_held);
   a_waits_on_queued :
   assert property (@(posedge clk) disable iff (!rst_n) waits_on_queued);
   a_handshakes_owed :
@@ -217,6 +235,8 @@ module kmc_cmdq_chk #(
       f_merge_keeps_age : assert (merge_keeps_age);
       f_one_unissued_write : assert (one_unissued_write);
       f_forward_source_full : assert (forward_source_full);
+      f_forward_source_unissued : assert (forward_source_unissued);
+      f_picked_not_held : assert (picked_not_held);
       f_waits_on_queued : assert (waits_on_queued);
       f_handshakes_owed : assert (handshakes_owed);
       f_grant_credit : assert (grant_credit);

@@ -16,29 +16,78 @@ module kmc_ref_chk (
     input logic signed [5:0] debt1
 );
 
-  // Grants come within a few cycles of urgency, far less than an interval
+  // Debt may pass P by a few intervals before the urgent refresh is placed
   localparam DEBT_SLACK = 4;
 
+  // Cycles beyond the timing bound for an urgent refresh to be granted: the
+  // request pipeline, tRRD after an ACT placed in the blind cycle and an
+  // MR4 poll already on the bus
+  localparam SERVICE_SLACK = 8;
+  localparam WAIT_W = 12;
+
+  wire enable = ref_cfg[`KMC_REF_ENABLE];
   wire [3:0] postpone = ref_cfg[`KMC_REF_POSTPONE];
   wire [3:0] pullin = ref_cfg[`KMC_REF_PULLIN];
   wire p2b = timing_active[`KMC_T_REFGRAN] == `KMC_REFGRAN_P2B;
+  wire all_bank = timing_active[`KMC_T_REFGRAN] == `KMC_REFGRAN_AB;
+
+  // SERVICE BOUND
+  // An urgent refresh waits for the spacing from the previous refresh of
+  // its rank and, in parallel, for its target to close. Both start within
+  // two cycles of the previous grant, so the larger of the two plus the
+  // slack bounds the gap between grants.
+  wire [11:0] spacing = all_bank ? timing_active[`KMC_T_RFCAB] : {4'h0, timing_active[`KMC_T_PBR2PBR]};
+  wire [7:0] data_wait = timing_active[`KMC_T_WR] > timing_active[`KMC_T_RTP] ?
+      timing_active[`KMC_T_WR] : timing_active[`KMC_T_RTP];
+  wire [7:0] open_wait = timing_active[`KMC_T_RAS] > data_wait ? timing_active[`KMC_T_RAS] : data_wait;
+  wire [7:0] row_wait = timing_active[`KMC_T_RPAB] > timing_active[`KMC_T_RPPB] ?
+      timing_active[`KMC_T_RPAB] : timing_active[`KMC_T_RPPB];
+  wire [12:0] close_wait = {5'h00, open_wait} + {5'h00, row_wait};
+  wire [12:0] service_ticks = {1'b0, spacing} > close_wait ? {1'b0, spacing} : close_wait;
+  wire [WAIT_W-1:0] service_bound = WAIT_W'((service_ticks + 13'd1) >> 1) + WAIT_W'(SERVICE_SLACK);
 
   logic [`KMC_RANKS-1:0] req_last;
   logic [`KMC_RANKS-1:0] grant_last;
   logic mrr_req_last;
   logic [3:0] pullin_last;
+  logic [3:0] pullin_formed;
+  logic [`KMC_RANKS-1:0] pull_in_last;
+  logic [3:0] pullin_granted;
+  logic [WAIT_W-1:0] urgent_wait[`KMC_RANKS];
+
+  wire signed [6:0] debt[`KMC_RANKS];
+  assign debt[0] = {debt0[5], debt0};
+  assign debt[1] = {debt1[5], debt1};
+  wire signed [6:0] urgent_level = {3'b000, postpone};
+  wire signed [6:0] debt_limit = urgent_level + 7'(DEBT_SLACK);
+  wire signed [6:0] floor_granted = -{3'b000, pullin_granted};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_last <= '0;
       grant_last <= '0;
       mrr_req_last <= 1'b0;
+      pull_in_last <= '0;
     end else begin
       req_last <= ref_req;
       grant_last <= ref_grant;
       mrr_req_last <= mrr_req;
+      for (int r = 0; r < `KMC_RANKS; r++) pull_in_last[r] <= ref_grant[r] && debt[r] <= 0;
     end
+
+    // The request granted now was formed two cycles ago, under that L
     pullin_last <= pullin;
+    pullin_formed <= pullin_last;
+    pullin_granted <= pullin_formed;
+
+    // Cycles an urgent debt has waited since the last grant of its rank
+    for (int r = 0; r < `KMC_RANKS; r++) begin
+      if (!rst_n || ref_grant[r] || freeze[r] || !enable || debt[r] < urgent_level) begin
+        urgent_wait[r] <= '0;
+      end else if (urgent_wait[r] != '1) begin
+        urgent_wait[r] <= urgent_wait[r] + 1'b1;
+      end
+    end
   end
 
   // PROPERTIES
@@ -50,25 +99,17 @@ module kmc_ref_chk (
   wire mrr_grant_requested = !mrr_grant || mrr_req_last;
   wire pair_in_range = !p2b || ((ref_req[0] == 1'b0 || ref_bank[3] == 1'b0) &&
         (ref_req[1] == 1'b0 || ref_bank[7] == 1'b0));
-  // The floor may be crossed only right after L was lowered
-  wire debt_floor = pullin != pullin_last || ($signed(
-      {debt0[5], debt0}
-  ) >= -$signed(
-      {3'b000, pullin}
-  ) && $signed(
-      {debt1[5], debt1}
-  ) >= -$signed(
-      {3'b000, pullin}
-  ));
-  wire debt_ceiling = $signed(
-      {debt0[5], debt0}
-  ) <= $signed(
-      {3'b000, postpone}
-  ) + DEBT_SLACK && $signed(
-      {debt1[5], debt1}
-  ) <= $signed(
-      {3'b000, postpone}
-  ) + DEBT_SLACK;
+
+  // A pull-in leaves debt at or above -L. A debt already below a newly
+  // lowered -L is legal and is repaid by the intervals that follow.
+  wire debt_floor = (!pull_in_last[0] || debt[0] >= floor_granted) &&
+      (!pull_in_last[1] || debt[1] >= floor_granted);
+
+  // Debt stays within P plus a few intervals unless the refresh rate asked
+  // for is above what the timing set can place. Then urgent refreshes must
+  // still follow each other at the rate the timing set allows.
+  wire debt_ceiling = (debt[0] <= debt_limit || urgent_wait[0] <= service_bound) &&
+      (debt[1] <= debt_limit || urgent_wait[1] <= service_bound);
 
   // Concurrent form
   a_grant_requested :

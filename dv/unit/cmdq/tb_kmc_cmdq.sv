@@ -10,6 +10,7 @@ module tb_kmc_cmdq #(
   localparam WI = `KMC_WRQ_IDX_W;
   localparam NB = `KMC_RANKS * `KMC_BANKS;
   localparam ROW_W = `KMC_ROW_W;
+  localparam HOLD_W = RI + 1;
   localparam RES = ECC_PRESENT ? `KMC_ECC_RESERVED : 0;
   localparam RD_OPEN = RDQ - RES;
   localparam WR_OPEN = WRQ - RES;
@@ -90,6 +91,7 @@ module tb_kmc_cmdq #(
   int forwards_seen = 0;
   int merges_seen = 0;
   int races_seen = 0;
+  int read_races_seen = 0;
   int waits_seen = 0;
 
   task automatic fail(input string what);
@@ -243,6 +245,10 @@ module tb_kmc_cmdq #(
   int dir_pick_taken = 0;
   bit dir_pick_write;
   int dir_pick_index;
+  int dir_row_seq = 0;
+  int dir_row_taken = 0;
+  logic [`KMC_CMD_W-1:0] dir_row_type;
+  int dir_row_line;
   bit dir_internal = 0;
   bit dir_int_valid = 0;
   logic [`KMC_REQ_W-1:0] dir_int_req;
@@ -278,6 +284,15 @@ module tb_kmc_cmdq #(
     int rb = rank * `KMC_BANKS + bank;
     int kind = $urandom_range(0, 99);
     row_cmd_valid <= 1'b0;
+    if (dir_row_seq != dir_row_taken) begin
+      row_cmd_valid <= 1'b1;
+      row_cmd_type  <= dir_row_type;
+      row_cmd_rank  <= line_rank(dir_row_line);
+      row_cmd_bank  <= line_bank(dir_row_line);
+      row_cmd_row   <= line_row(dir_row_line);
+      dir_row_taken = dir_row_seq;
+      return;
+    end
     if (!random_rows || $urandom_range(0, 99) >= 30) return;
     row_cmd_rank  <= rank[0];
     row_cmd_bank  <= bank[3:0];
@@ -421,6 +436,7 @@ module tb_kmc_cmdq #(
       `CHECK(wr_rec[s].holds == 0, $sformatf("write slot %0d picked with forward holds", s));
       wr_rec[s].issued = 1;
       n = wr_rec[s].line;
+      if (ins_last.valid && !ins_last.write && ins_last.line == n) read_races_seen++;
       memory[n] = apply_bytes(memory[n], slot_data[s], slot_mask[s]);
       wrdone_q.push_back('{cycle + $urandom_range(2, dp_delay_max + 2), s, 0});
       last_progress = cycle;
@@ -560,8 +576,9 @@ module tb_kmc_cmdq #(
       `CHECK(rd_rec[e].active && rd_rec[e].born == cycle - 1, "fwd_entry is not the new read");
       `CHECK(fwd_ctag == rd_rec[e].ctag, "fwd_ctag");
       `CHECK(
-          wr_rec[s].active && wr_rec[s].line == rd_rec[e].line && &slot_mask[s] && wr_rec[s].merges == 0,
-          $sformatf("forward from slot %0d that is not a complete write of the line", s));
+          wr_rec[s].active && !wr_rec[s].issued && wr_rec[s].line == rd_rec[e].line &&
+              &slot_mask[s] && wr_rec[s].merges == 0,
+          $sformatf("forward from slot %0d that is not a complete unissued write of the line", s));
       rd_rec[e].fwd   = 1;
       fwd_source[e]   = s;
       fwd_snapshot[e] = slot_data[s];
@@ -755,6 +772,11 @@ module tb_kmc_cmdq #(
     return -1;
   endfunction
 
+  function automatic int new_write_slot();
+    for (int s = 0; s < WRQ; s++) if (wrq_valid[s] && !wrq_valid_last[s]) return s;
+    return -1;
+  endfunction
+
   // Posts a grant for the next edge and returns in its insert cycle G
   task automatic grant(bit write, int n, line_mask_t mask, int port = 1, int tag = 3);
     dir_req  = make_req(write, n, mask, tag, 0);
@@ -775,6 +797,13 @@ module tb_kmc_cmdq #(
     dir_pick_write = write;
     dir_pick_index = index;
     dir_pick_seq++;
+  endtask
+
+  // Posts a row command that shows in the row pick register after the next edge
+  task automatic row(logic [`KMC_CMD_W-1:0] kind, int n);
+    dir_row_type = kind;
+    dir_row_line = n;
+    dir_row_seq++;
   endtask
 
   task automatic drain(int limit = 2000);
@@ -898,6 +927,106 @@ module tb_kmc_cmdq #(
     drain();
   endtask
 
+  // A read of a complete write is granted in the cycle the write is picked.
+  // The read must not forward. It reads DRAM behind the write and returns
+  // the write's data. With write_after, a write of the line granted in
+  // G + 1 must wait for that read.
+  task automatic case_forward_race(bit write_after);
+    int n = 26 + write_after;
+    int w;
+    int r;
+    int w2;
+    line_data_t written;
+    row(`KMC_CMD_ACT, n);
+    tick(2);
+    insert(1, n, '1, w);
+    written = versions[n][$];
+    grant(0, n, '0, 2, 6);
+    `CHECK(wrq_ready[w], "write pickable in the read's insert cycle")
+    pick(1, w);
+    if (write_after) grant(1, n, 64'hffff_0000, 3, 7);
+    else tick();
+    `CHECK(col_pick_valid && col_pick_write && col_pick_index == w, "write picked in G")
+    `CHECK(!fwd_valid, "no forward from a write picked in the insert cycle")
+    r = new_read_entry();
+    `CHECK(r >= 0 && !rdq_ready[r], "read entry written in G")
+    tick();
+    `CHECK(rdq_valid[r] && rdq_ready[r] && rdq_hit[r] && !dut.rd_fwd_reg[r],
+           "read becomes a ready row-hit DRAM read")
+    `CHECK(dut.wr_holds_reg[w*HOLD_W+:HOLD_W] == 0, "no hold left on the picked write")
+    if (write_after) begin
+      w2 = wbuf_slot;
+      `CHECK(w2 != w && wrq_valid[w2] && !wrq_ready[w2] && wr_wait_rd,
+             "newer write waits for the read that lost its forward")
+    end
+    pick(0, r);
+    tick();
+    `CHECK(col_pick_valid && !col_pick_write && col_pick_index == r, "read picked after the write")
+    `CHECK(memory[n] == written, "read returns the data of the write picked before it")
+    tick(2);
+    if (write_after) `CHECK(wrq_ready[w2], "newer write ready once the read was picked")
+    tick(dp_delay_max + 4);
+    `CHECK(!wrq_valid[w], "picked write freed by wr_done with no hold")
+    read_races_seen++;
+    drain();
+  endtask
+
+  // A read granted in the cycle its partial write is picked does not wait
+  task automatic case_wait_race();
+    int n = 28;
+    int w;
+    int r;
+    insert(1, n, 64'h00ff, w);
+    grant(0, n, '0, 2, 6);
+    pick(1, w);
+    tick();
+    `CHECK(!fwd_valid, "partial hit is not forwarded")
+    r = new_read_entry();
+    tick();
+    `CHECK(rdq_ready[r] && !dut.rd_wait_reg[r], "wait on a write picked in G clears at once")
+    drain();
+  endtask
+
+  // A write granted in the cycle the older read of its line is picked
+  task automatic case_war_race();
+    int n = 29;
+    int r;
+    int w;
+    insert(0, n, '0, r);
+    grant(1, n, '1, 2, 6);
+    pick(0, r);
+    tick();
+    w = wbuf_slot;
+    tick();
+    `CHECK(wrq_ready[w] && !wr_wait_rd, "no wait on a read picked in G")
+    drain();
+  endtask
+
+  // A port write meets an internal write of its line picked in its insert
+  // cycle. It takes a new entry and needs no wait on the older one.
+  task automatic case_waw_race();
+    int n = 30;
+    int w;
+    int w2;
+    dir_int_req   = make_req(1, n, '1, 7, 0);
+    dir_int_valid = 1;
+    dir_internal  = 1;
+    tick();
+    dir_int_valid = 0;
+    tick();
+    dir_internal = 0;
+    w = new_write_slot();
+    `CHECK(w >= WR_OPEN && wrq_ready[w], "internal write queued")
+    grant(1, n, '1, 2, 6);
+    pick(1, w);
+    tick();
+    `CHECK(wbuf_valid && !wbuf_merge && wbuf_slot != w, "no merge into an internal write")
+    w2 = wbuf_slot;
+    tick();
+    `CHECK(wrq_ready[w2] && !dut.wr_waw_reg[w2], "no wait on a write picked in G")
+    drain();
+  endtask
+
   // W1 partial, R waits on it, W2 merges into W1
   task automatic case_wait_then_merge();
     int w1;
@@ -980,6 +1109,11 @@ module tb_kmc_cmdq #(
     case_merge_race(1);
     case_wait_then_merge();
     case_reread(16);
+    case_forward_race(0);
+    case_forward_race(1);
+    case_wait_race();
+    case_war_race();
+    if (ECC_PRESENT) case_waw_race();
     if (ECC_PRESENT) case_internal();
     expect_memory();
 
@@ -1017,8 +1151,8 @@ module tb_kmc_cmdq #(
 
     `CHECK(forwards_seen > 20 && merges_seen > 20 && races_seen >= 2,
            "random run reached forwards and merges");
-    $display("checks %0d, forwards %0d, merges %0d, merge races %0d", checks, forwards_seen,
-             merges_seen, races_seen);
+    $display("checks %0d, forwards %0d, merges %0d, merge races %0d, read races %0d", checks,
+             forwards_seen, merges_seen, races_seen, read_races_seen);
     if (errors != 0 || checks == 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -482,6 +482,25 @@ module tb_kmc_ref;
     set_rate(0, 0);
   endtask
 
+  // A lowered L leaves the pulled-in debt where it is, and pull-ins resume
+  // only once the debt has risen above the new -L
+  task automatic lower_pullin_run();
+    int rotation_cycles = 200 * 16 / 2;
+    restart(1, 200, 8, 8);
+    busy_random  = 0;
+    busy_pattern = '0;
+    grant_policy = 1;
+    debt_floor   = 0;
+    wait_cycles(rotation_cycles * 2);
+    if (debt_floor != -8) fail($sformatf("pull-in reached %0d, limit -8", debt_floor));
+
+    pullin = 2;
+    wait_cycles(rotation_cycles);
+    for (int r = 0; r < RANKS; r++) begin
+      if (debt[r] < -2) fail($sformatf("rank %0d debt %0d after L was lowered to 2", r, debt[r]));
+    end
+  endtask
+
   int seed;
 
   initial begin
@@ -518,6 +537,7 @@ module tb_kmc_ref;
     limits_run(0, 1600, 8, 8, 1);
     limits_run(1, 120, 1, 15, 0);
     limits_run(2, 300, 15, 0, 1);
+    lower_pullin_run();
 
     // Random settings, busy patterns, grant delays, rates and enables
     for (int p = 0; p < 30; p++) begin
