@@ -9,8 +9,13 @@ SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
 .PHONY: all ci lint elab test model mutants equiv synth clean
 all: lint test elab
 
-# The test command of the README, run by continuous integration
-ci: lint elab test mutants
+# The test command of the README, run by continuous integration. The steps
+# run one after the other so that the parallel compiles stay within memory.
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) -j3 JOBS=4 test
+	$(MAKE) mutants
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -68,7 +73,7 @@ synth:
 	cd $(BUILD)/syn/$(UNIT) && TMPDIR=/tmp KMC_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) \
 	  KMC_FILES="$(wildcard $(CURDIR)/rtl/$(UNIT)_*.v) $(CURDIR)/rtl/$(UNIT).v" NUM_CORES=$(JOBS) \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(UNIT) floorplan
-	grep -A1 'report_worst_slack' $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
+	grep -A2 'report_worst_slack' $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
 
 clean:
 	rm -rf $(BUILD)

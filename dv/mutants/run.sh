@@ -32,7 +32,7 @@ run_one() {
     indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
     awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$copy/$file" > "$copy/$file.new"
     mv "$copy/$file.new" "$copy/$file"
-    (cd "$copy" && timeout 900 make BUILD=build "$test" > mutant.log 2>&1)
+    (cd "$copy" && timeout 900 make BUILD=build JOBS=2 "$test" > mutant.log 2>&1)
     local result=$copy/build/results/$test.result
     if [ ! -f "$result" ] || [ "$(head -n 1 "$result")" = NOBUILD ]; then
         echo "$id build-error" > "$work/$id.status"

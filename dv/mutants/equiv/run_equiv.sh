@@ -54,10 +54,10 @@ grep -vxF -f <(echo "$own" | grep .) "$work/registers.list" |
     awk '{ printf "assert (original.%s == mutant.%s);\n", $1, $1 }' > "$work/src/same_state.svh"
 
 # PROOF
-cp "$here/mutant$id.sby" "$work/"
+cp "${EQUIV_SBY:-$here/mutant$id.sby}" "$work/mutant$id.sby"
 cd "$work"
 start=$(date +%s)
-timeout 600 sby -f "mutant$id.sby" > sby.log 2>&1
+timeout "${EQUIV_TIMEOUT:-600}" sby -f "mutant$id.sby" > sby.log 2>&1
 status=$(cat "mutant$id/status" 2>/dev/null || echo ERROR)
 echo "mutant $id: $status in $(($(date +%s) - start)) s"
 [ "$(echo "$status" | cut -d' ' -f1)" = PASS ]

@@ -1,0 +1,514 @@
+`include "kmc_defs.vh"
+
+module tb_top #(
+    parameter int NUM_PORTS    = 4,
+    parameter int NUM_CHANNELS = 2,
+    parameter int ECC_PRESENT  = 1
+);
+  import kmc_axi_pkg::*;
+
+  localparam int STALL_LIMIT = 40000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic                                               irq;
+  logic [                    NUM_PORTS*`KMC_ID_W-1:0] s_axi_awid;
+  logic [                  NUM_PORTS*`KMC_ADDR_W-1:0] s_axi_awaddr;
+  logic [                   NUM_PORTS*`KMC_LEN_W-1:0] s_axi_awlen;
+  logic [                            NUM_PORTS*3-1:0] s_axi_awsize;
+  logic [                            NUM_PORTS*2-1:0] s_axi_awburst;
+  logic [                              NUM_PORTS-1:0] s_axi_awlock;
+  logic [                            NUM_PORTS*4-1:0] s_axi_awcache;
+  logic [                            NUM_PORTS*3-1:0] s_axi_awprot;
+  logic [                   NUM_PORTS*`KMC_QOS_W-1:0] s_axi_awqos;
+  logic [                              NUM_PORTS-1:0] s_axi_awurgent;
+  logic [                              NUM_PORTS-1:0] s_axi_awvalid;
+  logic [                              NUM_PORTS-1:0] s_axi_awready;
+  logic [                  NUM_PORTS*`KMC_DATA_W-1:0] s_axi_wdata;
+  logic [                  NUM_PORTS*`KMC_STRB_W-1:0] s_axi_wstrb;
+  logic [                              NUM_PORTS-1:0] s_axi_wlast;
+  logic [                              NUM_PORTS-1:0] s_axi_wvalid;
+  logic [                              NUM_PORTS-1:0] s_axi_wready;
+  logic [                    NUM_PORTS*`KMC_ID_W-1:0] s_axi_bid;
+  logic [                  NUM_PORTS*`KMC_RESP_W-1:0] s_axi_bresp;
+  logic [                              NUM_PORTS-1:0] s_axi_bvalid;
+  logic [                              NUM_PORTS-1:0] s_axi_bready;
+  logic [                    NUM_PORTS*`KMC_ID_W-1:0] s_axi_arid;
+  logic [                  NUM_PORTS*`KMC_ADDR_W-1:0] s_axi_araddr;
+  logic [                   NUM_PORTS*`KMC_LEN_W-1:0] s_axi_arlen;
+  logic [                            NUM_PORTS*3-1:0] s_axi_arsize;
+  logic [                            NUM_PORTS*2-1:0] s_axi_arburst;
+  logic [                              NUM_PORTS-1:0] s_axi_arlock;
+  logic [                            NUM_PORTS*4-1:0] s_axi_arcache;
+  logic [                            NUM_PORTS*3-1:0] s_axi_arprot;
+  logic [                   NUM_PORTS*`KMC_QOS_W-1:0] s_axi_arqos;
+  logic [                              NUM_PORTS-1:0] s_axi_arurgent;
+  logic [                              NUM_PORTS-1:0] s_axi_arvalid;
+  logic [                              NUM_PORTS-1:0] s_axi_arready;
+  logic [                    NUM_PORTS*`KMC_ID_W-1:0] s_axi_rid;
+  logic [                  NUM_PORTS*`KMC_DATA_W-1:0] s_axi_rdata;
+  logic [                  NUM_PORTS*`KMC_RESP_W-1:0] s_axi_rresp;
+  logic [                              NUM_PORTS-1:0] s_axi_rlast;
+  logic [                              NUM_PORTS-1:0] s_axi_rvalid;
+  logic [                              NUM_PORTS-1:0] s_axi_rready;
+  logic                                               apb_psel;
+  logic                                               apb_penable;
+  logic                                               apb_pwrite;
+  logic [                     `KMC_APB_ADDR_W-1:0]    apb_paddr;
+  logic [                                     31:0]   apb_pwdata;
+  logic [                                      3:0]   apb_pstrb;
+  logic [                                      2:0]   apb_pprot;
+  logic [                                     31:0]   apb_prdata;
+  logic                                               apb_pready;
+  logic                                               apb_pslverr;
+  logic [             NUM_CHANNELS*`KMC_SLOTS-1:0]    phy_cmd_valid;
+  logic [  NUM_CHANNELS*`KMC_SLOTS*`KMC_CMD_W-1:0]    phy_cmd_type;
+  logic [ NUM_CHANNELS*`KMC_SLOTS*`KMC_RANK_W-1:0]    phy_cmd_rank;
+  logic [ NUM_CHANNELS*`KMC_SLOTS*`KMC_BANK_W-1:0]    phy_cmd_bank;
+  logic [  NUM_CHANNELS*`KMC_SLOTS*`KMC_ROW_W-1:0]    phy_cmd_row;
+  logic [ NUM_CHANNELS*`KMC_SLOTS*`KMC_LCOL_W-1:0]    phy_cmd_col;
+  logic [  NUM_CHANNELS*`KMC_SLOTS*`KMC_MRA_W-1:0]    phy_cmd_mra;
+  logic [  NUM_CHANNELS*`KMC_SLOTS*`KMC_MRD_W-1:0]    phy_cmd_mrd;
+  logic [                      NUM_CHANNELS-1:0]      phy_wr_valid;
+  logic [           NUM_CHANNELS*`KMC_DATA_W-1:0]     phy_wr_data;
+  logic [           NUM_CHANNELS*`KMC_STRB_W-1:0]     phy_wr_mask;
+  logic [                      NUM_CHANNELS-1:0]      phy_rd_valid;
+  logic [           NUM_CHANNELS*`KMC_DATA_W-1:0]     phy_rd_data;
+  logic [                      NUM_CHANNELS-1:0]      phy_train_req;
+  logic [                    NUM_CHANNELS*4-1:0]      phy_train_step;
+  logic [                      NUM_CHANNELS-1:0]      phy_train_ack;
+  logic [                      NUM_CHANNELS-1:0]      phy_train_phy_req;
+  logic [                      NUM_CHANNELS-1:0]      phy_freq_req;
+  logic [                    NUM_CHANNELS*2-1:0]      phy_freq_point;
+  logic [                      NUM_CHANNELS-1:0]      phy_freq_ack;
+  logic [                      NUM_CHANNELS-1:0]      phy_dram_reset_n;
+  logic [                      NUM_CHANNELS-1:0]      phy_ready;
+
+  // DUT
+  kmc_dut #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .ECC_PRESENT (ECC_PRESENT)
+  ) u_dut (
+      .*
+  );
+
+  // AXI MASTERS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    kmc_axi_master #(
+        .PORT(p)
+    ) u_master (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .awid    (s_axi_awid[p*8+:8]),
+        .awaddr  (s_axi_awaddr[p*40+:40]),
+        .awlen   (s_axi_awlen[p*8+:8]),
+        .awsize  (s_axi_awsize[p*3+:3]),
+        .awburst (s_axi_awburst[p*2+:2]),
+        .awlock  (s_axi_awlock[p]),
+        .awcache (s_axi_awcache[p*4+:4]),
+        .awprot  (s_axi_awprot[p*3+:3]),
+        .awqos   (s_axi_awqos[p*4+:4]),
+        .awurgent(s_axi_awurgent[p]),
+        .awvalid (s_axi_awvalid[p]),
+        .awready (s_axi_awready[p]),
+        .wdata   (s_axi_wdata[p*256+:256]),
+        .wstrb   (s_axi_wstrb[p*32+:32]),
+        .wlast   (s_axi_wlast[p]),
+        .wvalid  (s_axi_wvalid[p]),
+        .wready  (s_axi_wready[p]),
+        .bid     (s_axi_bid[p*8+:8]),
+        .bresp   (s_axi_bresp[p*2+:2]),
+        .bvalid  (s_axi_bvalid[p]),
+        .bready  (s_axi_bready[p]),
+        .arid    (s_axi_arid[p*8+:8]),
+        .araddr  (s_axi_araddr[p*40+:40]),
+        .arlen   (s_axi_arlen[p*8+:8]),
+        .arsize  (s_axi_arsize[p*3+:3]),
+        .arburst (s_axi_arburst[p*2+:2]),
+        .arlock  (s_axi_arlock[p]),
+        .arcache (s_axi_arcache[p*4+:4]),
+        .arprot  (s_axi_arprot[p*3+:3]),
+        .arqos   (s_axi_arqos[p*4+:4]),
+        .arurgent(s_axi_arurgent[p]),
+        .arvalid (s_axi_arvalid[p]),
+        .arready (s_axi_arready[p]),
+        .rid     (s_axi_rid[p*8+:8]),
+        .rdata   (s_axi_rdata[p*256+:256]),
+        .rresp   (s_axi_rresp[p*2+:2]),
+        .rlast   (s_axi_rlast[p]),
+        .rvalid  (s_axi_rvalid[p]),
+        .rready  (s_axi_rready[p])
+    );
+
+    logic [31:0] writes_pending;
+    logic [31:0] reads_pending;
+
+    kmc_axi_chk u_axi_chk (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .awid          (s_axi_awid[p*8+:8]),
+        .awaddr        (s_axi_awaddr[p*40+:40]),
+        .awlen         (s_axi_awlen[p*8+:8]),
+        .awsize        (s_axi_awsize[p*3+:3]),
+        .awburst       (s_axi_awburst[p*2+:2]),
+        .awqos         (s_axi_awqos[p*4+:4]),
+        .awvalid       (s_axi_awvalid[p]),
+        .awready       (s_axi_awready[p]),
+        .wdata         (s_axi_wdata[p*256+:256]),
+        .wstrb         (s_axi_wstrb[p*32+:32]),
+        .wlast         (s_axi_wlast[p]),
+        .wvalid        (s_axi_wvalid[p]),
+        .wready        (s_axi_wready[p]),
+        .bid           (s_axi_bid[p*8+:8]),
+        .bresp         (s_axi_bresp[p*2+:2]),
+        .bvalid        (s_axi_bvalid[p]),
+        .bready        (s_axi_bready[p]),
+        .arid          (s_axi_arid[p*8+:8]),
+        .araddr        (s_axi_araddr[p*40+:40]),
+        .arlen         (s_axi_arlen[p*8+:8]),
+        .arsize        (s_axi_arsize[p*3+:3]),
+        .arburst       (s_axi_arburst[p*2+:2]),
+        .arqos         (s_axi_arqos[p*4+:4]),
+        .arvalid       (s_axi_arvalid[p]),
+        .arready       (s_axi_arready[p]),
+        .rid           (s_axi_rid[p*8+:8]),
+        .rdata         (s_axi_rdata[p*256+:256]),
+        .rresp         (s_axi_rresp[p*2+:2]),
+        .rlast         (s_axi_rlast[p]),
+        .rvalid        (s_axi_rvalid[p]),
+        .rready        (s_axi_rready[p]),
+        .writes_pending(writes_pending),
+        .reads_pending (reads_pending)
+    );
+  end
+
+  // FIRMWARE AND APB
+  kmc_firmware #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_fw (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (apb_psel),
+      .penable(apb_penable),
+      .pwrite (apb_pwrite),
+      .paddr  (apb_paddr),
+      .pwdata (apb_pwdata),
+      .pstrb  (apb_pstrb),
+      .pprot  (apb_pprot),
+      .prdata (apb_prdata),
+      .pready (apb_pready),
+      .pslverr(apb_pslverr),
+      .irq    (irq)
+  );
+
+  kmc_apb_chk u_apb_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (apb_psel),
+      .penable(apb_penable),
+      .pwrite (apb_pwrite),
+      .paddr  (apb_paddr),
+      .pwdata (apb_pwdata),
+      .pstrb  (apb_pstrb),
+      .pprot  (apb_pprot),
+      .prdata (apb_prdata),
+      .pslverr(apb_pslverr),
+      .pready (apb_pready)
+  );
+
+  // PHY SETTINGS
+  // The PHY models are reached through this event, because a generate block
+  // cannot be indexed with a variable and the single build has one channel.
+  event       phy_update;
+  bit [511:0] phy_timing;
+  int         phy_postpone = 8;
+  int         phy_mr4[2] = '{0, 0};
+  int         phy_train_latency = 20;
+  int         phy_freq_latency = 40;
+  int         phy_ready_delay = 30;
+  bit         phy_training_request[2];
+  bit         phy_fill_zero;
+
+  // PHY MONITOR STATE
+  typedef struct {
+    longint cycle;
+    int     slot;
+    int     kind;
+    int     rank;
+    int     bank;
+    int     row;
+    int     col;
+    int     mra;
+    int     mrd;
+  } phy_cmd_t;
+
+  bit       log_commands;
+  phy_cmd_t command_log[NUM_CHANNELS][$];
+  longint   rd_valid_log[NUM_CHANNELS][$];
+  longint   rvalid_log[NUM_PORTS][$];
+  longint   ar_accept_log[NUM_PORTS][$];
+  longint   bus_busy[NUM_CHANNELS];
+  longint   command_count[NUM_CHANNELS][16];
+
+  // Refresh bookkeeping per channel and rank, in ticks at the 1x rate.
+  longint   refresh_time[NUM_CHANNELS][2];
+  int       refresh_rate[NUM_CHANNELS][2];
+  int       refresh_commands[NUM_CHANNELS][2];
+  longint   bank_refreshed_at[NUM_CHANNELS][2][16];
+  longint   bank_gap_max[NUM_CHANNELS][2][16];
+  int       bank_refresh_count[NUM_CHANNELS][2][16];
+  int       next_target[NUM_CHANNELS][2];
+  int       rotation_errors;
+
+  // TESTBENCH ERRORS
+  int       tb_errors;
+
+  function automatic void tb_error(string text);
+    tb_errors++;
+    if (tb_errors <= 30) $display("[%0d] TB ERROR %s", cycle, text);
+  endfunction
+
+  // PHY MODELS
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    kmc_phy_model #(
+        .CHANNEL(c)
+    ) u_phy (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cmd_valid    (phy_cmd_valid[c*2+:2]),
+        .cmd_type     (phy_cmd_type[c*8+:8]),
+        .cmd_rank     (phy_cmd_rank[c*2+:2]),
+        .cmd_bank     (phy_cmd_bank[c*8+:8]),
+        .cmd_row      (phy_cmd_row[c*36+:36]),
+        .cmd_col      (phy_cmd_col[c*10+:10]),
+        .cmd_mra      (phy_cmd_mra[c*16+:16]),
+        .cmd_mrd      (phy_cmd_mrd[c*16+:16]),
+        .wr_valid     (phy_wr_valid[c]),
+        .wr_data      (phy_wr_data[c*256+:256]),
+        .wr_mask      (phy_wr_mask[c*32+:32]),
+        .rd_valid     (phy_rd_valid[c]),
+        .rd_data      (phy_rd_data[c*256+:256]),
+        .train_req    (phy_train_req[c]),
+        .train_step   (phy_train_step[c*4+:4]),
+        .train_ack    (phy_train_ack[c]),
+        .train_phy_req(phy_train_phy_req[c]),
+        .freq_req     (phy_freq_req[c]),
+        .freq_point   (phy_freq_point[c*2+:2]),
+        .freq_ack     (phy_freq_ack[c]),
+        .dram_reset_n (phy_dram_reset_n[c]),
+        .ready        (phy_ready[c])
+    );
+
+    kmc_protocol_chk u_protocol_chk (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .cmd_valid(phy_cmd_valid[c*2+:2]),
+        .cmd_type (phy_cmd_type[c*8+:8]),
+        .cmd_rank (phy_cmd_rank[c*2+:2]),
+        .cmd_bank (phy_cmd_bank[c*8+:8]),
+        .timing   (phy_timing)
+    );
+
+    always @(phy_update) begin
+      u_phy.set_timing(phy_timing);
+      u_phy.set_refresh_limits(phy_postpone);
+      u_phy.set_mr4(8'(phy_mr4[c]));
+      u_phy.set_fill_zero(phy_fill_zero);
+      u_phy.set_train_latency(phy_train_latency);
+      u_phy.set_freq_latency(phy_freq_latency);
+      u_phy.set_ready_delay(phy_ready_delay);
+      if (phy_training_request[c]) begin
+        phy_training_request[c] = 1'b0;
+        u_phy.request_phy_training();
+      end
+    end
+
+    // Reads and MRRs in issue order, so the MR4 value is taken when its data
+    // returns: -1 for a read, else the rank of an MR4 read.
+    int read_owner[$];
+    bit second_beat;
+
+    always @(posedge clk) begin
+      phy_cmd_t cmd;
+      if (!rst_n) begin
+        read_owner.delete();
+        second_beat = 1'b0;
+        for (int r = 0; r < 2; r++) refresh_rate[c][r] = 1;
+      end else begin
+        for (int s = 0; s < 2; s++) begin
+          if (phy_cmd_valid[c*2+s]) begin
+            cmd.cycle = cycle;
+            cmd.slot = s;
+            cmd.kind = int'(phy_cmd_type[(c*2+s)*4+:4]);
+            cmd.rank = int'(phy_cmd_rank[c*2+s]);
+            cmd.bank = int'(phy_cmd_bank[(c*2+s)*4+:4]);
+            cmd.row = int'(phy_cmd_row[(c*2+s)*18+:18]);
+            cmd.col = int'(phy_cmd_col[(c*2+s)*5+:5]);
+            cmd.mra = int'(phy_cmd_mra[(c*2+s)*8+:8]);
+            cmd.mrd = int'(phy_cmd_mrd[(c*2+s)*8+:8]);
+            command_count[c][cmd.kind]++;
+            if (log_commands) command_log[c].push_back(cmd);
+            if (cmd.kind == `KMC_CMD_RD) read_owner.push_back(-1);
+            if (cmd.kind == `KMC_CMD_MRR) read_owner.push_back(cmd.mra == 4 ? cmd.rank : -1);
+            if (cmd.kind inside {`KMC_CMD_REFAB, `KMC_CMD_REFPB, `KMC_CMD_REFP2B})
+              note_refresh(c, cmd);
+          end
+        end
+        if (phy_rd_valid[c]) begin
+          if (log_commands) rd_valid_log[c].push_back(cycle);
+          if (read_owner.size() == 0) begin
+            tb_error($sformatf("channel %0d read data with no RD or MRR issued", c));
+          end else if (second_beat) begin
+            void'(read_owner.pop_front());
+          end else if (read_owner[0] >= 0) begin
+            refresh_rate[c][read_owner[0]] = rate_of(phy_rd_data[c*256+:8]);
+          end
+          second_beat = !second_beat;
+        end
+        if (phy_rd_valid[c] || phy_wr_valid[c]) bus_busy[c]++;
+        for (int r = 0; r < 2; r++) refresh_time[c][r] += 2 * refresh_rate[c][r];
+      end
+    end
+  end
+
+  // Never-written lines read as the PHY model's fill, which is the same
+  // function of rank, bank, row and column on every channel.
+  export "DPI-C" function tb_unwritten_word;
+  function automatic int tb_unwritten_word(int rank, int bank, int row, int lcol, int word);
+    logic [511:0] line;
+    line = g_channel[0].u_phy.line_pattern(rank, bank, row, lcol);
+    return int'(line[32*word+:32]);
+  endfunction
+
+  function automatic int rate_of(bit [7:0] mr4);
+    return mr4[1:0] == 2'd0 ? 1 : mr4[1:0] == 2'd1 ? 2 : 4;
+  endfunction
+
+  // Every refresh target advances in rotation; the gap per bank is kept in
+  // 1x ticks for the deadline check.
+  function automatic void note_refresh(int c, phy_cmd_t cmd);
+    int banks[$];
+    int target;
+    refresh_commands[c][cmd.rank]++;
+    case (cmd.kind)
+      `KMC_CMD_REFAB: begin
+        /* verilator unroll_disable */
+        for (int b = 0; b < 16; b++) banks.push_back(b);
+        target = 0;
+      end
+      `KMC_CMD_REFPB: begin
+        banks.push_back(cmd.bank);
+        target = cmd.bank;
+      end
+      default: begin
+        banks.push_back(cmd.bank % 8);
+        banks.push_back(cmd.bank % 8 + 8);
+        target = cmd.bank % 8;
+        if (cmd.bank >= 8) tb_error($sformatf("channel %0d REFP2B to bank %0d", c, cmd.bank));
+      end
+    endcase
+    if (cmd.kind != `KMC_CMD_REFAB) begin
+      if (next_target[c][cmd.rank] >= 0 && target != next_target[c][cmd.rank]) begin
+        rotation_errors++;
+        tb_error($sformatf("channel %0d rank %0d refresh to bank %0d, rotation expects %0d", c,
+                           cmd.rank, cmd.bank, next_target[c][cmd.rank]));
+      end
+      next_target[c][cmd.rank] = (target + 1) % (cmd.kind == `KMC_CMD_REFPB ? 16 : 8);
+    end
+    foreach (banks[i]) begin
+      int b = banks[i];
+      longint gap;
+      if (bank_refresh_count[c][cmd.rank][b] != 0) begin
+        gap = refresh_time[c][cmd.rank] - bank_refreshed_at[c][cmd.rank][b];
+        if (gap > bank_gap_max[c][cmd.rank][b]) bank_gap_max[c][cmd.rank][b] = gap;
+      end
+      bank_refreshed_at[c][cmd.rank][b] = refresh_time[c][cmd.rank];
+      bank_refresh_count[c][cmd.rank][b]++;
+    end
+  endfunction
+
+  function automatic void clear_refresh_stats();
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int r = 0; r < 2; r++) begin
+        refresh_commands[c][r] = 0;
+        refresh_time[c][r] = 0;
+        next_target[c][r] = -1;
+        /* verilator unroll_disable */
+        for (int b = 0; b < 16; b++) begin
+          bank_refresh_count[c][r][b] = 0;
+          bank_gap_max[c][r][b] = 0;
+        end
+      end
+  endfunction
+
+  // PORT MONITORS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_monitor
+    always @(posedge clk) begin
+      if (rst_n && log_commands) begin
+        if (s_axi_arvalid[p] && s_axi_arready[p]) ar_accept_log[p].push_back(cycle);
+        if (s_axi_rvalid[p]) rvalid_log[p].push_back(cycle);
+      end
+    end
+  end
+
+  // RESET AND READY RULES
+  int  reset_cycles;
+  bit  axi_ready_seen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_cycles++;
+      if (reset_cycles > 1 && (|s_axi_awready || |s_axi_wready || |s_axi_arready || apb_pready))
+        tb_error($sformatf("ready asserted while rst_n is low (aw %b w %b ar %b apb %b)",
+                           s_axi_awready, s_axi_wready, s_axi_arready, apb_pready));
+    end else begin
+      reset_cycles = 0;
+      if (!u_fw.init_started && (|s_axi_awready || |s_axi_wready || |s_axi_arready))
+        tb_error($sformatf("AXI ready before initialization (aw %b w %b ar %b)", s_axi_awready,
+                           s_axi_wready, s_axi_arready));
+    end
+  end
+
+  // WATCHDOG
+  // A transaction open for age_note cycles is printed once, to name the
+  // request behind a later hang or checker failure.
+  int     age_note = 5000;
+  longint max_cycles = 3_000_000;
+  longint stalled_since[NUM_PORTS];
+  longint noted[NUM_PORTS];
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      txn_report();
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && cycle % 256 == 0) begin
+        longint oldest = txn_oldest(p, 0);
+        if (oldest >= 0 && cycle - oldest > age_note && oldest != noted[p]) begin
+          noted[p] = oldest;
+          void'(txn_oldest(p, 1));
+        end
+      end
+      if (!rst_n || txn_outstanding(p) == 0 || last_response[p] > stalled_since[p])
+        stalled_since[p] = cycle;
+      if (cycle - stalled_since[p] > STALL_LIMIT) begin
+        txn_report();
+        $display("TEST FAILED: port %0d has %0d open transactions and no response for %0d cycles",
+                 p, txn_outstanding(p), STALL_LIMIT);
+        $fatal(1);
+      end
+    end
+  end
+
+`include "kmc_tests.sv"
+
+endmodule

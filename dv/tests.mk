@@ -1,0 +1,94 @@
+# TOP-LEVEL TESTBENCH
+TB_SOURCES := dv/model/txn.c dv/model/petri.c \
+              dv/tb/kmc_axi_master.sv dv/tb/kmc_apb_driver.sv dv/tb/kmc_firmware.sv \
+              dv/tb/kmc_phy_model.sv $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb_top.sv
+TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/model/txn.h dv/model/petri.h rtl/kmc_defs.vh
+TB_FLAGS   := $(SIMFLAGS) --timescale 1ns/1ps -Idv/model --top-module tb_top
+TB_FULL    := $(BUILD)/tb_full/Vtb_top
+TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
+TB_RUN     := +verilator+rand+reset+2 +verilator+quiet
+
+rtl_list = $(wildcard $(shell grep -v '^+' rtl/kmc_$(1).f))
+
+$(TB_FULL): $(TB_DEPENDS) $(call rtl_list,full) rtl/kmc_full.f dv/tb/kmc_dut_full.sv
+	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=4 -GNUM_CHANNELS=2 -GECC_PRESENT=1 \
+	  -Mdir $(BUILD)/tb_full -o Vtb_top -f rtl/kmc_full.f dv/tb/kmc_dut_full.sv $(TB_SOURCES)
+
+$(TB_SINGLE): $(TB_DEPENDS) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv
+	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 \
+	  -Mdir $(BUILD)/tb_single -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut_single.sv $(TB_SOURCES)
+
+# TESTS
+TOP_TESTS += top_bursts top_bursts_single top_split_id top_same_line top_same_line_single
+TOP_TESTS += top_dr1 top_dr2 top_dr3 top_dr4 top_dr5 top_dr7_pb top_dr7_p2b top_dr8 top_dr14
+TOP_TESTS += top_decerr top_decerr_single top_refresh_ab top_refresh_pb top_refresh_p2b
+TOP_TESTS += top_qos_live top_reset top_reset_single top_ecc_random
+TOP_TESTS += top_latency top_latency_ecc top_latency_single
+TOP_TESTS += top_perf_seq top_perf_random top_perf_mix top_perf_seq_ab top_perf_random_ab top_perf_mix_ab
+
+.PHONY: $(filter top_%,$(TOP_TESTS))
+
+top_bursts: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=bursts +seed=101 +verilator+seed+101 $(TB_RUN))
+top_bursts_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=bursts +seed=102 +verilator+seed+102 $(TB_RUN))
+top_split_id: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=split_id +seed=103 +verilator+seed+103 $(TB_RUN))
+top_same_line: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=same_line +seed=104 +verilator+seed+104 $(TB_RUN))
+top_same_line_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=same_line +seed=105 +verilator+seed+105 $(TB_RUN))
+top_dr1: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr1 +seed=111 +verilator+seed+111 $(TB_RUN))
+top_dr2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr2 +seed=112 +verilator+seed+112 $(TB_RUN))
+top_dr3: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr3 +seed=113 +verilator+seed+113 $(TB_RUN))
+top_dr4: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr4 +seed=114 +verilator+seed+114 $(TB_RUN))
+top_dr5: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr5 +seed=115 +verilator+seed+115 $(TB_RUN))
+top_dr7_pb: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr7_pb +seed=117 +verilator+seed+117 $(TB_RUN))
+top_dr7_p2b: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr7_p2b +seed=118 +verilator+seed+118 $(TB_RUN))
+top_dr8: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr8 +seed=119 +verilator+seed+119 $(TB_RUN))
+top_dr14: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr14 +seed=120 +verilator+seed+120 $(TB_RUN))
+top_decerr: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=decerr +seed=121 +verilator+seed+121 $(TB_RUN))
+top_decerr_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=decerr +seed=122 +verilator+seed+122 $(TB_RUN))
+top_refresh_ab: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=refresh_ab +seed=131 +verilator+seed+131 $(TB_RUN))
+top_refresh_pb: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=refresh_pb +seed=132 +verilator+seed+132 $(TB_RUN))
+top_refresh_p2b: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=refresh_p2b +seed=133 +verilator+seed+133 $(TB_RUN))
+top_qos_live: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=qos_live +seed=141 +verilator+seed+141 $(TB_RUN))
+top_reset: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=reset +seed=151 +verilator+seed+151 $(TB_RUN))
+top_reset_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=reset +seed=152 +verilator+seed+152 $(TB_RUN))
+top_ecc_random: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=ecc_random +seed=161 +verilator+seed+161 $(TB_RUN))
+top_latency: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=latency +seed=171 +verilator+seed+171 $(TB_RUN))
+top_latency_ecc: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=latency_ecc +seed=172 +verilator+seed+172 $(TB_RUN))
+top_latency_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=latency +seed=173 +verilator+seed+173 $(TB_RUN))
+top_perf_seq: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_seq +seed=181 +verilator+seed+181 $(TB_RUN))
+top_perf_random: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_random +seed=182 +verilator+seed+182 $(TB_RUN))
+top_perf_mix: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_mix +seed=183 +verilator+seed+183 $(TB_RUN))
+top_perf_seq_ab: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_seq_ab +seed=184 +verilator+seed+184 $(TB_RUN))
+top_perf_random_ab: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_random_ab +seed=185 +verilator+seed+185 $(TB_RUN))
+top_perf_mix_ab: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_mix_ab +seed=186 +verilator+seed+186 $(TB_RUN))
