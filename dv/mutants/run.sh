@@ -77,5 +77,6 @@ for status in "$work"/*.status; do
         failed=$((failed + 1))
     fi
 done
-echo "mutants: $killed killed, $failed not killed"
+waived_count=$(echo "$waived" | grep -c .)
+echo "mutants: $killed killed, $failed not killed, $waived_count waived"
 [ "$failed" -eq 0 ]
