@@ -9,13 +9,16 @@ SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
 .PHONY: all ci lint elab test model mutants equiv synth clean
 all: lint test elab
 
-# The test command of the README, run by continuous integration. The steps
-# run one after the other so that the parallel compiles stay within memory.
+# The test command of the README, run by continuous integration. Tests and
+# mutants run side by side, each with a bounded number of parallel compiles
+# so that the machine stays within memory.
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) -j3 JOBS=4 test
-	$(MAKE) mutants
+	$(MAKE) -j4 lint elab
+	@mkdir -p $(BUILD)
+	@( $(MAKE) -j4 JOBS=4 test; echo $$? > $(BUILD)/test.rc ) & \
+	  MUTANT_JOBS=3 $(MAKE) mutants; mutants=$$?; wait; \
+	  test=$$(cat $(BUILD)/test.rc); echo "test exit $$test, mutants exit $$mutants"; \
+	  [ "$$test" -eq 0 ] && [ "$$mutants" -eq 0 ]
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
