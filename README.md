@@ -77,4 +77,71 @@ their outputs are driven inactive (see the known issues).
 
 ## Measured results
 
+Performance figures come from `make test` (tests `top_latency*` and
+`top_perf_*`, full build, 100,000-cycle windows, refresh on). Each test
+fails if its target is missed.
+
+| figure | target | measured | test |
+|---|---|---|---|
+| idle AR accept to ACT on the PHY | at most 6 cycles | 6 | top_latency, top_latency_single |
+| PHY read data to R beat, no ECC | at most 4 cycles | 4 | top_latency, top_latency_single |
+| sequential 64-byte reads, per-bank refresh | 90% | 96.6% | top_perf_seq |
+| sequential 64-byte reads, all-bank refresh | 90% | 95.6% | top_perf_seq_ab |
+| random reads over all banks of both ranks, per-bank refresh | 65% | 86.0% | top_perf_random |
+| random reads, all-bank refresh | 65% | 78.8% | top_perf_random_ab |
+| random 2:1 read/write mix, per-bank refresh | 55% | 66.6% | top_perf_mix |
+| random 2:1 read/write mix, all-bank refresh | 55% | 62.3% | top_perf_mix_ab |
+
+The full build runs these with ECC disabled, because inline ECC is not built
+yet. Synthesis and floorplan timing of single units at 1739 ps on ASAP7,
+slow corner (`make synth UNIT=<module>`, outside continuous integration,
+each unit alone with 30% of the cycle as input and output delay):
+
+| unit | cells | worst setup slack |
+|---|---|---|
+| kmc_bank | 27,214 | +498 ps |
+| kmc_init | 20,791 | +184 ps |
+| kmc_ref | 3,951 | +258 ps |
+| kmc_arb | 5,395 | -236 ps (input to ready, see known issues) |
+
+Mutants (`make mutants`): 24 of the 30 deliberate test bugs are drawn, for
+the ten units that exist. Each is applied to a copy of the RTL and run
+against the test named in `dv/mutants/mutants.tsv`. Three survivors are
+proved equivalent by SymbiYosys miters (`make equiv`) and three are waived
+as equivalent, as listed below.
+
 ## Known issues
+
+- kmc_pwr is not built: no power-down, self-refresh or frequency switch,
+  `phy<c>_freq_req` is held low, SWITCH_CTRL.start is refused with an
+  error, and `phy<c>_train_phy_req` is ignored. The wake hint of the ports
+  is unused. The design review rows DR-6 and the switch parts of DR-15 and
+  SR-3 wait for it.
+- kmc_ecc is not built: the full build has no inline ECC. With
+  CTRL.ecc_enable set only the ECC holes are decoded. DR-9 to DR-12, SR-1,
+  SR-2 and SR-4 are covered only by the ordering models.
+- Six mutants (three each for kmc_pwr and kmc_ecc) are not drawn yet.
+- Three mutant waivers where the rules allow two: rows 10, 13 and 20 are
+  equivalent by analysis, but their SymbiYosys induction proofs did not
+  finish within 10 to 20 minutes. Easing of the limit is requested until
+  the proofs close.
+- Timing is not closed or measured for the whole design. kmc_arb misses by
+  236 ps at its own boundary on the input-to-ready path, which is
+  combinational by design (the grant is the FIFO's ready). kmc_sched did
+  not finish ABC mapping within 50 minutes. kmc_cmdq, kmc_axi_port, kmc_dp
+  and kmc_csr were not synthesized, the RAM wrappers are not mapped to the
+  platform macros yet, and `make pnr` does not exist.
+- The read release path of kmc_axi_port (queue head check, round-robin
+  pick, descriptor mux) is deep and may not meet 575 MHz.
+- The coverage and formal targets are not in continuous integration yet.
+  The immediate-assertion forms of the checkers have not been run in
+  SymbiYosys.
+- Refresh debt saturates at +31. Intervals owed beyond that, possible only
+  with timing sets that break the refresh rule of the specification, are
+  not counted.
+- The internal insert port of kmc_cmdq does not yet apply the rules for
+  internal reads (ECC-line and scrub reads never forward), and an internal
+  read's column tag is not distinguishable from port 0. Both must be
+  settled with kmc_ecc.
+- The MR4 poll of kmc_sched can wait out a long write stream, and urgent
+  refresh serves rank 0 before rank 1.
