@@ -507,6 +507,51 @@ acknowledged by every channel within TRAIN_TIMEOUT cycles of the rise of
 the engine waiting. Each channel's ``train_req`` drops in the cycle after its
 own acknowledge.
 
+Frequency switch
+----------------
+
+A switch is started by SWITCH_CTRL.start and moves every channel to the
+operating point of the inactive timing set. The channels switch in
+lockstep, because the controller clock follows the DRAM clock. The
+sequence is:
+
+#. Hold. The schedulers stop issuing traffic commands. The command queues
+   keep accepting until they are full, and AXI then sees backpressure.
+   Nothing is dropped.
+#. Drain the read and write data of issued commands, and wait tRTP and tWR.
+   Urgent refresh is still served.
+#. PREA to every rank with an open bank, then SRE to every rank not already
+   in self-refresh. Refresh debt and ages stand still from SRE.
+#. Run the microcode switch routine (UC_ENTRY switch pre), which writes the
+   target point's MRW table.
+#. Raise ``freq_req`` with the target point and wait for ``freq_ack``.
+#. Wait until every timing counter has run out, then swap the timing set
+   (STATUS.timing_sel changes).
+#. SRX to every rank, wait tXSR of the new set, and run the post-switch
+   routine (UC_ENTRY switch post).
+#. Resume traffic with every bank closed.
+
+The cost of a switch is counted from the cycle of the SWITCH_CTRL write to
+the first traffic command after resume, less the cycles spent waiting for
+``freq_ack`` and for tXSR. It is reported in SWITCH_STATUS. A switch
+requested while one runs, or before initialization has ended, is refused
+with SWITCH_STATUS.error. The switch sequencer (kmc_pwr) is not part of this
+release, so every request is refused.
+
+Inline ECC
+----------
+
+With ECC present and CTRL.ecc_enable set, SEC-DED (72,64) protects every
+64-bit word. Each 2 KB row holds 28 data lines in line columns 0 to 27. Line
+columns 28 to 31 hold their check bytes: the eight check bytes of line
+column ``c`` are at byte offset 8 x (``c`` mod 8) of line column
+28 + ``c`` / 8. Addresses that map to line columns 28 to 31 are holes and
+end with DECERR. A read with an uncorrectable word returns SLVERR on that
+beat, and a corrected word returns OKAY and counts in CNT_ECC_CORR. The
+ordering rules of ECC-line reads, check-byte write-backs, read-modify-write
+and scrub are given in the ordering section. The ECC unit (kmc_ecc) is not
+part of this release: the holes are decoded, but no check bytes are kept.
+
 Resets
 ------
 
