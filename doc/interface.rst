@@ -306,7 +306,10 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
 
 Refresh and MR4 polling start when initialization has ended (STATUS.init_done)
 and REF0.enable (REF0.mr4_enable for polling) is set. Refresh stops while
-REF0.enable is low. Debt then holds and ages keep running.
+REF0.enable is low. Debt then holds and ages keep running. A COMMIT that
+lowers L below the current debt allows no pull-in until debt is above the
+new -L, and one that lowers P to the current debt or below makes the refresh
+urgent at once.
 
 Address map
 -----------
