@@ -50,7 +50,36 @@ module kmc_csr #(
     input wire [NUM_CHANNELS-1:0] ev_rd,
     input wire [NUM_CHANNELS-1:0] ev_wr,
     input wire [NUM_CHANNELS-1:0] ev_ref,
-    input wire [   NUM_PORTS-1:0] ev_decerr
+    input wire [   NUM_PORTS-1:0] ev_decerr,
+
+    // POWER AND FREQUENCY SWITCH
+    output wire [`KMC_PWRCFG_W-1:0] pwr_cfg,
+    output wire                     switch_start,
+    input  wire                     switch_busy,
+    input  wire                     switch_done,
+    input  wire                     switch_refused,
+    input  wire [             15:0] switch_cost,
+
+    // ECC
+    output wire [              `KMC_ECCCFG_W-1:0] ecc_cfg,
+    input  wire [             NUM_CHANNELS*3-1:0] ev_ecc_corr,
+    input  wire [             NUM_CHANNELS*3-1:0] ev_ecc_uncorr,
+    input  wire [               NUM_CHANNELS-1:0] ev_ecc_poison,
+    input  wire [               NUM_CHANNELS-1:0] ev_scrub_corr,
+    input  wire [               NUM_CHANNELS-1:0] ev_scrub_drop,
+    input  wire [               NUM_CHANNELS-1:0] ecc_log_valid,
+    input  wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
+
+    // REFRESH EVENTS
+    input wire [NUM_CHANNELS-1:0] ev_ref_postponed,
+    input wire [NUM_CHANNELS-1:0] ev_ref_pullin,
+
+    // PHY SLOT 0 AND ARBITER GRANTS
+    input wire [            NUM_CHANNELS-1:0] slot0_valid,
+    input wire [ NUM_CHANNELS*`KMC_CMD_W-1:0] slot0_type,
+    input wire [            NUM_CHANNELS-1:0] grant_valid,
+    input wire [NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
+    input wire [            NUM_CHANNELS-1:0] grant_write
 );
 
   localparam NP = NUM_PORTS;
@@ -60,21 +89,19 @@ module kmc_csr #(
   localparam ADDR_W = `KMC_APB_ADDR_W;
   localparam QOS_SLOTS = 1 << `KMC_PORT_W;
   localparam MAP_WORDS = `KMC_MAPCFG_W / WORD_W;
-  localparam EVENT_W = 3;
   localparam IRQ_W = 6;
+  localparam CHANNEL_W = 2;
+  localparam CNT_INDEX_W = 5;
+  localparam OLD_COUNTERS = 6;
   localparam TIMEOUT_W = 24;
 
   // ADDRESS BLOCKS
   localparam [ADDR_W-1:0] BLOCK32_MASK = 12'hFE0;  // MAP, QOS and counter blocks
   localparam [ADDR_W-1:0] TSET_BLOCK_MASK = 12'hF80;
   localparam [ADDR_W-1:0] STORE_BLOCK_MASK = 12'hE00;
+  localparam [ADDR_W-1:0] CNT_BLOCK_MASK = 12'hF80;
+  localparam [ADDR_W-1:0] CNT_BLOCK = 12'h400;
   localparam [ADDR_W-1:0] WORD_MASK = 12'hFFC;
-  localparam CNT_RD = 0;
-  localparam CNT_WR = 1;
-  localparam CNT_REF = 2;
-  localparam CNT_ECC_CORR = 3;
-  localparam CNT_ECC_UNCORR = 4;
-  localparam CNT_DECERR = 5;
 
   // FIELDS
   localparam CTRL_INIT_START = 0;
@@ -87,10 +114,13 @@ module kmc_csr #(
   localparam IRQ_ECC_UNCORR = 3;
   localparam IRQ_SWITCH_DONE = 4;
   localparam IRQ_SWITCH_ERROR = 5;
+  localparam ERR_INFO_VALID = 31;
+  localparam ERR_INFO_OVERFLOW = 30;
 
   // WRITABLE BITS
   localparam [WORD_W-1:0] UC_ENTRY_MASK = 32'h3F3F_3F3F;
   localparam [WORD_W-1:0] ECC_CTRL_MASK = 32'hFFFF_FF01;
+  localparam [WORD_W-1:0] ECC_SCRUB_MASK = 32'h0003_FFFF;
   localparam [`KMC_MAPCFG_W-1:0] MAP_MASK = {
     {5{32'hFFFF_FFFF}}, 32'h0000_3F1F, 32'h3F3F_3F3F, 32'h3F3F_3F3F
   };
@@ -178,31 +208,37 @@ module kmc_csr #(
   reg [WORD_W-1:0] ecc_ctrl_shadow_reg;
   reg [`KMC_TSET_W-1:0] tset0_reg;
   reg [`KMC_TSET_W-1:0] tset1_reg;
-  reg [WORD_W-1:0] cnt_rd_reg;
-  reg [WORD_W-1:0] cnt_wr_reg;
-  reg [WORD_W-1:0] cnt_ref_reg;
-  reg [WORD_W-1:0] cnt_decerr_reg;
   reg store_wr_valid_reg;
   reg [WORD_W-1:0] store_wr_data_reg;
 
-  // Nothing reads the active power and ECC settings until kmc_pwr and
-  // kmc_ecc are connected, but COMMIT must still apply them.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* maybe_unused *) reg [2*WORD_W-1:0] pwr_active_reg;
-  (* maybe_unused *) reg [WORD_W-1:0] ecc_ctrl_active_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*WORD_W-1:0] pwr_active_reg;
+  reg [WORD_W-1:0] ecc_ctrl_active_reg;
+  reg [WORD_W-1:0] ecc_scrub0_shadow_reg;
+  reg [WORD_W-1:0] ecc_scrub1_shadow_reg;
+  reg [WORD_W-1:0] ecc_scrub0_active_reg;
+  reg [WORD_W-1:0] ecc_scrub1_active_reg;
+  reg switch_start_reg;
+  reg [15:0] switch_cost_reg;
+
+  reg err_valid_reg;
+  reg err_overflow_reg;
+  reg [`KMC_ECC_LOG_W-1:0] err_entry_reg;
+  reg [CHANNEL_W-1:0] err_channel_reg;
 
   // DECODE
   wire [2:0] map_index = addr_reg[4:2];
   wire [`KMC_PORT_W-1:0] qos_port = addr_reg[4:3];
   wire qos_word = addr_reg[2];
-  wire [2:0] cnt_index = addr_reg[4:2];
+  wire in_old_cnt_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_CNT0;
+  wire in_cnt_block = (addr_reg & CNT_BLOCK_MASK) == CNT_BLOCK;
+  wire [CNT_INDEX_W-1:0] cnt_index = in_cnt_block ? addr_reg[6:2] : {2'b00, addr_reg[4:2]};
+  wire cnt_present;
+  wire [WORD_W-1:0] cnt_value;
   wire tset_index = addr_reg[6];
   wire [3:0] tset_word = addr_reg[5:2];
 
   wire in_map_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_MAP0;
   wire in_qos_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_QOS0;
-  wire in_cnt_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_CNT0;
   wire in_tset_block = (addr_reg & TSET_BLOCK_MASK) == `KMC_REG_TSET0;
   wire in_store_block = (addr_reg & STORE_BLOCK_MASK) == `KMC_REG_UCODE;
 
@@ -244,17 +280,10 @@ module kmc_csr #(
     end else if (in_qos_block) begin
       read_value = qos_shadow_slots[{qos_port, qos_word}*WORD_W+:WORD_W];
       reg_listed = qos_present[qos_port];
-    end else if (in_cnt_block) begin
+    end else if (in_old_cnt_block | in_cnt_block) begin
+      read_value    = cnt_value;
       reg_read_only = 1'b1;
-      case (cnt_index)
-        CNT_RD:         read_value = cnt_rd_reg;
-        CNT_WR:         read_value = cnt_wr_reg;
-        CNT_REF:        read_value = cnt_ref_reg;
-        CNT_ECC_CORR:   read_value = {WORD_W{1'b0}};
-        CNT_ECC_UNCORR: read_value = {WORD_W{1'b0}};
-        CNT_DECERR:     read_value = cnt_decerr_reg;
-        default:        reg_listed = 1'b0;
-      endcase
+      reg_listed    = cnt_present & (in_cnt_block | (cnt_index < OLD_COUNTERS));
     end else if (in_tset_block) begin
       read_value = tset_selected[tset_word*WORD_W+:WORD_W];
       reg_locked = init_done & (tset_index == timing_sel);
@@ -275,6 +304,7 @@ module kmc_csr #(
           read_value[1] = init_busy;
           read_value[2] = init_error;
           read_value[4] = timing_sel;
+          read_value[8] = switch_busy;
           read_value[9] = switch_error_reg;
           reg_read_only = 1'b1;
         end
@@ -319,17 +349,30 @@ module kmc_csr #(
           read_value = {WORD_W{1'b0}};
         end
         `KMC_REG_SWITCH_STATUS: begin
+          read_value[0] = switch_busy;
           read_value[1] = switch_error_reg;
+          read_value[31:16] = switch_cost_reg;
           reg_read_only = 1'b1;
         end
         `KMC_REG_ECC_CTRL: begin
           read_value = ecc_ctrl_shadow_reg;
         end
+        `KMC_REG_ECC_SCRUB0: begin
+          read_value = ecc_scrub0_shadow_reg;
+        end
+        `KMC_REG_ECC_SCRUB1: begin
+          read_value = ecc_scrub1_shadow_reg;
+        end
         `KMC_REG_ECC_ERR_ADDR: begin
+          read_value[`KMC_ECC_LOG_RANK:0] = err_entry_reg[`KMC_ECC_LOG_RANK:0];
           reg_read_only = 1'b1;
         end
         `KMC_REG_ECC_ERR_INFO: begin
-          reg_read_only = 1'b1;
+          read_value[ERR_INFO_VALID] = err_valid_reg;
+          read_value[ERR_INFO_OVERFLOW] = err_overflow_reg;
+          read_value[9:8] = err_entry_reg[`KMC_ECC_LOG_KIND];
+          read_value[6:4] = err_entry_reg[`KMC_ECC_LOG_WORD];
+          read_value[CHANNEL_W-1:0] = err_channel_reg;
         end
         default: begin
           reg_listed = 1'b0;
@@ -366,6 +409,9 @@ module kmc_csr #(
   wire write_pwr1 = write_ok & (addr_reg == `KMC_REG_PWR1);
   wire write_switch_ctrl = write_ok & (addr_reg == `KMC_REG_SWITCH_CTRL);
   wire write_ecc_ctrl = write_ok & (addr_reg == `KMC_REG_ECC_CTRL);
+  wire write_ecc_scrub0 = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB0);
+  wire write_ecc_scrub1 = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB1);
+  wire write_err_info = write_ok & (addr_reg == `KMC_REG_ECC_ERR_INFO) & strb_reg[3];
   wire write_map = write_ok & in_map_block;
   wire write_qos = write_ok & in_qos_block;
   wire write_tset = write_ok & in_tset_block;
@@ -376,13 +422,14 @@ module kmc_csr #(
   wire switch_request = write_switch_ctrl & strb_reg[0] & wdata_reg[SWITCH_START];
 
   // CONTROL AND STATUS
-  // init_start is dropped while the engine is busy or after initialization,
-  // and SWITCH_CTRL.start is always refused until a switch sequencer exists.
+  // init_start is dropped while the engine is busy or after initialization.
   always @(posedge clk) begin
     if (!rst_n) begin
       ecc_enable_reg     <= 1'b0;
       init_start_reg     <= 1'b0;
       switch_error_reg   <= 1'b0;
+      switch_start_reg   <= 1'b0;
+      switch_cost_reg    <= 16'd0;
       uc_entry_reg       <= {WORD_W{1'b0}};
       train_timeout_reg  <= TRAIN_TIMEOUT_RESET;
       store_wr_valid_reg <= 1'b0;
@@ -391,9 +438,13 @@ module kmc_csr #(
       if (write_ctrl & strb_reg[0] & ~init_done) begin
         ecc_enable_reg <= wdata_reg[CTRL_ECC_ENABLE];
       end
-      init_start_reg <= start_request & ~init_busy & ~init_done;
-      if (switch_request) begin
+      init_start_reg   <= start_request & ~init_busy & ~init_done;
+      switch_start_reg <= switch_request;
+      if (switch_refused) begin
         switch_error_reg <= 1'b1;
+      end
+      if (switch_done) begin
+        switch_cost_reg <= switch_cost;
       end
       if (write_uc_entry) begin
         uc_entry_reg <= merge_word(uc_entry_reg, wdata_reg, byte_mask) & UC_ENTRY_MASK;
@@ -417,10 +468,10 @@ module kmc_csr #(
 
   assign irq_set[IRQ_INIT_DONE] = init_done & ~init_done_seen_reg;
   assign irq_set[IRQ_TRAIN_TIMEOUT] = ev_train_timeout;
-  assign irq_set[IRQ_ECC_CORR] = 1'b0;
-  assign irq_set[IRQ_ECC_UNCORR] = 1'b0;
-  assign irq_set[IRQ_SWITCH_DONE] = 1'b0;
-  assign irq_set[IRQ_SWITCH_ERROR] = switch_request;
+  assign irq_set[IRQ_ECC_CORR] = |ev_ecc_corr;
+  assign irq_set[IRQ_ECC_UNCORR] = (|ecc_log_valid) | (|ev_ecc_uncorr);
+  assign irq_set[IRQ_SWITCH_DONE] = switch_done;
+  assign irq_set[IRQ_SWITCH_ERROR] = switch_refused;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -501,14 +552,18 @@ module kmc_csr #(
   // OTHER SHADOWS AND ACTIVE COPIES
   always @(posedge clk) begin
     if (!rst_n) begin
-      sched_shadow_reg    <= {`KMC_SCHEDCFG_W{1'b0}};
-      ref_shadow_reg      <= {`KMC_REFCFG_W{1'b0}};
-      pwr_shadow_reg      <= {2 * WORD_W{1'b0}};
-      ecc_ctrl_shadow_reg <= {WORD_W{1'b0}};
-      sched_active_reg    <= {`KMC_SCHEDCFG_W{1'b0}};
-      ref_active_reg      <= {`KMC_REFCFG_W{1'b0}};
-      pwr_active_reg      <= {2 * WORD_W{1'b0}};
-      ecc_ctrl_active_reg <= {WORD_W{1'b0}};
+      sched_shadow_reg      <= {`KMC_SCHEDCFG_W{1'b0}};
+      ref_shadow_reg        <= {`KMC_REFCFG_W{1'b0}};
+      pwr_shadow_reg        <= {2 * WORD_W{1'b0}};
+      ecc_ctrl_shadow_reg   <= {WORD_W{1'b0}};
+      ecc_scrub0_shadow_reg <= {WORD_W{1'b0}};
+      ecc_scrub1_shadow_reg <= {WORD_W{1'b0}};
+      sched_active_reg      <= {`KMC_SCHEDCFG_W{1'b0}};
+      ref_active_reg        <= {`KMC_REFCFG_W{1'b0}};
+      pwr_active_reg        <= {2 * WORD_W{1'b0}};
+      ecc_ctrl_active_reg   <= {WORD_W{1'b0}};
+      ecc_scrub0_active_reg <= {WORD_W{1'b0}};
+      ecc_scrub1_active_reg <= {WORD_W{1'b0}};
     end else begin
       if (write_sched0) begin
         sched_shadow_reg[0+:WORD_W] <=
@@ -538,66 +593,105 @@ module kmc_csr #(
         ecc_ctrl_shadow_reg <= merge_word(ecc_ctrl_shadow_reg, wdata_reg, byte_mask) &
             ECC_CTRL_MASK;
       end
+      if (write_ecc_scrub0) begin
+        ecc_scrub0_shadow_reg <= merge_word(ecc_scrub0_shadow_reg, wdata_reg, byte_mask) &
+            ECC_SCRUB_MASK;
+      end
+      if (write_ecc_scrub1) begin
+        ecc_scrub1_shadow_reg <= merge_word(ecc_scrub1_shadow_reg, wdata_reg, byte_mask) &
+            ECC_SCRUB_MASK;
+      end
 
       if (commit) begin
-        sched_active_reg    <= sched_shadow_reg;
-        ref_active_reg      <= ref_shadow_reg;
-        pwr_active_reg      <= pwr_shadow_reg;
-        ecc_ctrl_active_reg <= ecc_ctrl_shadow_reg;
+        sched_active_reg      <= sched_shadow_reg;
+        ref_active_reg        <= ref_shadow_reg;
+        pwr_active_reg        <= pwr_shadow_reg;
+        ecc_ctrl_active_reg   <= ecc_ctrl_shadow_reg;
+        ecc_scrub0_active_reg <= ecc_scrub0_shadow_reg;
+        ecc_scrub1_active_reg <= ecc_scrub1_shadow_reg;
+      end
+    end
+  end
+
+  // ECC ERROR LOG
+  // The first entry is held until software clears ERR_INFO.valid, and the
+  // lowest channel wins when several log in one cycle. Every entry that is
+  // not kept sets ERR_INFO.overflow. A new entry wins over a clear.
+  reg [CHANNEL_W-1:0] log_channel;
+  reg [`KMC_ECC_LOG_W-1:0] log_entry;
+  reg log_any;
+  reg log_several;
+  integer c;
+
+  always @(*) begin
+    log_channel = {CHANNEL_W{1'b0}};
+    log_entry   = {`KMC_ECC_LOG_W{1'b0}};
+    log_any     = 1'b0;
+    log_several = 1'b0;
+    for (c = 0; c < NC; c = c + 1) begin
+      if (ecc_log_valid[c]) begin
+        if (log_any) begin
+          log_several = 1'b1;
+        end else begin
+          log_channel = c[CHANNEL_W-1:0];
+          log_entry   = ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W];
+        end
+        log_any = 1'b1;
+      end
+    end
+  end
+
+  wire clear_valid = write_err_info & wdata_reg[ERR_INFO_VALID];
+  wire clear_overflow = write_err_info & wdata_reg[ERR_INFO_OVERFLOW];
+  wire log_free = ~err_valid_reg | clear_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg    <= 1'b0;
+      err_overflow_reg <= 1'b0;
+      err_entry_reg    <= {`KMC_ECC_LOG_W{1'b0}};
+      err_channel_reg  <= {CHANNEL_W{1'b0}};
+    end else begin
+      err_valid_reg <= (err_valid_reg & ~clear_valid) | log_any;
+      err_overflow_reg <= (err_overflow_reg & ~clear_overflow) |
+          (log_any & (~log_free | log_several));
+      if (log_any & log_free) begin
+        err_entry_reg   <= log_entry;
+        err_channel_reg <= log_channel;
       end
     end
   end
 
   // EVENT COUNTERS
-  // Per-cycle event counts are registered before the add to keep the
-  // popcount out of the 32-bit carry path, so a counter trails its events
-  // by two cycles.
-  reg [EVENT_W-1:0] rd_events;
-  reg [EVENT_W-1:0] wr_events;
-  reg [EVENT_W-1:0] ref_events;
-  reg [EVENT_W-1:0] decerr_events;
-  reg [EVENT_W-1:0] rd_events_reg;
-  reg [EVENT_W-1:0] wr_events_reg;
-  reg [EVENT_W-1:0] ref_events_reg;
-  reg [EVENT_W-1:0] decerr_events_reg;
-  integer i;
-
-  always @(*) begin
-    rd_events     = {EVENT_W{1'b0}};
-    wr_events     = {EVENT_W{1'b0}};
-    ref_events    = {EVENT_W{1'b0}};
-    decerr_events = {EVENT_W{1'b0}};
-    for (i = 0; i < NC; i = i + 1) begin
-      rd_events  = rd_events + {{(EVENT_W - 1) {1'b0}}, ev_rd[i]};
-      wr_events  = wr_events + {{(EVENT_W - 1) {1'b0}}, ev_wr[i]};
-      ref_events = ref_events + {{(EVENT_W - 1) {1'b0}}, ev_ref[i]};
-    end
-    for (i = 0; i < NP; i = i + 1) begin
-      decerr_events = decerr_events + {{(EVENT_W - 1) {1'b0}}, ev_decerr[i]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_events_reg     <= {EVENT_W{1'b0}};
-      wr_events_reg     <= {EVENT_W{1'b0}};
-      ref_events_reg    <= {EVENT_W{1'b0}};
-      decerr_events_reg <= {EVENT_W{1'b0}};
-      cnt_rd_reg        <= {WORD_W{1'b0}};
-      cnt_wr_reg        <= {WORD_W{1'b0}};
-      cnt_ref_reg       <= {WORD_W{1'b0}};
-      cnt_decerr_reg    <= {WORD_W{1'b0}};
-    end else begin
-      rd_events_reg     <= rd_events;
-      wr_events_reg     <= wr_events;
-      ref_events_reg    <= ref_events;
-      decerr_events_reg <= decerr_events;
-      cnt_rd_reg        <= cnt_rd_reg + {{(WORD_W - EVENT_W) {1'b0}}, rd_events_reg};
-      cnt_wr_reg        <= cnt_wr_reg + {{(WORD_W - EVENT_W) {1'b0}}, wr_events_reg};
-      cnt_ref_reg       <= cnt_ref_reg + {{(WORD_W - EVENT_W) {1'b0}}, ref_events_reg};
-      cnt_decerr_reg    <= cnt_decerr_reg + {{(WORD_W - EVENT_W) {1'b0}}, decerr_events_reg};
-    end
-  end
+  kmc_csr_counters #(
+      .NUM_PORTS   (NP),
+      .NUM_CHANNELS(NC)
+  ) u_counters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ev_rd            (ev_rd),
+      .ev_wr            (ev_wr),
+      .ev_ref           (ev_ref),
+      .ev_ref_postponed (ev_ref_postponed),
+      .ev_ref_pullin    (ev_ref_pullin),
+      .ev_ecc_corr      (ev_ecc_corr),
+      .ev_ecc_uncorr    (ev_ecc_uncorr),
+      .ev_ecc_poison    (ev_ecc_poison),
+      .ev_scrub_corr    (ev_scrub_corr),
+      .ev_scrub_drop    (ev_scrub_drop),
+      .slot0_valid      (slot0_valid),
+      .slot0_type       (slot0_type),
+      .grant_valid      (grant_valid),
+      .grant_port       (grant_port),
+      .grant_write      (grant_write),
+      .ev_decerr        (ev_decerr),
+      .ev_train_timeout (ev_train_timeout),
+      .ev_switch_done   (switch_done),
+      .ev_switch_refused(switch_refused),
+      .read_index       (cnt_index),
+      .read_present     (cnt_present),
+      .read_value       (cnt_value)
+  );
 
   // OUTPUTS
   assign apb_pready     = pready_reg & rst_n;
@@ -618,5 +712,8 @@ module kmc_csr #(
   assign store_wr_table = addr_reg[8];
   assign store_index    = {1'b0, addr_reg[7:2]};
   assign store_wr_data  = store_wr_data_reg;
+  assign pwr_cfg        = pwr_active_reg;
+  assign switch_start   = switch_start_reg;
+  assign ecc_cfg        = {ecc_scrub1_active_reg, ecc_scrub0_active_reg, ecc_ctrl_active_reg};
 
 endmodule

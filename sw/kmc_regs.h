@@ -31,12 +31,15 @@
 #define KMC_ECC_CTRL          0x0A0u
 #define KMC_ECC_ERR_ADDR      0x0A4u
 #define KMC_ECC_ERR_INFO      0x0A8u
+#define KMC_ECC_SCRUB0        0x0ACu
+#define KMC_ECC_SCRUB1        0x0B0u
 #define KMC_CNT_RD            0x0C0u
 #define KMC_CNT_WR            0x0C4u
 #define KMC_CNT_REF           0x0C8u
 #define KMC_CNT_ECC_CORR      0x0CCu
 #define KMC_CNT_ECC_UNCORR    0x0D0u
 #define KMC_CNT_DECERR        0x0D4u
+#define KMC_CNT(n)            (0x400u + 4u * (n))
 #define KMC_TSET(set, w)      (0x100u + 0x40u * (set) + 4u * (w))
 #define KMC_UCODE(i)          (0x200u + 4u * (i))
 #define KMC_MRWTBL(point, i)  (0x300u + 0x80u * (point) + 4u * (i))
@@ -176,13 +179,57 @@
 #define KMC_SWITCH_STATUS_COST_SHIFT   16
 #define KMC_SWITCH_STATUS_COST_MASK    0xFFFF0000u
 
-/* ECC_CTRL AND ECC_ERR_INFO */
+/* ECC_CTRL, ECC_SCRUB0 AND ECC_SCRUB1 */
 #define KMC_ECC_CTRL_SCRUB_ENABLE      (1u << 0)
 #define KMC_ECC_CTRL_SCRUB_INTERVAL_SHIFT 8
 #define KMC_ECC_CTRL_SCRUB_INTERVAL_MASK  0xFFFFFF00u
+#define KMC_ECC_SCRUB0_ROW_FIRST_SHIFT 0
+#define KMC_ECC_SCRUB0_ROW_FIRST_MASK  0x0003FFFFu
+#define KMC_ECC_SCRUB1_ROW_LAST_SHIFT  0
+#define KMC_ECC_SCRUB1_ROW_LAST_MASK   0x0003FFFFu
+
+/* ECC_ERR_ADDR AND ECC_ERR_INFO */
+#define KMC_ECC_ERR_ADDR_LCOL_SHIFT    0
+#define KMC_ECC_ERR_ADDR_LCOL_MASK     0x0000001Fu
+#define KMC_ECC_ERR_ADDR_ROW_SHIFT     5
+#define KMC_ECC_ERR_ADDR_ROW_MASK      0x007FFFE0u
+#define KMC_ECC_ERR_ADDR_BANK_SHIFT    23
+#define KMC_ECC_ERR_ADDR_BANK_MASK     0x07800000u
+#define KMC_ECC_ERR_ADDR_RANK          (1u << 27)
 #define KMC_ECC_ERR_INFO_VALID         (1u << 31)
+#define KMC_ECC_ERR_INFO_OVERFLOW      (1u << 30)
+#define KMC_ECC_ERR_INFO_KIND_SHIFT    8
+#define KMC_ECC_ERR_INFO_KIND_MASK     0x00000300u
+#define KMC_ECC_ERR_INFO_WORD_SHIFT    4
+#define KMC_ECC_ERR_INFO_WORD_MASK     0x00000070u
 #define KMC_ECC_ERR_INFO_CHANNEL_SHIFT 0
 #define KMC_ECC_ERR_INFO_CHANNEL_MASK  0x00000003u
+#define KMC_ECC_KIND_READ              0u
+#define KMC_ECC_KIND_RMW               1u
+#define KMC_ECC_KIND_SCRUB             2u
+
+/* COUNTER BLOCK, INDEX n AT KMC_CNT(n); THE FIRST SIX ALSO AT CNT_RD TO CNT_DECERR */
+#define KMC_CNT_IDX_RD                 0u
+#define KMC_CNT_IDX_WR                 1u
+#define KMC_CNT_IDX_REF                2u
+#define KMC_CNT_IDX_ECC_CORR           3u
+#define KMC_CNT_IDX_ECC_UNCORR         4u
+#define KMC_CNT_IDX_DECERR             5u
+#define KMC_CNT_IDX_REFAB              6u
+#define KMC_CNT_IDX_REFPB              7u
+#define KMC_CNT_IDX_REFP2B             8u
+#define KMC_CNT_IDX_REF_POSTPONED      9u
+#define KMC_CNT_IDX_REF_PULLIN         10u
+#define KMC_CNT_IDX_PDE                11u
+#define KMC_CNT_IDX_SRE                12u
+#define KMC_CNT_IDX_SWITCH_DONE        13u
+#define KMC_CNT_IDX_SWITCH_REFUSED     14u
+#define KMC_CNT_IDX_TRAIN_TIMEOUT      15u
+#define KMC_CNT_IDX_ECC_POISON         16u
+#define KMC_CNT_IDX_SCRUB_CORR         17u
+#define KMC_CNT_IDX_SCRUB_DROP         18u
+#define KMC_CNT_IDX_PORT_RD(p)         (24u + 2u * (p))
+#define KMC_CNT_IDX_PORT_WR(p)         (25u + 2u * (p))
 
 /* TIMING SET, WORD INDEX AND FIELD IN THAT WORD */
 #define KMC_T_RCD_WORD       0u

@@ -31,10 +31,18 @@ module kmc_csr_chk #(
     input wire [          `KMC_REFCFG_W-1:0] ref_shadow_reg,
     input wire [          `KMC_REFCFG_W-1:0] ref_cfg,
     input wire [                       63:0] pwr_shadow_reg,
-    input wire [                       63:0] pwr_active_reg,
+    input wire [          `KMC_PWRCFG_W-1:0] pwr_cfg,
     input wire [                       31:0] ecc_ctrl_shadow_reg,
-    input wire [                       31:0] ecc_ctrl_active_reg
+    input wire [                       31:0] ecc_scrub0_shadow_reg,
+    input wire [                       31:0] ecc_scrub1_shadow_reg,
+    input wire [          `KMC_ECCCFG_W-1:0] ecc_cfg,
+    input wire                               switch_start,
+    input wire                               err_valid_reg,
+    input wire [         `KMC_ECC_LOG_W-1:0] err_entry_reg,
+    input wire                               log_free
 );
+
+  localparam SHADOW_W = `KMC_SCHEDCFG_W + `KMC_REFCFG_W + `KMC_PWRCFG_W + `KMC_ECCCFG_W;
 
   wire setup = apb_psel & ~apb_penable;
   wire access = apb_psel & apb_penable;
@@ -81,10 +89,10 @@ module kmc_csr_chk #(
       sched_shadow_reg
   ) && ref_cfg == $past(
       ref_shadow_reg
-  ) && pwr_active_reg == $past(
+  ) && pwr_cfg == $past(
       pwr_shadow_reg
-  ) && ecc_ctrl_active_reg == $past(
-      ecc_ctrl_shadow_reg
+  ) && ecc_cfg == $past(
+      {ecc_scrub1_shadow_reg, ecc_scrub0_shadow_reg, ecc_ctrl_shadow_reg}
   ));
   a_active_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(
@@ -94,9 +102,15 @@ module kmc_csr_chk #(
   ) && $stable(
       ref_cfg
   ) && $stable(
-      pwr_active_reg
+      pwr_cfg
   ) && $stable(
-      ecc_ctrl_active_reg
+      ecc_cfg
+  ));
+  a_switch_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_start |=> !switch_start);
+  a_error_log_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !log_free |=> err_valid_reg && $stable(
+      err_entry_reg
   ));
 
   // IMMEDIATE FORM
@@ -109,16 +123,22 @@ module kmc_csr_chk #(
   reg past_commit;
   reg [`KMC_APB_ADDR_W+36:0] past_request;
   reg [NUM_PORTS*`KMC_QOSCFG_W-1:0] past_qos;
-  reg [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] past_shadows;
-  reg [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] past_actives;
+  reg past_switch_start;
+  reg past_log_held;
+  reg [`KMC_ECC_LOG_W-1:0] past_err_entry;
+  reg [SHADOW_W-1:0] past_shadows;
+  reg [SHADOW_W-1:0] past_actives;
 
   wire [`KMC_APB_ADDR_W+36:0] request = {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb};
-  wire [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] shadows = {
-    sched_shadow_reg, ref_shadow_reg, pwr_shadow_reg, ecc_ctrl_shadow_reg
+  wire [SHADOW_W-1:0] shadows = {
+    sched_shadow_reg,
+    ref_shadow_reg,
+    pwr_shadow_reg,
+    ecc_scrub1_shadow_reg,
+    ecc_scrub0_shadow_reg,
+    ecc_ctrl_shadow_reg
   };
-  wire [`KMC_SCHEDCFG_W+`KMC_REFCFG_W+64+32-1:0] actives = {
-    sched_cfg, ref_cfg, pwr_active_reg, ecc_ctrl_active_reg
-  };
+  wire [SHADOW_W-1:0] actives = {sched_cfg, ref_cfg, pwr_cfg, ecc_cfg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -136,6 +156,9 @@ module kmc_csr_chk #(
     past_qos         <= commit ? qos_shadow_reg : qos_cfg;
     past_shadows     <= shadows;
     past_actives     <= actives;
+    past_switch_start <= switch_start;
+    past_log_held    <= ~log_free;
+    past_err_entry   <= err_entry_reg;
   end
 
   always @(posedge clk) begin
@@ -155,6 +178,8 @@ module kmc_csr_chk #(
         assert (irq == past_irq_pending);
         assert (qos_cfg == past_qos);
         assert (actives == (past_commit ? past_shadows : past_actives));
+        assert (!past_switch_start || !switch_start);
+        assert (!past_log_held || (err_valid_reg && err_entry_reg == past_err_entry));
       end
     end
   end

@@ -50,6 +50,27 @@ module tb_kmc_csr #(
   logic [              NC-1:0] ev_wr = '0;
   logic [              NC-1:0] ev_ref = '0;
   logic [              NP-1:0] ev_decerr = '0;
+  wire  [   `KMC_PWRCFG_W-1:0] pwr_cfg;
+  wire                         switch_start;
+  logic                        switch_busy = 1'b0;
+  logic                        switch_done = 1'b0;
+  logic                        switch_refused = 1'b0;
+  logic [                15:0] switch_cost = '0;
+  wire  [   `KMC_ECCCFG_W-1:0] ecc_cfg;
+  logic [            NC*3-1:0] ev_ecc_corr = '0;
+  logic [            NC*3-1:0] ev_ecc_uncorr = '0;
+  logic [              NC-1:0] ev_ecc_poison = '0;
+  logic [              NC-1:0] ev_scrub_corr = '0;
+  logic [              NC-1:0] ev_scrub_drop = '0;
+  logic [              NC-1:0] ecc_log_valid = '0;
+  logic [NC*`KMC_ECC_LOG_W-1:0] ecc_log = '0;
+  logic [              NC-1:0] ev_ref_postponed = '0;
+  logic [              NC-1:0] ev_ref_pullin = '0;
+  logic [              NC-1:0] slot0_valid = '0;
+  logic [   NC*`KMC_CMD_W-1:0] slot0_type = '0;
+  logic [              NC-1:0] grant_valid = '0;
+  logic [  NC*`KMC_PORT_W-1:0] grant_port = '0;
+  logic [              NC-1:0] grant_write = '0;
 
   kmc_csr #(
       .NUM_PORTS   (NP),
@@ -92,7 +113,28 @@ module tb_kmc_csr #(
       .ev_rd           (ev_rd),
       .ev_wr           (ev_wr),
       .ev_ref          (ev_ref),
-      .ev_decerr       (ev_decerr)
+      .ev_decerr       (ev_decerr),
+      .pwr_cfg         (pwr_cfg),
+      .switch_start    (switch_start),
+      .switch_busy     (switch_busy),
+      .switch_done     (switch_done),
+      .switch_refused  (switch_refused),
+      .switch_cost     (switch_cost),
+      .ecc_cfg         (ecc_cfg),
+      .ev_ecc_corr     (ev_ecc_corr),
+      .ev_ecc_uncorr   (ev_ecc_uncorr),
+      .ev_ecc_poison   (ev_ecc_poison),
+      .ev_scrub_corr   (ev_scrub_corr),
+      .ev_scrub_drop   (ev_scrub_drop),
+      .ecc_log_valid   (ecc_log_valid),
+      .ecc_log         (ecc_log),
+      .ev_ref_postponed(ev_ref_postponed),
+      .ev_ref_pullin   (ev_ref_pullin),
+      .slot0_valid     (slot0_valid),
+      .slot0_type      (slot0_type),
+      .grant_valid     (grant_valid),
+      .grant_port      (grant_port),
+      .grant_write     (grant_write)
   );
 
   always #1 clk = ~clk;
@@ -141,6 +183,14 @@ module tb_kmc_csr #(
   localparam logic [11:0] A_ECC_CTRL = 12'h0A0, A_ECC_ERR_ADDR = 12'h0A4;
   localparam logic [11:0] A_ECC_ERR_INFO = 12'h0A8, A_CNT0 = 12'h0C0, A_TSET0 = 12'h100;
   localparam logic [11:0] A_TSET1 = 12'h140, A_UCODE = 12'h200, A_MRWTBL0 = 12'h300;
+  localparam logic [11:0] A_ECC_SCRUB0 = 12'h0AC, A_ECC_SCRUB1 = 12'h0B0, A_CNT_BLOCK = 12'h400;
+
+  // Counter index in the block at 0x400 + 4n; the first six also sit at 0x0C0 + 4n
+  localparam int C_RD = 0, C_WR = 1, C_REF = 2, C_ECC_CORR = 3, C_ECC_UNCORR = 4, C_DECERR = 5;
+  localparam int C_REFAB = 6, C_REFPB = 7, C_REFP2B = 8, C_POSTPONED = 9, C_PULLIN = 10;
+  localparam int C_PDE = 11, C_SRE = 12, C_SWITCH_DONE = 13, C_SWITCH_REFUSED = 14;
+  localparam int C_TRAIN_TIMEOUT = 15, C_POISON = 16, C_SCRUB_CORR = 17, C_SCRUB_DROP = 18;
+  localparam int C_PORT_RD = 24, C_PORT_WR = 25;
 
   logic        [31:0] m_val           [int];  // readback of storage registers
   logic        [31:0] m_act           [int];  // active copies of shadowed registers
@@ -148,9 +198,16 @@ module tb_kmc_csr #(
   logic               m_ecc_enable;
   logic        [ 5:0] m_irq_status;
   logic               m_switch_error;
-  logic        [31:0] m_cnt           [6];
+  logic        [31:0] m_cnt           [32];
+  logic               m_err_valid;
+  logic               m_err_overflow;
+  logic [`KMC_ECC_LOG_W-1:0] m_err_entry;
+  logic        [ 1:0] m_err_channel;
+  logic        [15:0] m_switch_cost;
   int unsigned        m_starts = 0;
   int unsigned        starts_seen = 0;
+  int unsigned        m_switch_starts = 0;
+  int unsigned        switch_starts_seen = 0;
 
   typedef struct {
     logic        table_sel;
@@ -188,24 +245,35 @@ module tb_kmc_csr #(
     return in_range(a, 'h200, 'h3FC);
   endfunction
 
+  function automatic bit counter_present(input int index);
+    if (index >= C_PORT_RD) return (index - C_PORT_RD) / 2 < NP;
+    return index <= C_SCRUB_DROP;
+  endfunction
+
   function automatic bit is_counter(input logic [11:0] a);
-    return in_range(a, 'h0C0, 'h0D4);
+    if (in_range(a, 'h0C0, 'h0D4)) return 1;
+    return in_range(a, 'h400, 'h47C) && counter_present(int'(a[6:2]));
+  endfunction
+
+  function automatic int counter_index(input logic [11:0] a);
+    return a >= A_CNT_BLOCK ? int'(a[6:2]) : int'(a[4:2]);
   endfunction
 
   function automatic bit is_shadowed(input logic [11:0] a);
-    return is_qos(a) || in_range(a, 'h080, 'h094) || a == A_ECC_CTRL;
+    return is_qos(a) || in_range(a, 'h080, 'h094) || a == A_ECC_CTRL || a == A_ECC_SCRUB0 ||
+        a == A_ECC_SCRUB1;
   endfunction
 
   function automatic bit listed(input logic [11:0] a);
     if (in_range(a, 'h000, 'h020)) return 1;
     if (is_map(a) || is_qos(a) || is_tset(a) || is_store(a) || is_counter(a)) return 1;
-    if (in_range(a, 'h080, 'h0A8)) return 1;
+    if (in_range(a, 'h080, 'h0B0)) return 1;
     return 0;
   endfunction
 
   function automatic bit read_only(input logic [11:0] a);
     return a == A_ID || a == A_STATUS || a == A_MRR_RESULT || a == A_SWITCH_STATUS ||
-            a == A_ECC_ERR_ADDR || a == A_ECC_ERR_INFO || is_counter(a);
+            a == A_ECC_ERR_ADDR || is_counter(a);
   endfunction
 
   // Writable bits of the plain storage registers, from the register table
@@ -223,6 +291,7 @@ module tb_kmc_csr #(
     if (a == A_REF0) return 32'h0000_1FF1;
     if (a == A_PWR1) return 32'h0000_0007;
     if (a == A_ECC_CTRL) return 32'hFFFF_FF01;
+    if (a == A_ECC_SCRUB0 || a == A_ECC_SCRUB1) return 32'h0003_FFFF;
     if (is_tset(a)) begin
       word = int'(a[5:2]);
       if (word <= 4 || word == 7 || word == 8) return 32'hFFFF_FFFF;
@@ -236,7 +305,8 @@ module tb_kmc_csr #(
 
   function automatic bit is_storage(input logic [11:0] a);
     return a == A_IRQ_ENABLE || a == A_UC_ENTRY || a == A_TRAIN_TIMEOUT || is_map(a) || is_qos(a) ||
-        in_range(a, 'h080, 'h094) || a == A_ECC_CTRL || is_tset(a);
+        in_range(a, 'h080, 'h094) || a == A_ECC_CTRL || a == A_ECC_SCRUB0 || a == A_ECC_SCRUB1 ||
+        is_tset(a);
   endfunction
 
   task automatic model_reset();
@@ -252,7 +322,12 @@ module tb_kmc_csr #(
     m_ecc_enable   = 1'b0;
     m_irq_status   = '0;
     m_switch_error = 1'b0;
-    for (int i = 0; i < 6; i++) m_cnt[i] = 32'h0;
+    m_switch_cost  = '0;
+    m_err_valid    = 1'b0;
+    m_err_overflow = 1'b0;
+    m_err_entry    = '0;
+    m_err_channel  = '0;
+    for (int i = 0; i < 32; i++) m_cnt[i] = 32'h0;
     expected_store_writes.delete();
   endtask
 
@@ -263,13 +338,26 @@ module tb_kmc_csr #(
     if (a == A_CTRL) return {30'h0, m_ecc_enable & (ECC_PRESENT != 0), 1'b0};
     if (a == A_STATUS) begin
       return {
-        22'h0, m_switch_error, 1'b0, 3'h0, timing_sel, 1'b0, init_error, init_busy, init_done
+        22'h0, m_switch_error, switch_busy, 3'h0, timing_sel, 1'b0, init_error, init_busy, init_done
       };
     end
     if (a == A_IRQ_STATUS) return {26'h0, m_irq_status};
     if (a == A_MRR_RESULT) return {16'h0, mrr_result};
-    if (a == A_SWITCH_STATUS) return {30'h0, m_switch_error, 1'b0};
-    if (is_counter(a)) return m_cnt[a[4:2]];
+    if (a == A_SWITCH_STATUS) return {m_switch_cost, 14'h0, m_switch_error, switch_busy};
+    if (a == A_ECC_ERR_ADDR) return {4'h0, m_err_entry[27:0]};
+    if (a == A_ECC_ERR_INFO) begin
+      return {
+        m_err_valid,
+        m_err_overflow,
+        20'h0,
+        m_err_entry[`KMC_ECC_LOG_KIND],
+        1'b0,
+        m_err_entry[`KMC_ECC_LOG_WORD],
+        2'h0,
+        m_err_channel
+      };
+    end
+    if (is_counter(a)) return m_cnt[counter_index(a)];
     if (is_store(a)) return m_store[a[8]][a[7:2]];
     if (is_storage(a)) return m_val[int'(a)];
     return 32'h0;
@@ -289,11 +377,8 @@ module tb_kmc_csr #(
     if (a == A_COMMIT && strb[0] && data[0]) begin
       foreach (m_act[k]) m_act[k] = m_val[k];
     end
-    if (a == A_IRQ_STATUS) m_irq_status &= ~(data[5:0] & byte_mask(strb) [5:0]);
-    if (a == A_SWITCH_CTRL && strb[0] && data[0]) begin
-      m_switch_error  = 1'b1;
-      m_irq_status[5] = 1'b1;
-    end
+    // IRQ_STATUS and ECC_ERR_INFO clears are applied by the event source at the write edge
+    if (a == A_SWITCH_CTRL && strb[0] && data[0]) m_switch_starts++;
     if (is_store(a)) begin
       store_write_t write;
       write.table_sel = a[8];
@@ -328,6 +413,10 @@ module tb_kmc_csr #(
     return value;
   endfunction
 
+  function automatic logic [`KMC_ECCCFG_W-1:0] expected_ecc();
+    return {m_act[int'(A_ECC_SCRUB1)], m_act[int'(A_ECC_SCRUB0)], m_act[int'(A_ECC_CTRL)]};
+  endfunction
+
   task automatic check_outputs();
     check_equal("map_cfg", map_cfg, expected_map());
     check_equal("timing_set0", timing_set0, expected_tset(0));
@@ -335,12 +424,13 @@ module tb_kmc_csr #(
     check_equal("qos_cfg", qos_cfg, expected_qos());
     check_equal("sched_cfg", sched_cfg, {m_act[int'(A_SCHED1)], m_act[int'(A_SCHED0)]});
     check_equal("ref_cfg", ref_cfg, {m_act[int'(A_REF1)], m_act[int'(A_REF0)]});
-    check_equal("pwr active", dut.pwr_active_reg, {m_act[int'(A_PWR1)], m_act[int'(A_PWR0)]});
-    check_equal("ecc_ctrl active", dut.ecc_ctrl_active_reg, m_act[int'(A_ECC_CTRL)]);
+    check_equal("pwr_cfg", pwr_cfg, {m_act[int'(A_PWR1)], m_act[int'(A_PWR0)]});
+    check_equal("ecc_cfg", ecc_cfg, expected_ecc());
     check_equal("ecc_enable", ecc_enable, m_ecc_enable & (ECC_PRESENT != 0));
     check_equal("uc_entry", uc_entry, m_val[int'(A_UC_ENTRY)]);
     check_equal("train_timeout", train_timeout, m_val[int'(A_TRAIN_TIMEOUT)][23:0]);
     check_equal("init_start pulses", starts_seen, m_starts);
+    check_equal("switch_start pulses", switch_starts_seen, m_switch_starts);
     check_equal("store writes pending", expected_store_writes.size(), 0);
   endtask
 
@@ -354,6 +444,7 @@ module tb_kmc_csr #(
   always @(negedge clk) begin
     if (rst_n) begin
       if (init_start) starts_seen++;
+      if (switch_start) switch_starts_seen++;
       if (store_wr_valid) begin
         store_write_t write;
         if (expected_store_writes.size() == 0) fail("unexpected store write");
@@ -374,33 +465,220 @@ module tb_kmc_csr #(
     end
   end
 
-  // Event generator, counted by the model at the cycle it is driven
-  bit events_on = 0;
+  // EVENT SOURCE
+  // One block drives every event input at the falling edge and models its
+  // effect. A W1C write seen in its setup phase is applied first, so that
+  // an event driven in the same cycle wins as in the design.
+  bit events_on = 0;  // counter events
+  bit irq_events_on = 0;  // events that also raise interrupts or log errors
   int unsigned event_percent = 50;
+  int unsigned irq_event_percent = 5;
+
+  // Directed events, driven at the next falling edge, or with inject_at_access
+  // in the first access cycle of the next APB transfer
+  bit inject_pending = 0;
+  bit inject_at_access = 0;
+  logic [NC*3-1:0] inject_corr = '0;
+  logic [NC*3-1:0] inject_uncorr = '0;
+  logic [NC-1:0] inject_log_valid = '0;
+  logic [NC*`KMC_ECC_LOG_W-1:0] inject_log = '0;
+  logic inject_switch_done = 1'b0;
+  logic inject_switch_refused = 1'b0;
+  logic inject_train_timeout = 1'b0;
+  logic [NC-1:0] inject_ref = '0;
+  logic [15:0] inject_cost = '0;
+
+  logic apb_setup_seen = 1'b0;
+  logic apb_setup_write = 1'b0;
+  logic [11:0] apb_setup_addr = '0;
+  logic [31:0] apb_setup_data = '0;
+  logic [3:0] apb_setup_strb = '0;
+
+  always @(posedge clk) begin
+    apb_setup_seen  <= rst_n & apb_psel & ~apb_penable;
+    apb_setup_write <= apb_pwrite;
+    apb_setup_addr  <= apb_paddr & 12'hFFC;
+    apb_setup_data  <= apb_pwdata;
+    apb_setup_strb  <= apb_pstrb;
+  end
 
   function automatic int unsigned ones(input logic [7:0] bits);
     return $countones(bits);
   endfunction
 
-  always @(negedge clk) begin
-    if (events_on && rst_n) begin
-      for (int c = 0; c < NC; c++) begin
-        ev_rd[c]  = ($urandom_range(99) < event_percent);
-        ev_wr[c]  = ($urandom_range(99) < event_percent);
-        ev_ref[c] = ($urandom_range(99) < event_percent);
-      end
-      for (int p = 0; p < NP; p++) ev_decerr[p] = ($urandom_range(99) < event_percent);
-      m_cnt[0] += ones(8'(ev_rd));
-      m_cnt[1] += ones(8'(ev_wr));
-      m_cnt[2] += ones(8'(ev_ref));
-      m_cnt[5] += ones(8'(ev_decerr));
-    end else begin
-      ev_rd     = '0;
-      ev_wr     = '0;
-      ev_ref    = '0;
-      ev_decerr = '0;
+  function automatic bit roll(input int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic logic [`KMC_ECC_LOG_W-1:0] random_log_entry();
+    logic [`KMC_ECC_LOG_W-1:0] entry = {$urandom, $urandom};
+    entry[`KMC_ECC_LOG_KIND] = 2'($urandom_range(2));
+    return entry;
+  endfunction
+
+  function automatic void model_clear(input logic [11:0] a, input logic [31:0] data,
+                                      input logic [3:0] strb);
+    if (a == A_IRQ_STATUS) m_irq_status &= ~(data[5:0] & byte_mask(strb) [5:0]);
+    if (a == A_ECC_ERR_INFO && strb[3]) begin
+      if (data[31]) m_err_valid = 1'b0;
+      if (data[30]) m_err_overflow = 1'b0;
     end
+  endfunction
+
+  function automatic void model_events();
+    int logged = 0;
+    for (int c = 0; c < NC; c++) begin
+      logic [7:0] kind = 8'(slot0_type[c*`KMC_CMD_W+:`KMC_CMD_W]);
+      m_cnt[C_RD] += ev_rd[c];
+      m_cnt[C_WR] += ev_wr[c];
+      m_cnt[C_REF] += ev_ref[c];
+      m_cnt[C_ECC_CORR] += ev_ecc_corr[c*3+:3];
+      m_cnt[C_ECC_UNCORR] += ev_ecc_uncorr[c*3+:3];
+      m_cnt[C_POSTPONED] += ev_ref_postponed[c];
+      m_cnt[C_PULLIN] += ev_ref_pullin[c];
+      m_cnt[C_POISON] += ev_ecc_poison[c];
+      m_cnt[C_SCRUB_CORR] += ev_scrub_corr[c];
+      m_cnt[C_SCRUB_DROP] += ev_scrub_drop[c];
+      if (slot0_valid[c]) begin
+        if (kind == `KMC_CMD_REFAB) m_cnt[C_REFAB]++;
+        if (kind == `KMC_CMD_REFPB) m_cnt[C_REFPB]++;
+        if (kind == `KMC_CMD_REFP2B) m_cnt[C_REFP2B]++;
+        if (kind == `KMC_CMD_PDE) m_cnt[C_PDE]++;
+        if (kind == `KMC_CMD_SRE) m_cnt[C_SRE]++;
+      end
+      if (grant_valid[c]) begin
+        int port = int'(grant_port[c*`KMC_PORT_W+:`KMC_PORT_W]);
+        m_cnt[(grant_write[c] ? C_PORT_WR : C_PORT_RD)+2*port]++;
+      end
+      if (ecc_log_valid[c]) begin
+        if (m_err_valid || logged > 0) begin
+          m_err_overflow = 1'b1;
+        end else begin
+          m_err_entry   = ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W];
+          m_err_channel = 2'(c);
+          m_err_valid   = 1'b1;
+        end
+        logged++;
+      end
+    end
+    m_cnt[C_DECERR] += ones(8'(ev_decerr));
+    m_cnt[C_TRAIN_TIMEOUT] += ev_train_timeout;
+    m_cnt[C_SWITCH_DONE] += switch_done;
+    m_cnt[C_SWITCH_REFUSED] += switch_refused;
+    if (ev_train_timeout) m_irq_status[1] = 1'b1;
+    if (|ev_ecc_corr) m_irq_status[2] = 1'b1;
+    if ((|ev_ecc_uncorr) || (|ecc_log_valid)) m_irq_status[3] = 1'b1;
+    if (switch_done) begin
+      m_irq_status[4] = 1'b1;
+      m_switch_cost   = switch_cost;
+    end
+    if (switch_refused) begin
+      m_irq_status[5] = 1'b1;
+      m_switch_error  = 1'b1;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && apb_setup_seen && apb_setup_write)
+      model_clear(apb_setup_addr, apb_setup_data, apb_setup_strb);
+
+    ev_rd = '0;
+    ev_wr = '0;
+    ev_ref = '0;
+    ev_decerr = '0;
+    ev_ref_postponed = '0;
+    ev_ref_pullin = '0;
+    ev_ecc_poison = '0;
+    ev_scrub_corr = '0;
+    ev_scrub_drop = '0;
+    slot0_valid = '0;
+    grant_valid = '0;
+    ev_ecc_corr = '0;
+    ev_ecc_uncorr = '0;
+    ecc_log_valid = '0;
+    ev_train_timeout = 1'b0;
+    switch_done = 1'b0;
+    switch_refused = 1'b0;
+    slot0_type = {NC * `KMC_CMD_W{1'b1}};
+    grant_port = NC * `KMC_PORT_W'($urandom);
+    grant_write = NC'($urandom);
+    ecc_log = {4{$urandom}};
+
+    if (rst_n && events_on) begin
+      for (int c = 0; c < NC; c++) begin
+        ev_rd[c] = roll(event_percent);
+        ev_wr[c] = roll(event_percent);
+        ev_ref[c] = roll(event_percent);
+        ev_ref_postponed[c] = roll(event_percent);
+        ev_ref_pullin[c] = roll(event_percent);
+        ev_ecc_poison[c] = roll(event_percent);
+        ev_scrub_corr[c] = roll(event_percent);
+        ev_scrub_drop[c] = roll(event_percent);
+        slot0_valid[c] = roll(event_percent);
+        slot0_type[c*`KMC_CMD_W+:`KMC_CMD_W] = `KMC_CMD_W'($urandom_range(15));
+        grant_valid[c] = roll(event_percent);
+        grant_port[c*`KMC_PORT_W+:`KMC_PORT_W] = `KMC_PORT_W'($urandom_range(NP - 1));
+      end
+      for (int p = 0; p < NP; p++) ev_decerr[p] = roll(event_percent);
+    end
+
+    if (rst_n && irq_events_on) begin
+      for (int c = 0; c < NC; c++) begin
+        if (roll(irq_event_percent)) ev_ecc_corr[c*3+:3] = 3'($urandom_range(4, 1));
+        if (roll(irq_event_percent)) ev_ecc_uncorr[c*3+:3] = 3'($urandom_range(4, 1));
+        ecc_log_valid[c] = roll(irq_event_percent);
+        ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = random_log_entry();
+      end
+      ev_train_timeout = roll(irq_event_percent);
+      switch_done = roll(irq_event_percent);
+      switch_refused = roll(irq_event_percent);
+      switch_cost = 16'($urandom);
+    end
+
+    if (rst_n && inject_pending && (!inject_at_access || apb_setup_seen)) begin
+      ev_ecc_corr = inject_corr;
+      ev_ecc_uncorr = inject_uncorr;
+      ecc_log_valid = inject_log_valid;
+      ecc_log = inject_log;
+      switch_done = inject_switch_done;
+      switch_refused = inject_switch_refused;
+      switch_cost = inject_cost;
+      ev_train_timeout = inject_train_timeout;
+      ev_ref = inject_ref;
+      inject_pending = 0;
+    end
+
+    if (rst_n) model_events();
   end
+
+  task automatic clear_injection();
+    inject_corr = '0;
+    inject_uncorr = '0;
+    inject_log_valid = '0;
+    inject_log = '0;
+    inject_switch_done = 1'b0;
+    inject_switch_refused = 1'b0;
+    inject_train_timeout = 1'b0;
+    inject_ref = '0;
+    inject_cost = '0;
+    inject_at_access = 0;
+  endtask
+
+  // Drive the prepared events once, at the falling edge after the next
+  // rising edge, and return right after that falling edge
+  task automatic inject();
+    @(posedge clk);
+    inject_pending = 1;
+    wait (!inject_pending);
+    clear_injection();
+  endtask
+
+  // Stop random events and let the two-cycle counter pipeline settle
+  task automatic quiesce();
+    events_on = 0;
+    irq_events_on = 0;
+    tick(3);
+  endtask
 
   // APB DRIVER
   // Signals change at the falling edge. The access ends at the rising edge
@@ -475,7 +753,10 @@ module tb_kmc_csr #(
     init_done = 1'b0;
     init_error = 1'b0;
     timing_sel = 1'b0;
-    ev_train_timeout = 1'b0;
+    irq_events_on = 0;
+    inject_pending = 0;
+    clear_injection();
+    switch_busy = 1'b0;
     model_reset();
     repeat (cycles) begin
       tick();
@@ -542,13 +823,13 @@ module tb_kmc_csr #(
   task automatic test_commit();
     logic [NP*64-1:0] old_qos, new_qos;
     logic [63:0] old_sched, new_sched, old_ref, new_ref, old_pwr, new_pwr;
-    logic [31:0] old_ecc, new_ecc;
+    logic [`KMC_ECCCFG_W-1:0] old_ecc, new_ecc;
     logic [31:0] rdata;
     bit error;
     int switch_cycle = -1;
     int sample = 0;
 
-    for (int a = 'h060; a <= 'h0A0; a += 4) begin
+    for (int a = 'h060; a <= 'h0B0; a += 4) begin
       if (is_shadowed(12'(a))) reg_write(12'(a), $urandom);
     end
     tick(3);
@@ -556,15 +837,15 @@ module tb_kmc_csr #(
     old_sched = {m_act[int'(A_SCHED1)], m_act[int'(A_SCHED0)]};
     old_ref   = {m_act[int'(A_REF1)], m_act[int'(A_REF0)]};
     old_pwr   = {m_act[int'(A_PWR1)], m_act[int'(A_PWR0)]};
-    old_ecc   = m_act[int'(A_ECC_CTRL)];
+    old_ecc   = expected_ecc();
     check_outputs();
     void'(model_write(A_COMMIT, 32'h1, 4'h1));
     new_qos   = expected_qos();
     new_sched = {m_act[int'(A_SCHED1)], m_act[int'(A_SCHED0)]};
     new_ref   = {m_act[int'(A_REF1)], m_act[int'(A_REF0)]};
     new_pwr   = {m_act[int'(A_PWR1)], m_act[int'(A_PWR0)]};
-    new_ecc   = m_act[int'(A_ECC_CTRL)];
-    if (old_sched == new_sched || old_ref == new_ref || old_pwr == new_pwr)
+    new_ecc   = expected_ecc();
+    if (old_sched == new_sched || old_ref == new_ref || old_pwr == new_pwr || old_ecc == new_ecc)
       fail("commit test needs changed shadows");
 
     fork
@@ -574,9 +855,9 @@ module tb_kmc_csr #(
         @(negedge clk);
         #0;
         all_old = qos_cfg == old_qos && sched_cfg == old_sched && ref_cfg == old_ref &&
-                    dut.pwr_active_reg == old_pwr && dut.ecc_ctrl_active_reg == old_ecc;
+                    pwr_cfg == old_pwr && ecc_cfg == old_ecc;
         all_new = qos_cfg == new_qos && sched_cfg == new_sched && ref_cfg == new_ref &&
-                    dut.pwr_active_reg == new_pwr && dut.ecc_ctrl_active_reg == new_ecc;
+                    pwr_cfg == new_pwr && ecc_cfg == new_ecc;
         checks++;
         if (!(all_old || all_new)) fail("active copies changed in different cycles");
         if (all_new && switch_cycle < 0) switch_cycle = sample;
@@ -589,7 +870,7 @@ module tb_kmc_csr #(
     check_outputs();
 
     // A zero write and a write without byte 0 apply nothing
-    for (int a = 'h060; a <= 'h0A0; a += 4) begin
+    for (int a = 'h060; a <= 'h0B0; a += 4) begin
       if (is_shadowed(12'(a))) reg_write(12'(a), $urandom);
     end
     reg_write(A_COMMIT, 32'hFFFF_FFFE);
@@ -642,16 +923,18 @@ module tb_kmc_csr #(
   task automatic test_interrupts();
     reg_write(A_IRQ_ENABLE, 32'h3F);
     check_irq();
-    ev_train_timeout = 1'b1;
-    m_irq_status[1]  = 1'b1;
-    tick();
-    ev_train_timeout = 1'b0;
+    inject_train_timeout = 1'b1;
+    inject();
     check_irq();
     reg_check(A_IRQ_STATUS);
     reg_write(A_SWITCH_CTRL, 32'h1);
     reg_check(A_SWITCH_STATUS);
     reg_check(A_STATUS);
     reg_check(A_SWITCH_CTRL);
+    inject_switch_refused = 1'b1;
+    inject();
+    reg_check(A_SWITCH_STATUS);
+    reg_check(A_STATUS);
     check_irq();
     reg_write(A_IRQ_ENABLE, 32'h01);
     check_irq();
@@ -669,10 +952,205 @@ module tb_kmc_csr #(
     reg_check(A_IRQ_STATUS);
   endtask
 
+  // Prepare the event that sets one IRQ_STATUS bit
+  task automatic prepare_source(input int source);
+    case (source)
+      1: inject_train_timeout = 1'b1;
+      2: inject_corr[3*$urandom_range(NC-1)+:3] = 3'($urandom_range(4, 1));
+      3: begin
+        if ($urandom_range(1)) begin
+          inject_uncorr[3*$urandom_range(NC-1)+:3] = 3'($urandom_range(4, 1));
+        end else begin
+          inject_log_valid[$urandom_range(NC-1)] = 1'b1;
+          inject_log = {NC{random_log_entry()}};
+        end
+      end
+      4: begin
+        inject_switch_done = 1'b1;
+        inject_cost = 16'($urandom);
+      end
+      default: inject_switch_refused = 1'b1;
+    endcase
+  endtask
+
+  // Every source alone, each enable alone, and each source against a W1C
+  // of its own bit in the write cycle, where the event must win
+  task automatic test_irq_sources();
+    for (int source = 1; source < 6; source++) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        reg_write(A_IRQ_STATUS, 32'h3F);
+        reg_write(A_IRQ_ENABLE, enable ? 32'(1 << source) : 32'h3F & ~32'(1 << source));
+        check_irq();
+        check_equal("irq before the event", irq, 1'b0);
+        prepare_source(source);
+        inject();
+        check_irq();
+        check_equal("irq after the event", irq, enable != 0);
+        reg_check(A_IRQ_STATUS);
+
+        // W1C and a new event in the same cycle
+        prepare_source(source);
+        inject_at_access = 1;
+        inject_pending = 1;
+        reg_write(A_IRQ_STATUS, 32'(1 << source));
+        if (inject_pending) fail("event was not driven in the access cycle");
+        clear_injection();
+        reg_check(A_IRQ_STATUS);
+        check_irq();
+        reg_write(A_IRQ_STATUS, 32'(1 << source));
+        reg_check(A_IRQ_STATUS);
+        check_irq();
+        check_equal("irq after clear", irq, 1'b0);
+      end
+    end
+    reg_check(A_SWITCH_STATUS);
+    reg_check(A_STATUS);
+    reg_check(A_ECC_ERR_INFO);
+    reg_check(A_ECC_ERR_ADDR);
+    read_counters();
+
+    // irq rises one cycle after IRQ_STATUS, both from the event edge
+    reg_write(A_IRQ_STATUS, 32'h3F);
+    reg_write(A_IRQ_ENABLE, 32'h10);
+    tick(2);
+    inject_switch_done = 1'b1;
+    inject();
+    tick();
+    check_equal("IRQ_STATUS after the event edge", dut.irq_status_reg[4], 1'b1);
+    check_equal("irq after the event edge", irq, 1'b0);
+    tick();
+    check_equal("irq one cycle later", irq, 1'b1);
+  endtask
+
+  // The first uncorrectable word is kept until valid is cleared, the lowest
+  // channel wins in one cycle, and every word not kept sets overflow
+  task automatic test_error_log();
+    logic [`KMC_ECC_LOG_W-1:0] entry;
+    reg_check(A_ECC_ERR_INFO);
+    reg_write(A_ECC_ERR_INFO, 32'hC000_0000);
+    reg_check(A_ECC_ERR_INFO);
+    for (int c = 0; c < NC; c++) begin
+      entry = random_log_entry();
+      inject_log_valid[c] = 1'b1;
+      inject_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = entry;
+      inject();
+      tick();
+      reg_check(A_ECC_ERR_ADDR);
+      reg_check(A_ECC_ERR_INFO);
+      check_equal("kept entry", m_err_entry, c == 0 ? entry : m_err_entry);
+
+      // A second entry only sets overflow
+      inject_log_valid[c] = 1'b1;
+      inject_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = random_log_entry();
+      inject();
+      tick();
+      reg_check(A_ECC_ERR_ADDR);
+      reg_check(A_ECC_ERR_INFO);
+      reg_write(A_ECC_ERR_INFO, 32'hC000_0000, 4'h7);
+      reg_check(A_ECC_ERR_INFO);
+      reg_write(A_ECC_ERR_INFO, 32'h4000_0000);
+      reg_check(A_ECC_ERR_INFO);
+      reg_write(A_ECC_ERR_INFO, 32'h8000_0000);
+      reg_check(A_ECC_ERR_INFO);
+    end
+
+    // Every channel in one cycle
+    for (int c = 0; c < NC; c++) begin
+      inject_log_valid[c] = 1'b1;
+      inject_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = random_log_entry();
+    end
+    inject();
+    tick();
+    reg_check(A_ECC_ERR_ADDR);
+    reg_check(A_ECC_ERR_INFO);
+    check_equal("channel kept", m_err_channel, 2'd0);
+    check_equal("overflow with several channels", m_err_overflow, 1'(NC > 1));
+
+    // A new entry in the cycle of the clear is kept
+    inject_log_valid[NC-1] = 1'b1;
+    inject_log[(NC-1)*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = random_log_entry();
+    inject_at_access = 1;
+    inject_pending = 1;
+    reg_write(A_ECC_ERR_INFO, 32'hC000_0000);
+    clear_injection();
+    reg_check(A_ECC_ERR_ADDR);
+    reg_check(A_ECC_ERR_INFO);
+    check_equal("entry logged in the clear cycle", m_err_valid, 1'b1);
+    check_equal("entry channel", m_err_channel, 2'(NC - 1));
+    reg_write(A_ECC_ERR_INFO, 32'hC000_0000);
+    reg_check(A_ECC_ERR_INFO);
+    reg_check(A_IRQ_STATUS);
+  endtask
+
+  // switch_start pulses once per accepted start write; busy, cost and error
+  // follow the sequencer
+  task automatic test_switch();
+    reg_write(A_SWITCH_CTRL, 32'h0);
+    reg_write(A_SWITCH_CTRL, 32'h1, 4'h2);
+    reg_write(A_SWITCH_CTRL, 32'h1);
+    tick(2);
+    check_outputs();
+    switch_busy = 1'b1;
+    tick();
+    reg_check(A_STATUS);
+    reg_check(A_SWITCH_STATUS);
+    inject_switch_done = 1'b1;
+    inject_cost = 16'hBEEF;
+    inject();
+    switch_busy = 1'b0;
+    tick(2);
+    reg_check(A_SWITCH_STATUS);
+    reg_check(A_STATUS);
+    inject_switch_refused = 1'b1;
+    inject();
+    tick(2);
+    reg_check(A_SWITCH_STATUS);
+    reg_check(A_STATUS);
+    reg_check(A_IRQ_STATUS);
+    read_counters();
+  endtask
+
   task automatic read_counters();
-    events_on = 0;
-    tick(3);
+    quiesce();
     for (int i = 0; i < 6; i++) reg_check(A_CNT0 + 12'(4 * i));
+    for (int i = 0; i < 32; i++) reg_check(A_CNT_BLOCK + 12'(4 * i));
+  endtask
+
+  // A read shows every event up to two cycles before its first access cycle
+  task automatic test_counter_timing();
+    logic [31:0] value;
+    quiesce();
+    reg_check(A_CNT_BLOCK + 4 * C_REF);
+    for (int gap = 0; gap < 4; gap++) begin
+      logic [31:0] expected;
+      inject_ref = '1;
+      inject();
+      if (gap > 0) tick(gap);
+      expected = m_cnt[C_REF];
+      if (gap < 1) m_cnt[C_REF] -= NC;
+      reg_read(A_CNT_BLOCK + 4 * C_REF, value);
+      m_cnt[C_REF] = expected;
+      reg_check(A_CNT_BLOCK + 4 * C_REF);
+    end
+
+    // An event in the access cycle itself is not in that read
+    inject_ref = '1;
+    inject_at_access = 1;
+    inject_pending = 1;
+    expected_after_access(A_CNT0 + 4 * C_REF);
+    clear_injection();
+    reg_check(A_CNT0 + 4 * C_REF);
+  endtask
+
+  task automatic expected_after_access(input logic [11:0] addr);
+    logic [31:0] rdata;
+    bit error;
+    logic [31:0] expected = m_cnt[C_REF];
+    apb_transfer(1'b0, addr, 32'h0, 4'h0, rdata, error);
+    checks++;
+    if (error || rdata !== expected)
+      fail($sformatf("counter read 0x%08h with an event in its access cycle, expected 0x%08h",
+                     rdata, expected));
   endtask
 
   task automatic test_counters();
@@ -687,16 +1165,22 @@ module tb_kmc_csr #(
     for (int i = 0; i < 20; i++) reg_write(A_SCHED1, $urandom);
     read_counters();
     reg_write(A_CNT0, 32'h0);
+    reg_write(A_CNT_BLOCK + 4 * C_PDE, 32'h0);
+    reg_check(A_CNT_BLOCK + 4 * 20);
+    reg_check(A_CNT_BLOCK + 4 * (C_PORT_RD + 2 * NP));
 
     // Wrap at 2^32, from a preset near the top
     tick();
-    force dut.cnt_rd_reg = 32'hFFFF_FFF0;
-    force dut.cnt_decerr_reg = 32'hFFFF_FFFC;
+    force dut.u_counters.g_counter[C_RD].g_present.count_reg = 32'hFFFF_FFF0;
+    force dut.u_counters.g_counter[C_DECERR].g_present.count_reg = 32'hFFFF_FFFC;
+    force dut.u_counters.g_counter[C_PORT_WR].g_present.count_reg = 32'hFFFF_FFFE;
     tick();
-    release dut.cnt_rd_reg;
-    release dut.cnt_decerr_reg;
-    m_cnt[0] = 32'hFFFF_FFF0;
-    m_cnt[5] = 32'hFFFF_FFFC;
+    release dut.u_counters.g_counter[C_RD].g_present.count_reg;
+    release dut.u_counters.g_counter[C_DECERR].g_present.count_reg;
+    release dut.u_counters.g_counter[C_PORT_WR].g_present.count_reg;
+    m_cnt[C_RD] = 32'hFFFF_FFF0;
+    m_cnt[C_DECERR] = 32'hFFFF_FFFC;
+    m_cnt[C_PORT_WR] = 32'hFFFF_FFFE;
     event_percent = 100;
     events_on = 1;
     tick(12);
@@ -752,7 +1236,8 @@ module tb_kmc_csr #(
     if (pick < 35) return A_UCODE + 12'($urandom_range(127) * 4);
     if (pick < 45) return A_MAP0 + 12'($urandom_range(7) * 4);
     if (pick < 60) return A_QOS0 + 12'($urandom_range(7) * 4);
-    return 12'($urandom_range('h0A8 / 4) * 4) + 12'($urandom_range(3));
+    if (pick < 70) return A_CNT_BLOCK + 12'($urandom_range(31) * 4);
+    return 12'($urandom_range('h0B0 / 4) * 4) + 12'($urandom_range(3));
   endfunction
 
   task automatic random_run(input int operations);
@@ -766,7 +1251,7 @@ module tb_kmc_csr #(
           continue;
         reg_write(addr, $urandom, 4'($urandom));
       end else if (pick < 70) begin
-        if (is_counter(addr & 12'hFFC)) read_counters();
+        if (volatile(addr & 12'hFFC)) quiesce();
         reg_check(addr);
       end else if (pick < 75) begin
         reg_write(A_COMMIT, 32'h1);
@@ -783,14 +1268,17 @@ module tb_kmc_csr #(
           tick();
         end
       end else if (pick < 85) begin
-        ev_train_timeout = 1'b1;
-        m_irq_status[1]  = 1'b1;
-        tick();
-        ev_train_timeout = 1'b0;
-      end else if (pick < 90) begin
+        prepare_source($urandom_range(5, 1));
+        inject();
+        switch_busy = $urandom;
+      end else if (pick < 88) begin
         events_on = !events_on;
         event_percent = $urandom_range(100);
+      end else if (pick < 90) begin
+        irq_events_on = !irq_events_on;
+        irq_event_percent = $urandom_range(20);
       end else if (pick < 95) begin
+        quiesce();
         check_outputs();
         check_irq();
       end else begin
@@ -800,7 +1288,15 @@ module tb_kmc_csr #(
     read_counters();
     check_outputs();
     check_irq();
+    for (int a = 'h0A4; a <= 'h0A8; a += 4) reg_check(12'(a));
+    reg_check(A_IRQ_STATUS);
   endtask
+
+  // Registers that events change, read only while no event is driven
+  function automatic bit volatile(input logic [11:0] a);
+    return is_counter(a) || a == A_IRQ_STATUS || a == A_STATUS || a == A_SWITCH_STATUS ||
+        a == A_ECC_ERR_ADDR || a == A_ECC_ERR_INFO;
+  endfunction
 
   // SEQUENCE
   initial begin
@@ -816,6 +1312,10 @@ module tb_kmc_csr #(
     test_commit();
     test_store();
     test_interrupts();
+    test_irq_sources();
+    test_error_log();
+    test_switch();
+    test_counter_timing();
     test_counters();
     test_locks();
     test_reset_in_access();
@@ -839,8 +1339,8 @@ module tb_kmc_csr #(
     random_run(500);
 
     if (checks == 0) fail("no checks ran");
-    $display("cycles: %0d, checks: %0d, init_start pulses: %0d, store writes: %0d", cycle, checks,
-             starts_seen, store_writes_seen);
+    $display("cycles: %0d, checks: %0d, init_start pulses: %0d, switch_start pulses: %0d, store writes: %0d",
+             cycle, checks, starts_seen, switch_starts_seen, store_writes_seen);
     $display("TEST PASSED");
     $finish;
   end
