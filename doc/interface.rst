@@ -302,7 +302,8 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
 * The deadline is an age of P + 1 rotation intervals, measured in refresh
   time. No bank may reach it. The testbench checks this for every bank.
 * Debt and ages stand still from SRE to SRX, because the device refreshes
-  itself in self-refresh but does not pay the debt owed before.
+  itself in self-refresh but does not pay the debt owed before. The refresh
+  clock and the MR4 rate code of the rank stand still with them.
 
 Refresh and MR4 polling start when initialization has ended (STATUS.init_done)
 and REF0.enable (REF0.mr4_enable for polling) is set. Refresh stops while
@@ -310,6 +311,36 @@ REF0.enable is low. Debt then holds and ages keep running. A COMMIT that
 lowers L below the current debt allows no pull-in until debt is above the
 new -L, and one that lowers P to the current debt or below makes the refresh
 urgent at once.
+
+Refresh across a frequency switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every rank is in self-refresh when the timing sets swap, so debt and ages
+are frozen. The new set's intervals and granularity are used from the swap.
+The interval phase keeps its fraction of an interval, and the controller
+does not leave self-refresh before the phase step of the new interval is
+ready. When the granularity changes at the swap, the refresh state of each
+rank is converted once, in the swap cycle:
+
+* The age of each new target is the largest age among its banks (an
+  all-bank age is the age of every bank, a pair takes the larger of its two
+  banks), rescaled from the old to the new number of targets per rotation
+  (1, 8 or 16) and rounded up.
+* Debt becomes the largest new age minus the new number of targets per
+  rotation plus one, limited to +31.
+* The rotation goes on from the target that holds the bank the old
+  rotation pointed to.
+
+Settings committed while a switch runs are used from the cycle after the
+COMMIT, as at any other time. Because no MR4 poll is issued while traffic
+is held and a rank's refresh state stands still from SRE to SRX, REF0 and
+REF1 values committed during a switch act on debt and ages from the rank's
+SRX on, and the MR4 rate code in force at SRE stays until the first poll
+result after traffic resumes.
+
+For the event counters, a refresh interval that elapses while the rank
+already owes at least one refresh counts as postponed, and a refresh issued
+with debt zero or below counts as pulled in.
 
 Address map
 -----------
@@ -341,21 +372,110 @@ reads back, and a write of 1 to COMMIT bit 0 copies every shadow to the
 active copy in one cycle. The active copy is what the units use.
 
 Every register resets to zero except ID and TRAIN_TIMEOUT (0x00FFFFFF).
-The microcode store and the MRW tables are cleared by reset as well. In the
-single-channel build the QoS registers of ports 1 to 3 end with PSLVERR.
+The microcode store and the MRW tables are cleared by reset as well.
 Timing-set words 11 to 15 read zero and ignore writes.
+
+The single-channel build keeps the same map with these differences:
+
+* The QoS registers and the per-port line counters of ports 1 to 3 end
+  with PSLVERR.
+* CTRL.ecc_enable reads zero, and MRR_RESULT 15:8, ECC_ERR_INFO.channel
+  and the ECC counters stay zero. The ECC and scrub registers are still
+  listed and shadowed.
 
 More rules of the register file:
 
 * CTRL.init_start has no effect while STATUS.init_busy is set or after
   STATUS.init_done. A write of CTRL.ecc_enable after init_done is ignored,
   and the bit reads zero in the single-channel build.
-* SWITCH_CTRL.start is refused, because the switch sequencer is not part of
-  this release: it sets SWITCH_STATUS.error, STATUS.switch_error and
-  IRQ_STATUS.switch_error, which stay set until reset.
-* A counter shows an event two cycles after it. An interrupt event wins over
-  a W1C of the same bit in the same cycle, and ``irq`` follows IRQ_STATUS
-  and IRQ_ENABLE one cycle later.
+* A write of 1 to SWITCH_CTRL.start starts a frequency switch or is
+  refused, as the Frequency switch section says. A refused start sets
+  SWITCH_STATUS.error, STATUS.switch_error and IRQ_STATUS.switch_error.
+* SWITCH_STATUS.error and STATUS.switch_error stay set until reset.
+  SWITCH_STATUS.cost is loaded when a switch ends and holds until the next
+  one ends.
+* Every shadowed register is listed as S below: the QoS registers, SCHED0
+  and SCHED1 (watermarks, idle close, age caps), REF0 and REF1, PWR0 and
+  PWR1, ECC_CTRL, ECC_SCRUB0 and ECC_SCRUB1. SWITCH_CTRL is not shadowed.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS bits are set by the events below and cleared by writing 1. An
+event wins over a W1C of the same bit in the same cycle. ``irq`` is the OR
+of IRQ_STATUS and IRQ_ENABLE, registered, so it follows both one cycle
+later. A bit that is set while its enable is low raises ``irq`` one cycle
+after the enable is written.
+
+===  ================  ==============================================
+bit  name              set by
+===  ================  ==============================================
+0    init_done         STATUS.init_done rising
+1    train_timeout     a training step that times out (once a step)
+2    ecc_corrected     every cycle with a corrected word
+3    ecc_uncorrected   every cycle with an uncorrectable word
+4    switch_done       a frequency switch ending
+5    switch_error      a refused SWITCH_CTRL.start
+===  ================  ==============================================
+
+ECC error log
+~~~~~~~~~~~~~
+
+ECC_ERR_ADDR and ECC_ERR_INFO hold one uncorrectable word in DRAM
+coordinates. The rule for which word is kept:
+
+* The first word is logged and ERR_INFO.valid is set. The entry then holds
+  until software writes 1 to ERR_INFO.valid.
+* When several channels log in one cycle, the lowest channel is kept.
+* Every word that is not kept sets ERR_INFO.overflow, which is cleared by
+  writing 1 to it. Such words still count in CNT_ECC_UNCORR.
+* A word logged in the cycle of the clear of valid is kept, because an
+  event wins over a W1C.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits, counts the events of all channels together,
+wraps at 2^32 and clears at reset. The counters are read-only. Counter n
+sits at 0x400 + 4n, and counters 0 to 5 can also be read at their first
+offsets (0x0C0 to 0x0D4). A read returns the count as of its first access
+cycle (the cycle with PREADY low). That count holds every event up to two
+cycles before that cycle, and none later. Offsets of the block that the
+table does not list end with PSLVERR.
+
+Commands are counted on slot 0 of the PHY command interface, which carries
+every row command. Read and write lines per port are counted at the
+arbiter grant, so each line of a burst counts once.
+
+===  ==================  ===============================================
+n    name                event
+===  ==================  ===============================================
+0    CNT_RD              RD command issued
+1    CNT_WR              WR command issued
+2    CNT_REF             REFAB, REFPB or REFP2B command issued
+3    CNT_ECC_CORR        corrected word (up to four a cycle per channel)
+4    CNT_ECC_UNCORR      uncorrectable word
+5    CNT_DECERR          line ended with DECERR
+6    CNT_REFAB           REFAB command
+7    CNT_REFPB           REFPB command
+8    CNT_REFP2B          REFP2B command
+9    CNT_REF_POSTPONED   refresh interval elapsed while the rank already
+                         owed at least one refresh
+10   CNT_REF_PULLIN      refresh issued with a debt of zero or below
+11   CNT_PDE             PDE command
+12   CNT_SRE             SRE command
+13   CNT_SWITCH_DONE     frequency switch ended
+14   CNT_SWITCH_REFUSED  SWITCH_CTRL.start refused
+15   CNT_TRAIN_TIMEOUT   training step timed out
+16   CNT_ECC_POISON      write line written poisoned
+17   CNT_SCRUB_CORR      scrub write-back of corrected data kept
+18   CNT_SCRUB_DROP      scrub write-back dropped
+24   CNT_PORT_RD(p)      read line granted to port p, at 24 + 2p
+25   CNT_PORT_WR(p)      write line granted to port p, at 25 + 2p
+===  ==================  ===============================================
+
+Register map
+~~~~~~~~~~~~
 
 =======  ==============  ====  ===========================================
 offset   name            acc   fields
@@ -398,22 +518,22 @@ offset   name            acc   fields
 0x09C    SWITCH_STATUS   RO    0 busy, 1 error, 31:16 cost of the last
                                switch in cycles
 0x0A0    ECC_CTRL        S     0 scrub_enable, 31:8 scrub interval
-0x0A4    ECC_ERR_ADDR    RO    line address of the last uncorrectable word
-0x0A8    ECC_ERR_INFO    RO    31 valid, 1:0 channel
-0x0C0    CNT_RD          RO    read lines issued, channel 0 plus 1
-0x0C4    CNT_WR          RO    write lines issued
-0x0C8    CNT_REF         RO    refresh commands issued
-0x0CC    CNT_ECC_CORR    RO    corrected words
-0x0D0    CNT_ECC_UNCORR  RO    uncorrectable words
-0x0D4    CNT_DECERR      RO    decode-error lines
+0x0A4    ECC_ERR_ADDR    RO    logged word: 4:0 line column, 22:5 row,
+                               26:23 bank, 27 rank
+0x0A8    ECC_ERR_INFO    W1C   31 valid, 30 overflow (both W1C), 9:8
+                               kind (0 read, 1 read-modify-write, 2
+                               scrub), 6:4 word in the line, 1:0 channel
+0x0AC    ECC_SCRUB0      S     17:0 first row of the scrub range
+0x0B0    ECC_SCRUB1      S     17:0 last row of the scrub range
+0x0C0    CNT_RD..        RO    counters 0 to 5, at 0x0C0 + 4n
+         CNT_DECERR
 0x100    TSET0(w)        RW    timing set 0, word w at 0x100 + 4w
 0x140    TSET1(w)        RW    timing set 1, word w at 0x140 + 4w
 0x200    UCODE(i)        RW    microcode word i at 0x200 + 4i, 64 words
 0x300    MRWTBL0(i)      RW    MRW table of point 0, 32 entries
 0x380    MRWTBL1(i)      RW    MRW table of point 1, 32 entries
+0x400    CNT(n)          RO    counter n at 0x400 + 4n
 =======  ==============  ====  ===========================================
-
-Counters wrap at 2^32 and clear at reset.
 
 QoS
 ~~~
@@ -478,8 +598,10 @@ Microcode
 
 The engine runs 32-bit instructions from the 64-word store, starting at an
 entry of UC_ENTRY. Initialization starts when CTRL.init_start is written.
-Commands go to every channel and to the ranks of the rank mask (bits 25:24),
-one rank after the other. The engine waits until each command has been
+Commands go to every channel of the routine and to the ranks of the rank
+mask (bits 25:24), one rank after the other. Initialization and the switch
+routines run on every channel, and the periodic training routine only on
+the channels being trained. The engine waits until each command has been
 issued before it goes on.
 
 ======  =======  ===============================================
@@ -510,36 +632,136 @@ acknowledged by every channel within TRAIN_TIMEOUT cycles of the rise of
 the engine waiting. Each channel's ``train_req`` drops in the cycle after its
 own acknowledge.
 
+Power-down and self-refresh
+---------------------------
+
+Every rank of every channel is awake, in precharge power-down or in
+self-refresh, and kmc_pwr moves each rank on its own once initialization
+has ended. Its commands go through the channel's maintenance path, so they
+obey every timing relation above.
+
+A rank is idle in a cycle when no request for it is queued in its channel
+and no AXI port has ARVALID or AWVALID high. That port signal is the wake
+hint, taken before the address is decoded. The idle count of a rank is the
+number of idle cycles in a row before the current one. PWR0 and PWR1 are
+shadowed, so new values apply from the COMMIT.
+
+Power-down is entered when every condition below holds:
+
+* PWR1.pd_enable is set and the idle count has reached PWR0.pd_idle (a
+  value of 0 acts as 1),
+* the rank owes no refresh (debt zero or below),
+* no MR4 poll of the rank is waiting.
+
+The controller then places PREA and PDE to the rank, and no ACT, RD or WR
+to that rank can come between them. PREA is placed even when every bank is
+closed. Both wait until no read or write data of the channel is in flight
+on the PHY, so a rank never leaves the data bus in the middle of a burst.
+
+PDX is placed as soon as tCKE allows once any of these holds: a request for
+the rank is queued, the wake hint is high, the rank owes a refresh, an MR4
+poll of the rank is waiting, pd_enable is clear, the rank is to enter
+self-refresh, or training or a frequency switch starts. The wake hint starts
+the exit while the request is still on its way to the command queue, so tXP
+runs in its shadow. A refresh that falls due in power-down therefore takes
+the rank out, is served, and the idle count lets the rank enter again.
+
+Self-refresh is entered when the rank owes no refresh, no request for it is
+queued, and either PWR1.sw_sr_request is set or PWR1.sr_enable is set and
+the idle count has reached PWR0.sr_idle (0 acts as 1). A rank in
+power-down leaves it with PDX first. The controller then places PREA and
+SRE in the same way.
+
+SRX is placed as soon as tSR allows once any of these holds: a request for
+the rank is queued, the wake hint is high while sw_sr_request is clear,
+sr_enable and sw_sr_request are both clear, or training or a frequency
+switch starts. Commands to the rank follow tXSR later. While sw_sr_request
+stays set, a rank that left self-refresh for traffic enters it again as
+soon as no request for it is queued and it owes no refresh.
+
+Note that the idle latency of the ports holds only for awake ranks. From
+power-down a read waits for tXP after the PDX, and from self-refresh for
+tSR and tXSR.
+
+Periodic training
+-----------------
+
+A PHY asks for periodic training by raising ``train_phy_req``. When no
+training job and no frequency switch is running, the controller starts a
+training job for every channel whose ``train_phy_req`` is high in that
+cycle. Each channel of the job goes through these steps:
+
+#. Hold. The scheduler stops issuing traffic commands, as in a switch.
+   Ranks in power-down or self-refresh are taken out. Urgent refresh is
+   still served while the channel is held, the routine included.
+#. Every refresh the ranks owe is issued as urgent until their debt is zero
+   or below, and the read and write data of issued commands are drained.
+#. PREA to every rank.
+#. The periodic training routine (UC_ENTRY bits 29:24) runs on the channels
+   of the job. Its commands and ``train_req`` go to those channels only, and
+   its TRAIN steps wait for their acknowledges alone.
+#. Traffic resumes in the cycle after the microcode engine turns idle
+   (STATUS.init_busy low).
+
+Channels outside the job keep their traffic and power states. A channel
+that asks while a job runs is trained by the next job. The routine must
+contain a TRAIN step, because ``train_phy_req`` stays high until the next
+training acknowledge and would start a new job at once. A training
+acknowledge later than TRAIN_TIMEOUT sets init_error and
+IRQ_STATUS.train_timeout once, and the channel stays held until the
+acknowledge arrives.
+
 Frequency switch
 ----------------
 
-A switch is started by SWITCH_CTRL.start and moves every channel to the
-operating point of the inactive timing set. The channels switch in
-lockstep, because the controller clock follows the DRAM clock. The
-sequence is:
+A switch is started by a write of 1 to SWITCH_CTRL.start. It moves every
+channel to the timing set that is inactive at that time and to that set's
+operating point. The channels switch in lockstep, because the controller
+clock follows the DRAM clock. The sequence is:
 
-#. Hold. The schedulers stop issuing traffic commands. The command queues
-   keep accepting until they are full, and AXI then sees backpressure.
-   Nothing is dropped.
-#. Drain the read and write data of issued commands, and wait tRTP and tWR.
-   Urgent refresh is still served.
-#. PREA to every rank with an open bank, then SRE to every rank not already
-   in self-refresh. Refresh debt and ages stand still from SRE.
-#. Run the microcode switch routine (UC_ENTRY switch pre), which writes the
-   target point's MRW table.
-#. Raise ``freq_req`` with the target point and wait for ``freq_ack``.
-#. Wait until every timing counter has run out, then swap the timing set
+#. Hold. The schedulers stop issuing ACT, RD and WR and the precharges of
+   row misses and idle close. The command queues keep accepting until they
+   are full, and AXI then sees backpressure. Nothing is dropped. Urgent
+   refresh is still served until the rank's SRE.
+#. Wake and drain. Ranks in power-down get PDX and ranks in self-refresh
+   get SRX. A rank already leaving either state finishes its exit, tXP or
+   tXSR included. The read and write data of every issued command are
+   drained.
+#. PREA to every rank.
+#. The switch pre routine (UC_ENTRY bits 13:8) runs on every channel, with
+   every rank awake and the old timing set in force. MRWTBL in it uses the
+   table of the target point.
+#. SRE to every rank, each once no urgent refresh of the rank is waiting.
+   Refresh debt and ages stand still from SRE.
+#. ``freq_req`` with the target point on every channel, each held until
+   that channel's ``freq_ack``.
+#. The timing sets swap once every timing counter has run out
    (STATUS.timing_sel changes).
-#. SRX to every rank, wait tXSR of the new set, and run the post-switch
-   routine (UC_ENTRY switch post).
-#. Resume traffic with every bank closed.
+#. SRX to every rank, then tXSR of the new set.
+#. The switch post routine (UC_ENTRY bits 21:16) runs on every channel.
+#. Traffic resumes with every bank closed.
 
-The cost of a switch is counted from the cycle of the SWITCH_CTRL write to
-the first traffic command after resume, less the cycles spent waiting for
-``freq_ack`` and for tXSR. It is reported in SWITCH_STATUS. A switch
-requested while one runs, or before initialization has ended, is refused
-with SWITCH_STATUS.error. The switch sequencer (kmc_pwr) is not part of this
-release, so every request is refused.
+The pre routine runs before SRE because MRW is not legal in self-refresh.
+The cost of a switch is the number of cycles from the cycle in which the
+SWITCH_CTRL write completes (PREADY high) to the cycle in which the first
+ACT, RD or WR after the resume is on the PHY of any channel, less two
+waits that the controller does not control:
+
+* the cycles from the rise of ``freq_req`` to the last channel's
+  ``freq_ack``, both included,
+* tXSR of the new set, rounded up to whole cycles.
+
+If no request is queued in any channel when traffic resumes, the count ends
+in that cycle. The cost is reported in SWITCH_STATUS bits 31:16, saturating
+at 65535, and IRQ_STATUS.switch_done is set once the count has ended.
+STATUS.switch_busy and SWITCH_STATUS.busy are set from the accepted write
+until the count ends. The design target is a cost of at most 600 cycles.
+
+A start written while a switch is busy, or before initialization has ended,
+is refused. A start written while a training job runs is accepted and waits
+for the job to end, and that wait counts in the cost. Training asked for
+during a switch waits until the switch has ended. Software must not write
+the inactive timing set while a switch is busy.
 
 Inline ECC
 ----------

@@ -158,6 +158,20 @@ rotation pointer, and the request it shows in the next cycle may already be
 the next one. The scheduler's mask keeps it from granting a second refresh
 to that rank in the blind cycle.
 
+kmc_ref also reports to kmc_pwr, each from a register and so one cycle
+behind the state it shows:
+
+* ``ref_owed`` per rank, debt above zero while refresh is enabled,
+* ``ref_due`` per rank, debt at P or target age at P rotations, low while
+  the rank is frozen,
+* ``poll_waiting`` per rank, an MR4 poll of that rank waiting to issue.
+
+``pay`` per rank makes a request with debt above zero urgent, so it is
+served under ``traffic_hold``. ``freeze`` stops the refresh clock, debt and
+ages in the cycle it is high. ``ev_postponed`` and ``ev_pullin`` are
+registered pulses. Postponed events of both ranks in one cycle wait in a
+count of up to three and leave one a cycle.
+
 Timing set swap
 ---------------
 
@@ -166,9 +180,99 @@ in which every counter has run out and no pick is placed, and pulses
 ``swap_done`` in the cycle ``timing_sel`` shows the new set. A request
 still high in that cycle is ignored.
 
+While ``ref_step_target`` is high, kmc_ref works out its phase step from the
+set named by ``ref_target_sel`` instead of the active one. ``step_ready``
+is high once the step in use belongs to the interval now selected, at most
+two divider rounds (52 cycles) after a change. In the ``swap_done`` cycle,
+when the granularity changes, kmc_ref converts ages, debt and rotation
+pointer in place of that cycle's own update.
+
 Maintenance
 -----------
 
-``maint_valid`` with its command is held until ``maint_ready``. kmc_init
-drives every channel's maintenance port and waits for every channel to
-accept. MRR data of maintenance MRRs returns on the channel's ``mrr_*``.
+``maint_valid`` with its command is held until ``maint_ready``. kmc_pwr
+owns every channel's maintenance port. kmc_init drives shared command
+fields with a valid per channel, and kmc_pwr passes them through to a
+channel in every cycle in which that channel's valid from kmc_init is high
+(``init_maint_ready`` is the channel's ready in that cycle). kmc_init only
+drives the channels of the routine it runs, and kmc_pwr issues none of its
+own commands to a channel while a routine runs there, so the two never
+meet. kmc_init waits for every channel of its routine to accept. MRR data
+of maintenance MRRs returns on the channel's ``mrr_*``.
+
+Power and switch sequencer
+--------------------------
+
+kmc_pwr has one part per channel (kmc_pwr_channel) and one job controller
+for training and frequency switches. Its inputs from a channel:
+
+=================  =====================================================
+signal             source and timing
+=================  =====================================================
+rank_pending       OR of ``bank_busy`` over the rank's banks
+rank_pd, rank_sr   kmc_bank power state, commands placed before the cycle
+rank_ready         ``prea_ok`` of kmc_bank (tXP, tXSR, tRFCab, open banks)
+ref_owed, ref_due  kmc_ref, registered
+poll_waiting       kmc_ref, registered
+step_ready         kmc_ref
+swap_done          kmc_bank
+=================  =====================================================
+
+Each channel part issues at most one command of its own at a time from a
+register: PREA, PDE, PDX, SRE or SRX, chosen per rank from the rank's power
+state in that cycle and its goal, with the ranks taking turns. The next
+command of the channel is presented two cycles after the previous one was
+taken, except PDE or SRE after the PREA of an entry. That one is presented
+in the cycle after the PREA's ``maint_ready``, with ``maint_valid`` staying
+high, so the scheduler's block on rank-wide maintenance keeps every ACT off
+the rank between the two. If the goal changed in the PREA's cycle, or
+data of the channel is in flight then, the entry stops there and the rank
+stays awake with its banks closed.
+
+The idle count of a rank restarts in every cycle with ``rank_pending`` or
+the wake hint (OR of the ports' ARVALID and AWVALID pins, taken
+combinationally). A wake hint in cycle t puts a PDX in the channel's pick
+register in t + 2 at the earliest, and on the PHY in t + 3.
+
+``ref_freeze`` is ``rank_sr`` passed straight through, so the refresh clock
+stops in the cycle after the SRE is placed, which is the cycle the SRE is
+on the PHY, and restarts the same way after SRX.
+
+The data in flight of a channel is counted from the PHY ports: two read
+beats for every RD or MRR on the PHY, two write beats for every WR, less
+one for every ``phy_rd_valid`` and ``phy_wr_valid``. A command picked in
+the cycle before ``traffic_hold`` rises reaches the PHY two cycles later,
+so the count is trusted as drained only from the third cycle of the hold.
+
+The job controller steps through these states. Every step waits until
+each channel of the job reports it done.
+
+=======  ==============================================================
+state    done when
+=======  ==============================================================
+WAKE     every rank awake and ``rank_ready``, data drained, own command
+         port idle, and for training no ``ref_owed``
+CLOSE    a PREA taken for every rank
+RUN      ``init_busy`` seen high (``run_req`` is high until then)
+ROUTINE  ``init_busy`` low again
+SLEEP    every rank in self-refresh (SRE once its ``ref_due`` is low)
+FREQ     every channel's ``freq_ack`` seen
+SWAP     every channel's ``swap_done`` seen and every ``step_ready``
+EXIT     every rank awake and ``rank_ready`` after SRX
+RESUME   one cycle, ``traffic_hold`` low
+=======  ==============================================================
+
+``traffic_hold`` is high for the job's channels in every state but IDLE and
+RESUME, and ``ref_pay`` in WAKE of a training job. ``run_entry``,
+``run_channels`` and ``uc_point`` are stable while ``run_req`` is high.
+``ref_step_target`` is high in FREQ and SWAP, when every rank is frozen and
+the step is unused. A switch runs WAKE, CLOSE, the pre routine, SLEEP,
+FREQ, SWAP, EXIT, the post routine and RESUME. A training job runs WAKE,
+CLOSE and its routine, and then returns to IDLE.
+
+The cost count is set to one in the cycle after ``switch_start`` and grows
+by one in every cycle without a ``freq_req`` high, until an ACT, RD or WR is
+on the PHY after RESUME, or until RESUME itself when ``rank_pending`` is low
+everywhere. ``switch_done`` and ``switch_cost`` (the count less tXSR of the
+new set, rounded up) follow one cycle later. ``switch_refused`` is a
+registered pulse one cycle after the refused ``switch_start``.

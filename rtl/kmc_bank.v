@@ -45,6 +45,8 @@ module kmc_bank (
     output wire [                      `KMC_RANKS-1:0] srx_ok,
     output wire [           `KMC_RANKS*`KMC_BANKS-1:0] bank_open,
     output wire [`KMC_RANKS*`KMC_BANKS*`KMC_ROW_W-1:0] bank_row,
+    output wire [                      `KMC_RANKS-1:0] rank_pd,
+    output wire [                      `KMC_RANKS-1:0] rank_sr,
 
     // ISSUED COLUMN COMMANDS
     output wire                      rd_issue_valid,
@@ -667,6 +669,8 @@ module kmc_bank (
 
   assign bank_open = open_reg;
   assign bank_row  = row_reg;
+  assign rank_pd   = pd_reg;
+  assign rank_sr   = sr_reg;
 
   // RANK CONDITIONS
   wire [NR-1:0] any_slot0;  // REFAB, MRW, MRR, PDX and SRX to any later command

@@ -59,6 +59,19 @@ module kmc_channel #(
     output wire                              swap_done,
     output wire                              timing_sel,
     output wire [`KMC_TSET_W-1:0]            timing_active,
+    input  wire [`KMC_RANKS-1:0]             ref_pay,
+    input  wire                              ref_step_target,
+    input  wire                              ref_target_sel,
+    output wire [`KMC_RANKS-1:0]             rank_pending,
+    output wire [`KMC_RANKS-1:0]             rank_pd,
+    output wire [`KMC_RANKS-1:0]             rank_sr,
+    output wire [`KMC_RANKS-1:0]             rank_ready,
+    output wire [`KMC_RANKS-1:0]             ref_owed,
+    output wire [`KMC_RANKS-1:0]             ref_due,
+    output wire [`KMC_RANKS-1:0]             poll_waiting,
+    output wire                              step_ready,
+    output wire                              ev_ref_postponed,
+    output wire                              ev_ref_pullin,
 
     // EVENTS
     output wire                              ev_rd,
@@ -378,6 +391,8 @@ module kmc_channel #(
         .srx_ok         (srx_ok),
         .bank_open      (bank_open),
         .bank_row       (bank_row),
+        .rank_pd        (rank_pd),
+        .rank_sr        (rank_sr),
         .rd_issue_valid (rd_issue_valid),
         .rd_issue_mrr   (rd_issue_mrr),
         .rd_issue_ctag  (rd_issue_ctag),
@@ -445,6 +460,16 @@ module kmc_channel #(
         .ref_cfg       (ref_cfg),
         .freeze        (ref_freeze),
         .bank_busy     (bank_busy),
+        .timing_target (ref_target_sel ? timing_set1 : timing_set0),
+        .step_target   (ref_step_target),
+        .swap_done     (swap_done),
+        .pay           (ref_pay),
+        .step_ready    (step_ready),
+        .ref_owed      (ref_owed),
+        .ref_due       (ref_due),
+        .poll_waiting  (poll_waiting),
+        .ev_postponed  (ev_ref_postponed),
+        .ev_pullin     (ev_ref_pullin),
         .ref_req       (ref_req),
         .ref_urgent    (ref_urgent),
         .ref_type      (ref_type),
@@ -461,6 +486,16 @@ module kmc_channel #(
     // MRR results owned by the maintenance port
     assign mrr_valid = dp_mrr_valid & ~dp_mrr_ctag[0];
     assign mrr_data  = dp_mrr_data;
+
+    // Power state inputs of kmc_pwr
+    genvar rank;
+    generate
+        for (rank = 0; rank < NR; rank = rank + 1) begin : g_rank_state
+            assign rank_pending[rank] = |bank_busy[rank*`KMC_BANKS +: `KMC_BANKS];
+        end
+    endgenerate
+
+    assign rank_ready = prea_ok;
 
     assign ev_rd = rd_issue_valid & ~rd_issue_mrr;
     assign ev_wr = wr_issue_valid;

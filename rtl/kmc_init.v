@@ -17,6 +17,7 @@ module kmc_init #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                      run_req,
     input wire [`KMC_UC_ADDR_W-1:0] run_entry,
+    input wire [  NUM_CHANNELS-1:0] run_channels,
 
     // STORE ACCESS
     input  wire                    store_wr_valid,
@@ -121,6 +122,7 @@ module kmc_init #(
   reg busy_reg;
   reg done_reg;
   reg init_run_reg;  // routine was started by start
+  reg [NC-1:0] channels_reg;  // channels the routine runs on
   reg [ADDR_W-1:0] pc_reg;
   // Wait and table counts are taken from the fetched word into counters
   /* verilator lint_off UNUSEDSIGNAL */
@@ -202,10 +204,10 @@ module kmc_init #(
   reg timed_out_reg;
   reg ev_timeout_reg;
 
-  wire all_acked = &(ack_seen_reg | train_ack);
+  wire all_acked = &(ack_seen_reg | train_ack | ~channels_reg);
   wire train_raise = busy_reg & op_train & ~train_req_reg;
   wire train_finish = busy_reg & op_train & train_req_reg & all_acked;
-  wire train_expire = train_req_reg & ~&ack_seen_reg & ~timed_out_reg &
+  wire train_expire = train_req_reg & ~&(ack_seen_reg | ~channels_reg) & ~timed_out_reg &
         (train_count_reg == train_timeout);
 
   // INSTRUCTION COMPLETION
@@ -256,6 +258,7 @@ module kmc_init #(
       busy_reg         <= 1'b0;
       done_reg         <= 1'b0;
       init_run_reg     <= 1'b0;
+      channels_reg     <= {NC{1'b1}};
       pc_reg           <= {ADDR_W{1'b0}};
       instr_reg        <= {WORD_W{1'b0}};
       return_reg       <= {ADDR_W{1'b0}};
@@ -268,6 +271,7 @@ module kmc_init #(
       if (start_accept | run_accept) begin
         busy_reg     <= 1'b1;
         init_run_reg <= start_accept;
+        channels_reg <= start_accept ? {NC{1'b1}} : run_channels;
       end else if (stop) begin
         busy_reg <= 1'b0;
         if (init_run_reg) begin
@@ -314,7 +318,7 @@ module kmc_init #(
       maint_mra_reg   <= {`KMC_MRA_W{1'b0}};
       maint_mrd_reg   <= {`KMC_MRD_W{1'b0}};
     end else if (issue) begin
-      maint_valid_reg <= {NC{1'b1}};
+      maint_valid_reg <= channels_reg;
       maint_rank_reg  <= issue_rank;
       if (op_mrwtbl) begin
         maint_type_reg <= `KMC_CMD_MRW;
@@ -351,7 +355,7 @@ module kmc_init #(
         end else if (fetch) begin
           mrr_seen_reg[c] <= 1'b1;
         end else if (issue & op_mrr) begin
-          mrr_seen_reg[c] <= 1'b0;
+          mrr_seen_reg[c] <= ~channels_reg[c];
         end else if (busy_reg & op_mrr & mrr_valid[c] & ~mrr_seen_reg[c]) begin
           mrr_seen_reg[c] <= 1'b1;
           mrr_result_reg[c*`KMC_MRD_W+:`KMC_MRD_W] <= mrr_data[c*`KMC_MRD_W+:`KMC_MRD_W];
@@ -412,7 +416,7 @@ module kmc_init #(
   assign maint_mra        = maint_mra_reg;
   assign maint_mrd        = maint_mrd_reg;
   // Each channel sees its request drop in the cycle after its own acknowledge
-  assign train_req        = {NUM_CHANNELS{train_req_reg}} & ~ack_seen_reg;
+  assign train_req        = {NUM_CHANNELS{train_req_reg}} & ~ack_seen_reg & channels_reg;
   assign train_step       = train_step_reg;
   assign dram_reset_n     = dram_reset_n_reg;
   assign busy             = busy_reg;

@@ -14,6 +14,21 @@ module kmc_ref (
     input wire [           `KMC_RANKS-1:0] freeze,
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] bank_busy,
 
+    // SWITCH AND POWER
+    // Only the refresh fields of the target set are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`KMC_TSET_W-1:0] timing_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                   step_target,  // phase step from the target set
+    input  wire                   swap_done,
+    input  wire [ `KMC_RANKS-1:0] pay,
+    output wire                   step_ready,
+    output wire [ `KMC_RANKS-1:0] ref_owed,
+    output wire [ `KMC_RANKS-1:0] ref_due,
+    output wire [ `KMC_RANKS-1:0] poll_waiting,
+    output wire                   ev_postponed,
+    output wire                   ev_pullin,
+
     // REFRESH REQUESTS
     output wire [            `KMC_RANKS-1:0] ref_req,
     output wire [            `KMC_RANKS-1:0] ref_urgent,
@@ -88,6 +103,17 @@ module kmc_ref (
   wire gran_p2b = granularity == `KMC_REFGRAN_P2B;
   wire gran_ab = ~gran_pb & ~gran_p2b;
 
+  // Granularity before the swap, for the conversion of ages and debt
+  reg [1:0] granularity_reg;
+
+  always @(posedge clk) begin
+    granularity_reg <= granularity;
+  end
+
+  wire convert = swap_done & (granularity_reg != granularity);
+  wire old_pb = granularity_reg == `KMC_REFGRAN_PB;
+  wire old_p2b = granularity_reg == `KMC_REFGRAN_P2B;
+
   // Age limit of P rotation intervals, a shift of P
   reg [AGE_W-1:0] age_limit;
 
@@ -111,7 +137,32 @@ module kmc_ref (
   reg [QUOT_W-2:0] div_quot_reg;
   reg [DIV_COUNT_W-1:0] div_count_reg;
   reg [STEP_W-1:0] step_reg;
+  reg [INTERVAL_W-1:0] step_divisor_reg;
   reg step_valid_reg;
+
+  // During a switch the step is worked out for the target set ahead of
+  // the swap, because the ranks are frozen and the step is not used then.
+  wire [1:0] step_granularity = step_target ? timing_target[`KMC_T_REFGRAN] :
+        timing_active[`KMC_T_REFGRAN];
+  wire [INTERVAL_W-1:0] step_refi = step_target ? timing_target[`KMC_T_REFI] :
+        timing_active[`KMC_T_REFI];
+  wire [INTERVAL_W-1:0] step_refipb = step_target ? timing_target[`KMC_T_REFIPB] :
+        timing_active[`KMC_T_REFIPB];
+  wire [INTERVAL_W-1:0] step_refip2b = step_target ? timing_target[`KMC_T_REFIP2B] :
+        timing_active[`KMC_T_REFIP2B];
+  reg [INTERVAL_W-1:0] interval_raw;
+
+  always @(*) begin
+    if (step_granularity == `KMC_REFGRAN_PB) begin
+      interval_raw = step_refipb;
+    end else if (step_granularity == `KMC_REFGRAN_P2B) begin
+      interval_raw = step_refip2b;
+    end else begin
+      interval_raw = step_refi;
+    end
+  end
+
+  wire [INTERVAL_W-1:0] interval_want = interval_raw < INTERVAL_MIN ? INTERVAL_MIN : interval_raw;
 
   // The dividend is 2^(FRAC_W + 1) - 1, all ones, so every step shifts
   // in a one
@@ -135,16 +186,10 @@ module kmc_ref (
       end
     end
 
-    if (gran_pb) begin
-      interval_reg <= timing_active[`KMC_T_REFIPB];
-    end else if (gran_p2b) begin
-      interval_reg <= timing_active[`KMC_T_REFIP2B];
-    end else begin
-      interval_reg <= timing_active[`KMC_T_REFI];
-    end
+    interval_reg <= interval_want;
 
     if (div_count_reg == 0) begin
-      div_divisor_reg <= interval_reg < INTERVAL_MIN ? INTERVAL_MIN : interval_reg;
+      div_divisor_reg <= interval_reg;
       div_rem_reg     <= {INTERVAL_W{1'b0}};
       div_quot_reg    <= {(QUOT_W - 1) {1'b0}};
     end else begin
@@ -153,9 +198,13 @@ module kmc_ref (
     end
 
     if (div_count_reg == 1) begin
-      step_reg <= {1'b0, div_quot_next} + 1'b1;
+      step_reg         <= {1'b0, div_quot_next} + 1'b1;
+      step_divisor_reg <= div_divisor_reg;
     end
   end
+
+  assign step_ready = step_valid_reg & (step_divisor_reg == interval_reg) &
+        (interval_reg == interval_want);
 
   // =====================================================================
   // MR4 POLLING
@@ -206,6 +255,10 @@ module kmc_ref (
   reg [RANKS-1:0] ref_urgent_reg;
   reg [RANKS*BANK_W-1:0] ref_bank_reg;
   reg [CMD_W-1:0] ref_type_reg;
+  reg [RANKS-1:0] owed_reg;
+  reg [RANKS-1:0] due_reg;
+  wire [RANKS-1:0] postponed;
+  wire [RANKS-1:0] pulled_in;
 
   always @(posedge clk) begin
     if (gran_pb) begin
@@ -216,6 +269,31 @@ module kmc_ref (
       ref_type_reg <= `KMC_CMD_REFAB;
     end
   end
+
+  // Age rescaling at a granularity change, as a shift by the change of
+  // log2 of the targets per rotation (0, 3 or 4)
+  function [AGE_W-1:0] rescale;
+    input [AGE_W-1:0] age;
+    input [2:0] log_old;
+    input [2:0] log_new;
+    reg [AGE_W+4:0] wide;
+    reg [2:0] shift;
+    begin
+      if (log_new >= log_old) begin
+        shift = log_new - log_old;
+        wide  = {5'b00000, age} << shift;
+        rescale = wide[AGE_W+4:AGE_W] != 5'b00000 ? AGE_MAX : wide[AGE_W-1:0];
+      end else begin
+        shift = log_old - log_new;
+        wide  = ({5'b00000, age} + ((14'd1 << shift) - 14'd1)) >> shift;
+        rescale = wide[AGE_W-1:0];
+      end
+    end
+  endfunction
+
+  wire [2:0] from_log = old_pb ? 3'd4 : old_p2b ? 3'd3 : 3'd0;
+  wire [2:0] to_log = gran_pb ? 3'd4 : gran_p2b ? 3'd3 : 3'd0;
+  wire [AGE_W-1:0] targets_new = gran_pb ? 9'd16 : gran_p2b ? 9'd8 : 9'd1;
 
   genvar rank;
   genvar bank;
@@ -262,6 +340,33 @@ module kmc_ref (
         end
       end
 
+      // Largest age of the rank
+      // It is registered to keep the 16-way compare out of the conversion
+      // path. Ages stand still from SRE, many cycles before the swap, so
+      // the registered value is exact when it is used.
+      reg [AGE_W-1:0] age_top;
+      reg [AGE_W-1:0] age_top_reg;
+      integer k;
+
+      always @(*) begin
+        age_top = {AGE_W{1'b0}};
+        for (k = 0; k < BANKS; k = k + 1) begin
+          if (age_reg[k] > age_top) age_top = age_reg[k];
+        end
+      end
+
+      always @(posedge clk) begin
+        age_top_reg <= age_top;
+      end
+
+      wire [AGE_W-1:0] age_top_new = rescale(age_top_reg, from_log, to_log);
+      wire [AGE_W:0] debt_from_age = {1'b0, age_top_new} + 1'b1 - {1'b0, targets_new};
+      wire [DEBT_W-1:0] debt_converted = debt_from_age[AGE_W] ? debt_from_age[DEBT_W-1:0] :
+                (debt_from_age > {{(AGE_W + 1 - DEBT_W) {1'b0}}, DEBT_MAX}) ? DEBT_MAX :
+                debt_from_age[DEBT_W-1:0];
+      wire [BANK_W-1:0] pointer_converted = (gran_ab | ~(old_pb | old_p2b)) ? {BANK_W{1'b0}} :
+                gran_p2b ? {1'b0, pair} : pointer_reg;
+
       // Interval and grant
       wire tick = interval_done_reg & ~freeze[rank];
       wire grant = ref_grant[rank];
@@ -271,6 +376,9 @@ module kmc_ref (
         if (!rst_n) begin
           debt_reg    <= {DEBT_W{1'b0}};
           pointer_reg <= {BANK_W{1'b0}};
+        end else if (convert) begin
+          debt_reg    <= debt_converted;
+          pointer_reg <= pointer_converted;
         end else begin
           if (debt_up && !grant) begin
             debt_reg <= debt_reg + 1'b1;
@@ -288,13 +396,18 @@ module kmc_ref (
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
         localparam [BANK_W-1:0] BANK = bank;
         localparam integer PAIR_INDEX = bank % PAIRS;
+        localparam integer PARTNER = (bank + PAIRS) % BANKS;
         localparam [PAIR_W-1:0] PAIR = PAIR_INDEX[PAIR_W-1:0];
         wire refreshed = grant & (gran_ab | (gran_pb & (pointer_reg == BANK)) |
                     (gran_p2b & (pair == PAIR)));
+        wire [AGE_W-1:0] pair_top = age_reg[PARTNER] > age_reg[bank] ? age_reg[PARTNER] : age_reg[bank];
+        wire [AGE_W-1:0] age_source = gran_ab ? age_top_reg : gran_p2b ? pair_top : age_reg[bank];
 
         always @(posedge clk) begin
-          if (!rst_n || refreshed) begin
+          if (!rst_n || (refreshed && !convert)) begin
             age_reg[bank] <= {AGE_W{1'b0}};
+          end else if (convert) begin
+            age_reg[bank] <= rescale(age_source, from_log, to_log);
           end else if (tick && age_reg[bank] != AGE_MAX) begin
             age_reg[bank] <= age_reg[bank] + 1'b1;
           end
@@ -335,15 +448,55 @@ module kmc_ref (
         if (!rst_n) begin
           ref_req_reg[rank]    <= 1'b0;
           ref_urgent_reg[rank] <= 1'b0;
+          owed_reg[rank]       <= 1'b0;
+          due_reg[rank]        <= 1'b0;
         end else begin
           ref_req_reg[rank]    <= request;
-          ref_urgent_reg[rank] <= request & (at_limit | target_over);
+          ref_urgent_reg[rank] <= request & (at_limit | target_over | (pay[rank] & debt_owed));
+          owed_reg[rank]       <= ref_enable & debt_owed;
+          due_reg[rank]        <= ref_enable & ~freeze[rank] & (at_limit | target_over);
         end
         ref_bank_reg[rank*BANK_W+:BANK_W] <= gran_p2b ? {1'b0, pair} :
                     gran_pb ? pointer_reg : {BANK_W{1'b0}};
       end
+
+      assign postponed[rank] = tick & ref_enable & debt_owed;
+      assign pulled_in[rank] = grant & ~debt_owed;
+      assign poll_waiting[rank] = mrr_req_reg & (mrr_rank_reg == rank);
     end
   endgenerate
+
+  // EVENTS
+  // Both ranks can pass an interval in one cycle, so postponed events
+  // wait in a small count and leave one a cycle.
+  localparam PENDING_W = 2;
+
+  reg [PENDING_W-1:0] postponed_pending_reg;
+  reg ev_postponed_reg;
+  reg ev_pullin_reg;
+
+  wire [PENDING_W:0] postponed_total = {1'b0, postponed_pending_reg} +
+        {{PENDING_W{1'b0}}, postponed[0]} + {{PENDING_W{1'b0}}, postponed[RANKS-1]};
+  wire postponed_emit = postponed_total != {(PENDING_W + 1) {1'b0}};
+  wire [PENDING_W:0] postponed_left = postponed_total - {{PENDING_W{1'b0}}, postponed_emit};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      postponed_pending_reg <= {PENDING_W{1'b0}};
+      ev_postponed_reg      <= 1'b0;
+      ev_pullin_reg         <= 1'b0;
+    end else begin
+      postponed_pending_reg <= postponed_left[PENDING_W] ? {PENDING_W{1'b1}} :
+                postponed_left[PENDING_W-1:0];
+      ev_postponed_reg <= postponed_emit;
+      ev_pullin_reg <= |pulled_in;
+    end
+  end
+
+  assign ev_postponed = ev_postponed_reg;
+  assign ev_pullin    = ev_pullin_reg;
+  assign ref_owed     = owed_reg;
+  assign ref_due      = due_reg;
 
   assign ref_req    = ref_req_reg;
   assign ref_urgent = ref_urgent_reg;

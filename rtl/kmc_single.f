@@ -17,6 +17,9 @@ rtl/kmc_dp.v
 rtl/kmc_ref.v
 rtl/kmc_channel.v
 rtl/kmc_init.v
+rtl/kmc_pwr_channel.v
+rtl/kmc_pwr.v
+rtl/kmc_csr_counters.v
 rtl/kmc_csr.v
 rtl/kmc_top.v
 rtl/kmc_single.v

@@ -83,13 +83,10 @@ module kmc_top #(
     output wire [NUM_CHANNELS-1:0]                        phy_train_req,
     output wire [NUM_CHANNELS*4-1:0]                      phy_train_step,
     input  wire [NUM_CHANNELS-1:0]                        phy_train_ack,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Periodic training and frequency change are answered by the switch sequencer
     input  wire [NUM_CHANNELS-1:0]                        phy_train_phy_req,
     output wire [NUM_CHANNELS-1:0]                        phy_freq_req,
     output wire [NUM_CHANNELS*2-1:0]                      phy_freq_point,
     input  wire [NUM_CHANNELS-1:0]                        phy_freq_ack,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [NUM_CHANNELS-1:0]                        phy_dram_reset_n,
     input  wire [NUM_CHANNELS-1:0]                        phy_ready
 );
@@ -130,8 +127,6 @@ module kmc_top #(
     wire [NPC-1:0]                  port_wd_valid;
     wire [NPC*`KMC_DATA_W-1:0]      port_wd_data;
     wire [NPC*`KMC_STRB_W-1:0]      port_wd_strb;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Wake hints and swap status go to the power and switch sequencer
     wire [NP-1:0]                   port_wake;
     wire [NP-1:0]                   ev_decerr;
 
@@ -167,16 +162,47 @@ module kmc_top #(
     assign ref_cfg_run[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1] = ref_cfg[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1];
 
     // MAINTENANCE AND STATUS
+    // kmc_pwr owns the channels' maintenance ports and passes the
+    // microcode engine's commands through
+    wire [NC-1:0]                   init_maint_valid;
+    wire [`KMC_CMD_W-1:0]           init_maint_type;
+    wire [`KMC_RANK_W-1:0]          init_maint_rank;
+    wire [`KMC_BANK_W-1:0]          init_maint_bank;
+    wire [`KMC_MRA_W-1:0]           init_maint_mra;
+    wire [`KMC_MRD_W-1:0]           init_maint_mrd;
+    wire [NC-1:0]                   init_maint_ready;
     wire [NC-1:0]                   maint_valid;
-    wire [`KMC_CMD_W-1:0]           maint_type;
-    wire [`KMC_RANK_W-1:0]          maint_rank;
-    wire [`KMC_BANK_W-1:0]          maint_bank;
-    wire [`KMC_MRA_W-1:0]           maint_mra;
-    wire [`KMC_MRD_W-1:0]           maint_mrd;
+    wire [NC*`KMC_CMD_W-1:0]        maint_type;
+    wire [NC*`KMC_RANK_W-1:0]       maint_rank;
+    wire [NC*`KMC_BANK_W-1:0]       maint_bank;
+    wire [NC*`KMC_MRA_W-1:0]        maint_mra;
+    wire [NC*`KMC_MRD_W-1:0]        maint_mrd;
     wire [NC-1:0]                   maint_ready;
     wire [NC-1:0]                   ch_mrr_valid;
     wire [NC*`KMC_MRD_W-1:0]        ch_mrr_data;
     wire [NC-1:0]                   ch_swap_done;
+
+    // POWER AND SWITCH
+    wire [NC-1:0]                   traffic_hold;
+    wire [NC*`KMC_RANKS-1:0]        ref_pay;
+    wire [NC*`KMC_RANKS-1:0]        ref_freeze;
+    wire                            ref_step_target;
+    wire                            ref_target_sel;
+    wire [NC-1:0]                   swap_req;
+    wire [NC*`KMC_RANKS-1:0]        rank_pending;
+    wire [NC*`KMC_RANKS-1:0]        rank_pd;
+    wire [NC*`KMC_RANKS-1:0]        rank_sr;
+    wire [NC*`KMC_RANKS-1:0]        rank_ready;
+    wire [NC*`KMC_RANKS-1:0]        ref_owed;
+    wire [NC*`KMC_RANKS-1:0]        ref_due;
+    wire [NC*`KMC_RANKS-1:0]        poll_waiting;
+    wire [NC-1:0]                   step_ready;
+    wire                            run_req;
+    wire [`KMC_UC_ADDR_W-1:0]       run_entry;
+    wire [NC-1:0]                   run_channels;
+    wire [1:0]                      uc_point;
+
+    /* verilator lint_off UNUSEDSIGNAL */
     // Channels swap in lockstep, so channel 0 speaks for all
     wire [NC-1:0]                   ch_timing_sel;
     wire [NC*`KMC_TSET_W-1:0]       ch_timing_active;
@@ -184,9 +210,42 @@ module kmc_top #(
     wire [NC-1:0]                   ev_rd;
     wire [NC-1:0]                   ev_wr;
     wire [NC-1:0]                   ev_ref;
+    wire [NC-1:0]                   slot0_valid;
+    wire [NC*`KMC_CMD_W-1:0]        slot0_type;
+    wire [NC-1:0]                   grant_write;
     wire [NC-1:0]                   train_req;
     wire [3:0]                      train_step;
     wire                            dram_reset_n;
+
+    // POWER, SWITCH AND ECC REGISTERS
+    wire [`KMC_PWRCFG_W-1:0]        pwr_cfg;
+    wire                            switch_start;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read by kmc_ecc once it is instantiated here
+    wire [`KMC_ECCCFG_W-1:0]        ecc_cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                            switch_busy;
+    wire                            switch_done;
+    wire                            switch_refused;
+    wire [15:0]                     switch_cost;
+    wire [NC*3-1:0]                 ev_ecc_corr;
+    wire [NC*3-1:0]                 ev_ecc_uncorr;
+    wire [NC-1:0]                   ev_ecc_poison;
+    wire [NC-1:0]                   ev_scrub_corr;
+    wire [NC-1:0]                   ev_scrub_drop;
+    wire [NC-1:0]                   ecc_log_valid;
+    wire [NC*`KMC_ECC_LOG_W-1:0]    ecc_log;
+    wire [NC-1:0]                   ev_ref_postponed;
+    wire [NC-1:0]                   ev_ref_pullin;
+
+    // Tied off until the ECC unit is connected
+    assign ev_ecc_corr      = {NC*3{1'b0}};
+    assign ev_ecc_uncorr    = {NC*3{1'b0}};
+    assign ev_ecc_poison    = {NC{1'b0}};
+    assign ev_scrub_corr    = {NC{1'b0}};
+    assign ev_scrub_drop    = {NC{1'b0}};
+    assign ecc_log_valid    = {NC{1'b0}};
+    assign ecc_log          = {NC*`KMC_ECC_LOG_W{1'b0}};
 
     genvar p;
     genvar c;
@@ -351,20 +410,33 @@ module kmc_top #(
                 .sched_cfg    (sched_cfg),
                 .ref_cfg      (ref_cfg_run),
                 .maint_valid  (maint_valid[c]),
-                .maint_type   (maint_type),
-                .maint_rank   (maint_rank),
-                .maint_bank   (maint_bank),
-                .maint_mra    (maint_mra),
-                .maint_mrd    (maint_mrd),
+                .maint_type   (maint_type[c*`KMC_CMD_W +: `KMC_CMD_W]),
+                .maint_rank   (maint_rank[c*`KMC_RANK_W +: `KMC_RANK_W]),
+                .maint_bank   (maint_bank[c*`KMC_BANK_W +: `KMC_BANK_W]),
+                .maint_mra    (maint_mra[c*`KMC_MRA_W +: `KMC_MRA_W]),
+                .maint_mrd    (maint_mrd[c*`KMC_MRD_W +: `KMC_MRD_W]),
                 .maint_ready  (maint_ready[c]),
                 .mrr_valid    (ch_mrr_valid[c]),
                 .mrr_data     (ch_mrr_data[c*`KMC_MRD_W +: `KMC_MRD_W]),
-                .traffic_hold (1'b0),
-                .ref_freeze   ({`KMC_RANKS{1'b0}}),
-                .swap_req     (1'b0),
+                .traffic_hold (traffic_hold[c]),
+                .ref_freeze   (ref_freeze[c*`KMC_RANKS +: `KMC_RANKS]),
+                .swap_req     (swap_req[c]),
                 .swap_done    (ch_swap_done[c]),
                 .timing_sel   (ch_timing_sel[c]),
                 .timing_active(ch_timing_active[c*`KMC_TSET_W +: `KMC_TSET_W]),
+                .ref_pay      (ref_pay[c*`KMC_RANKS +: `KMC_RANKS]),
+                .ref_step_target(ref_step_target),
+                .ref_target_sel(ref_target_sel),
+                .rank_pending (rank_pending[c*`KMC_RANKS +: `KMC_RANKS]),
+                .rank_pd      (rank_pd[c*`KMC_RANKS +: `KMC_RANKS]),
+                .rank_sr      (rank_sr[c*`KMC_RANKS +: `KMC_RANKS]),
+                .rank_ready   (rank_ready[c*`KMC_RANKS +: `KMC_RANKS]),
+                .ref_owed     (ref_owed[c*`KMC_RANKS +: `KMC_RANKS]),
+                .ref_due      (ref_due[c*`KMC_RANKS +: `KMC_RANKS]),
+                .poll_waiting (poll_waiting[c*`KMC_RANKS +: `KMC_RANKS]),
+                .step_ready   (step_ready[c]),
+                .ev_ref_postponed(ev_ref_postponed[c]),
+                .ev_ref_pullin(ev_ref_pullin[c]),
                 .ev_rd        (ev_rd[c]),
                 .ev_wr        (ev_wr[c]),
                 .ev_ref       (ev_ref[c]),
@@ -383,12 +455,14 @@ module kmc_top #(
                 .phy_rd_data  (phy_rd_data[c*`KMC_DATA_W +: `KMC_DATA_W])
             );
 
+            assign slot0_valid[c] = phy_cmd_valid[c*`KMC_SLOTS];
+            assign slot0_type[c*`KMC_CMD_W +: `KMC_CMD_W] =
+                phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W +: `KMC_CMD_W];
+            assign grant_write[c] = grant_req[c*`KMC_REQ_W + `KMC_REQ_WRITE];
+
             assign phy_train_req[c]              = train_req[c];
             assign phy_train_step[c*4 +: 4]      = train_step;
             assign phy_dram_reset_n[c]           = dram_reset_n;
-            // Frequency change belongs to the switch sequencer
-            assign phy_freq_req[c]               = 1'b0;
-            assign phy_freq_point[c*2 +: 2]      = 2'd0;
         end
     endgenerate
 
@@ -401,21 +475,22 @@ module kmc_top #(
         .start           (init_start),
         .uc_entry        (uc_entry),
         .train_timeout   (train_timeout),
-        .point           (ch_timing_active[`KMC_T_POINT]),
-        .run_req         (1'b0),
-        .run_entry       ({`KMC_UC_ADDR_W{1'b0}}),
+        .point           (uc_point),
+        .run_req         (run_req),
+        .run_entry       (run_entry),
+        .run_channels    (run_channels),
         .store_wr_valid  (store_wr_valid),
         .store_wr_table  (store_wr_table),
         .store_index     (store_index),
         .store_wr_data   (store_wr_data),
         .store_rd_data   (store_rd_data),
-        .maint_valid     (maint_valid),
-        .maint_type      (maint_type),
-        .maint_rank      (maint_rank),
-        .maint_bank      (maint_bank),
-        .maint_mra       (maint_mra),
-        .maint_mrd       (maint_mrd),
-        .maint_ready     (maint_ready),
+        .maint_valid     (init_maint_valid),
+        .maint_type      (init_maint_type),
+        .maint_rank      (init_maint_rank),
+        .maint_bank      (init_maint_bank),
+        .maint_mra       (init_maint_mra),
+        .maint_mrd       (init_maint_mrd),
+        .maint_ready     (init_maint_ready),
         .mrr_valid       (ch_mrr_valid),
         .mrr_data        (ch_mrr_data),
         .train_req       (train_req),
@@ -428,6 +503,71 @@ module kmc_top #(
         .error           (init_error),
         .ev_train_timeout(ev_train_timeout),
         .mrr_result      (mrr_result)
+    );
+
+    // POWER MODES, TRAINING AND FREQUENCY SWITCH
+    kmc_pwr #(
+        .NUM_CHANNELS(NC)
+    ) u_pwr (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .pwr_cfg          (pwr_cfg),
+        .uc_entry         (uc_entry),
+        .init_done        (init_done),
+        .timing_sel       (ch_timing_sel[0]),
+        .active_point     (ch_timing_active[`KMC_T_POINT]),
+        .point0           (timing_set0[`KMC_T_POINT]),
+        .point1           (timing_set1[`KMC_T_POINT]),
+        .xsr0             (timing_set0[`KMC_T_XSR]),
+        .xsr1             (timing_set1[`KMC_T_XSR]),
+        .switch_start     (switch_start),
+        .switch_busy      (switch_busy),
+        .switch_done      (switch_done),
+        .switch_refused   (switch_refused),
+        .switch_cost      (switch_cost),
+        .wake             (|port_wake),
+        .rank_pending     (rank_pending),
+        .rank_pd          (rank_pd),
+        .rank_sr          (rank_sr),
+        .rank_ready       (rank_ready),
+        .ref_owed         (ref_owed),
+        .ref_due          (ref_due),
+        .poll_waiting     (poll_waiting),
+        .step_ready       (step_ready),
+        .swap_done        (ch_swap_done),
+        .traffic_hold     (traffic_hold),
+        .ref_pay          (ref_pay),
+        .ref_freeze       (ref_freeze),
+        .ref_step_target  (ref_step_target),
+        .target_sel       (ref_target_sel),
+        .swap_req         (swap_req),
+        .phy_cmd_valid    (phy_cmd_valid),
+        .phy_cmd_type     (phy_cmd_type),
+        .phy_rd_valid     (phy_rd_valid),
+        .phy_wr_valid     (phy_wr_valid),
+        .phy_train_phy_req(phy_train_phy_req),
+        .phy_freq_req     (phy_freq_req),
+        .phy_freq_point   (phy_freq_point),
+        .phy_freq_ack     (phy_freq_ack),
+        .init_busy        (init_busy),
+        .run_req          (run_req),
+        .run_entry        (run_entry),
+        .run_channels     (run_channels),
+        .uc_point         (uc_point),
+        .init_maint_valid (init_maint_valid),
+        .init_maint_type  (init_maint_type),
+        .init_maint_rank  (init_maint_rank),
+        .init_maint_bank  (init_maint_bank),
+        .init_maint_mra   (init_maint_mra),
+        .init_maint_mrd   (init_maint_mrd),
+        .init_maint_ready (init_maint_ready),
+        .maint_valid      (maint_valid),
+        .maint_type       (maint_type),
+        .maint_rank       (maint_rank),
+        .maint_bank       (maint_bank),
+        .maint_mra        (maint_mra),
+        .maint_mrd        (maint_mrd),
+        .maint_ready      (maint_ready)
     );
 
     // REGISTERS
@@ -472,7 +612,28 @@ module kmc_top #(
         .ev_rd           (ev_rd),
         .ev_wr           (ev_wr),
         .ev_ref          (ev_ref),
-        .ev_decerr       (ev_decerr)
+        .ev_decerr       (ev_decerr),
+        .pwr_cfg         (pwr_cfg),
+        .switch_start    (switch_start),
+        .switch_busy     (switch_busy),
+        .switch_done     (switch_done),
+        .switch_refused  (switch_refused),
+        .switch_cost     (switch_cost),
+        .ecc_cfg         (ecc_cfg),
+        .ev_ecc_corr     (ev_ecc_corr),
+        .ev_ecc_uncorr   (ev_ecc_uncorr),
+        .ev_ecc_poison   (ev_ecc_poison),
+        .ev_scrub_corr   (ev_scrub_corr),
+        .ev_scrub_drop   (ev_scrub_drop),
+        .ecc_log_valid   (ecc_log_valid),
+        .ecc_log         (ecc_log),
+        .ev_ref_postponed(ev_ref_postponed),
+        .ev_ref_pullin   (ev_ref_pullin),
+        .slot0_valid     (slot0_valid),
+        .slot0_type      (slot0_type),
+        .grant_valid     (grant_valid),
+        .grant_port      (grant_port),
+        .grant_write     (grant_write)
     );
 
 endmodule

@@ -12,6 +12,7 @@ module kmc_ref_chk (
     input logic [`KMC_RANKS-1:0] ref_grant,
     input logic mrr_req,
     input logic mrr_grant,
+    input logic swap_done,
     input logic signed [5:0] debt0,
     input logic signed [5:0] debt1
 );
@@ -54,6 +55,13 @@ module kmc_ref_chk (
   logic [`KMC_RANKS-1:0] pull_in_last;
   logic [3:0] pullin_granted;
   logic [WAIT_W-1:0] urgent_wait[`KMC_RANKS];
+  logic [`KMC_RANKS-1:0] freeze_last;
+  logic [1:0] granularity_last;
+  logic [WAIT_W-1:0] exit_grace[`KMC_RANKS];
+
+  // No command reaches a rank for tXSR after its SRX, and a switch that
+  // changes the granularity can leave debt far above P at that point
+  wire [WAIT_W-1:0] xsr_cycles = WAIT_W'((timing_active[`KMC_T_XSR] + 12'd1) >> 1);
 
   wire signed [6:0] debt[`KMC_RANKS];
   assign debt[0] = {debt0[5], debt0};
@@ -75,6 +83,9 @@ module kmc_ref_chk (
       for (int r = 0; r < `KMC_RANKS; r++) pull_in_last[r] <= ref_grant[r] && debt[r] <= 0;
     end
 
+    freeze_last <= freeze;
+    granularity_last <= timing_active[`KMC_T_REFGRAN];
+
     // The request granted now was formed two cycles ago, under that L
     pullin_last <= pullin;
     pullin_formed <= pullin_last;
@@ -82,7 +93,13 @@ module kmc_ref_chk (
 
     // Cycles an urgent debt has waited since the last grant of its rank
     for (int r = 0; r < `KMC_RANKS; r++) begin
-      if (!rst_n || ref_grant[r] || freeze[r] || !enable || debt[r] < urgent_level) begin
+      if (!rst_n || freeze[r]) begin
+        exit_grace[r] <= xsr_cycles;
+      end else if (exit_grace[r] != '0) begin
+        exit_grace[r] <= exit_grace[r] - 1'b1;
+      end
+      if (!rst_n || ref_grant[r] || freeze[r] || exit_grace[r] != '0 || !enable ||
+          debt[r] < urgent_level) begin
         urgent_wait[r] <= '0;
       end else if (urgent_wait[r] != '1) begin
         urgent_wait[r] <= urgent_wait[r] + 1'b1;
@@ -111,7 +128,14 @@ module kmc_ref_chk (
   wire debt_ceiling = (debt[0] <= debt_limit || urgent_wait[0] <= service_bound) &&
       (debt[1] <= debt_limit || urgent_wait[1] <= service_bound);
 
+  // A swap that changes the granularity converts ages from a registered
+  // maximum, so every rank must have been frozen for a cycle already
+  wire convert_frozen = !(swap_done && granularity_last != timing_active[`KMC_T_REFGRAN]) ||
+      (freeze == '1 && freeze_last == '1);
+
   // Concurrent form
+  a_convert_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) convert_frozen);
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) grant_requested);
   a_grant_spaced :
@@ -143,6 +167,7 @@ module kmc_ref_chk (
       f_debt_floor : assert (debt_floor);
       f_debt_ceiling : assert (debt_ceiling);
       f_quiet_after_grant : assert (quiet_after_grant);
+      f_convert_frozen : assert (convert_frozen);
     end
   end
 
@@ -160,6 +185,7 @@ bind kmc_ref kmc_ref_chk u_kmc_ref_chk (
     .ref_grant    (ref_grant),
     .mrr_req      (mrr_req),
     .mrr_grant    (mrr_grant),
+    .swap_done    (swap_done),
     .debt0        (g_rank[0].debt_reg),
     .debt1        (g_rank[1].debt_reg)
 );

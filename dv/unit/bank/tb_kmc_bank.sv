@@ -37,6 +37,7 @@ module tb_kmc_bank;
     logic [NB-1:0] act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, bank_open;
     logic [NR-1:0] prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok, sre_ok, srx_ok;
     logic [NB*ROW_W-1:0] bank_row;
+    logic [NR-1:0] rank_pd, rank_sr;
     logic rd_issue_valid, rd_issue_mrr, wr_issue_valid, ev_ref;
     logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
     logic [`KMC_WRQ_IDX_W-1:0] wr_issue_slot;
@@ -87,6 +88,8 @@ module tb_kmc_bank;
         .srx_ok        (srx_ok),
         .bank_open     (bank_open),
         .bank_row      (bank_row),
+        .rank_pd       (rank_pd),
+        .rank_sr       (rank_sr),
         .rd_issue_valid(rd_issue_valid),
         .rd_issue_mrr  (rd_issue_mrr),
         .rd_issue_ctag (rd_issue_ctag),
@@ -334,6 +337,10 @@ module tb_kmc_bank;
                     if (proto.open[r][b] && bank_row[(r*NBR+b)*ROW_W+:ROW_W] !== tb_row[r][b])
                         fail($sformatf("bank_row %0d/%0d", r, b));
                 end
+            for (r = 0; r < NR; r++) begin
+                if (rank_pd[r] !== proto.pd[r]) fail($sformatf("rank_pd %0d", r));
+                if (rank_sr[r] !== proto.sr[r]) fail($sformatf("rank_sr %0d", r));
+            end
 
             // Swap: every interval of the old set must have run out
             if (swap_done) begin

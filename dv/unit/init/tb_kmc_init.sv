@@ -19,6 +19,7 @@ module tb_kmc_init #(
   logic [     1:0] point = '0;
   logic            run_req = 1'b0;
   logic [     5:0] run_entry = '0;
+  logic [  NC-1:0] run_channels = '1;
   logic            store_wr_valid = 1'b0;
   logic            store_wr_table = 1'b0;
   logic [     6:0] store_index = '0;
@@ -56,6 +57,7 @@ module tb_kmc_init #(
       .point           (point),
       .run_req         (run_req),
       .run_entry       (run_entry),
+      .run_channels    (run_channels),
       .store_wr_valid  (store_wr_valid),
       .store_wr_table  (store_wr_table),
       .store_index     (store_index),
@@ -488,7 +490,7 @@ module tb_kmc_init #(
           sample_t p = at(present);
           sample_t previous = at(present - 1);
           if (s.continued && extra != 0) fail("model: gap inside a command group");
-          check(p.valid == {NC{1'b1}} && (previous.valid & ~previous.ready) == '0, $sformatf(
+          check(p.valid == m_channels && (previous.valid & ~previous.ready) == '0, $sformatf(
                 "command %0d not presented at cycle %0d", i, present));
           check(
               p.ctype == s.ctype && p.rank == s.rank && p.bank == 0 &&
@@ -503,6 +505,7 @@ module tb_kmc_init #(
               ));
           for (int c = 0; c < NC; c++) begin
             int t = present;
+            if (!m_channels[c]) continue;
             while (!(log_mem[t%LOG_DEPTH].valid[c] && log_mem[t%LOG_DEPTH].ready[c])) begin
               check(log_mem[t%LOG_DEPTH].valid[c], "maint_valid dropped before ready");
               t++;
@@ -539,6 +542,7 @@ module tb_kmc_init #(
               $sformatf("training step %0d not raised at cycle %0d", s.step, rise));
           for (int c = 0; c < NC; c++) begin
             int t = rise;
+            if (!m_channels[c]) continue;
             while (!log_mem[t%LOG_DEPTH].train_ack[c]) begin
               t++;
               if (t > end_cycle) fail("training never acknowledged");
@@ -612,9 +616,9 @@ module tb_kmc_init #(
             "dram_reset_n changed after the last RESET");
     end
     for (int c = 0; c < NC; c++) begin
-      check(handshakes[c] == expected_commands, $sformatf(
-            "channel %0d accepted %0d commands, expected %0d", c, handshakes[c], expected_commands
-            ));
+      int expected = m_channels[c] ? expected_commands : 0;
+      check(handshakes[c] == expected, $sformatf(
+            "channel %0d accepted %0d commands, expected %0d", c, handshakes[c], expected));
     end
     check(train_rises == 0, "extra training requests");
     check(timeouts == expected_timeouts, $sformatf(
@@ -625,9 +629,15 @@ module tb_kmc_init #(
   endtask
 
   // Start a routine with start (init) or run_req and wait for its end
-  task automatic run_routine(input int entry, input bit init_run, input int limit = 200000);
+  // A routine started by run_req runs on the channels of run_channels
+  logic [NC-1:0] m_channels = '1;
+
+  task automatic run_routine(input int entry, input bit init_run, input int limit = 200000,
+                             input logic [NC-1:0] channels = '1);
     int start_cycle;
     int end_cycle;
+    m_channels = init_run ? '1 : channels;
+    run_channels = channels;
     point = $urandom_range(1);
     interpret(entry, point[0]);
     if (init_run) begin
@@ -643,6 +653,7 @@ module tb_kmc_init #(
     run_req = 1'b0;
     uc_entry = $urandom;
     run_entry = $urandom;
+    run_channels = $urandom;
     while (busy) begin
       tick();
       if (int'(cycle) - start_cycle > limit)
@@ -834,7 +845,12 @@ module tb_kmc_init #(
       if ($urandom_range(3) == 0) load_table_random($urandom_range(100));
       program_random(entry);
       channels_on = 1;
-      run_routine(entry, !done);
+      if (done && NC > 1 && $urandom_range(2) == 0) begin
+        logic [NC-1:0] subset = $urandom_range(1, (1 << NC) - 1);
+        run_routine(entry, 1'b0, 200000, subset);
+      end else begin
+        run_routine(entry, !done);
+      end
       if ($urandom_range(9) == 0) begin
         do_reset($urandom_range(3, 1));
         channels_on = 1;

@@ -28,6 +28,16 @@ module tb_kmc_ref;
   logic mrr_valid;
   logic [`KMC_CTAG_W-1:0] mrr_ctag;
   logic [`KMC_MRD_W-1:0] mrr_data;
+  logic [`KMC_TSET_W-1:0] timing_target;
+  logic step_target = 1'b0;
+  logic swap_done = 1'b0;
+  logic [RANKS-1:0] pay = '0;
+  logic step_ready;
+  logic [RANKS-1:0] ref_owed;
+  logic [RANKS-1:0] ref_due;
+  logic [RANKS-1:0] poll_waiting;
+  logic ev_postponed;
+  logic ev_pullin;
 
   always #5 clk = ~clk;
 
@@ -56,7 +66,17 @@ module tb_kmc_ref;
       .mrr_grant    (mrr_grant),
       .mrr_valid    (mrr_valid),
       .mrr_ctag     (mrr_ctag),
-      .mrr_data     (mrr_data)
+      .mrr_data     (mrr_data),
+      .timing_target(timing_target),
+      .step_target  (step_target),
+      .swap_done    (swap_done),
+      .pay          (pay),
+      .step_ready   (step_ready),
+      .ref_owed     (ref_owed),
+      .ref_due      (ref_due),
+      .poll_waiting (poll_waiting),
+      .ev_postponed (ev_postponed),
+      .ev_pullin    (ev_pullin)
   );
 
   // =====================================================================
@@ -66,6 +86,9 @@ module tb_kmc_ref;
   int granularity;
   logic [RANKS*BANKS-1:0] busy_pattern = '0;
   int interval;  // ticks of the current granularity
+  int target_granularity;
+  int target_interval;
+  bit swap_now;
   int postpone;
   int pullin;
   bit enable;
@@ -87,6 +110,14 @@ module tb_kmc_ref;
     r[`KMC_REF_POLL] = poll_interval;
     timing_active <= t;
     ref_cfg <= r;
+    t = '0;
+    t[`KMC_T_REFI] = target_granularity == 0 ? target_interval : 16'd777;
+    t[`KMC_T_REFIPB] = target_granularity == 1 ? target_interval : 16'd555;
+    t[`KMC_T_REFIP2B] = target_granularity == 2 ? target_interval : 16'd999;
+    t[`KMC_T_REFGRAN] = target_granularity;
+    timing_target <= t;
+    swap_done <= swap_now;
+    swap_now = 0;
   endfunction
 
   function automatic int targets();
@@ -134,6 +165,11 @@ module tb_kmc_ref;
   // Requests expected in the next cycle
   bit expect_req[RANKS];
   bit expect_urgent[RANKS];
+  bit expect_owed[RANKS];
+  bit expect_due[RANKS];
+  bit expect_pullin;
+  longint postponed_events;
+  longint postponed_seen;
   int expect_bank[RANKS];
   int expect_type;
 
@@ -157,7 +193,12 @@ module tb_kmc_ref;
     expect_mrr_req = 0;
     expect_mrr_rank = 0;
     expect_type = 0;
+    expect_pullin = 0;
+    postponed_events = 0;
+    postponed_seen = 0;
     for (int r = 0; r < RANKS; r++) begin
+      expect_owed[r] = 0;
+      expect_due[r] = 0;
       phase[r] = 0;
       interval_done[r] = 0;
       debt[r] = 0;
@@ -184,8 +225,41 @@ module tb_kmc_ref;
     return 1;
   endfunction
 
+  function automatic int targets_of(int gran);
+    return gran == 1 ? 16 : gran == 2 ? 8 : 1;
+  endfunction
+
+  // Ages move to the new targets (largest age of the banks a target
+  // covers), rescaled by the change of targets per rotation and rounded up
+  function automatic void model_convert(int old_gran);
+    int t_old = targets_of(old_gran);
+    int t_new = targets_of(m_granularity);
+    for (int r = 0; r < RANKS; r++) begin
+      int top = 0;
+      int new_age[BANKS];
+      for (int b = 0; b < BANKS; b++) if (age[r][b] > top) top = age[r][b];
+      for (int b = 0; b < BANKS; b++) begin
+        int source = m_granularity == 0 ? top : m_granularity == 2 ?
+            (age[r][b] > age[r][(b+8)%16] ? age[r][b] : age[r][(b+8)%16]) : age[r][b];
+        new_age[b] = t_new >= t_old ? source * (t_new / t_old) : (source + t_old / t_new - 1) / (t_old / t_new);
+        if (new_age[b] > AGE_MAX) new_age[b] = AGE_MAX;
+      end
+      top = t_new >= t_old ? top * (t_new / t_old) : (top + t_old / t_new - 1) / (t_old / t_new);
+      if (top > AGE_MAX) top = AGE_MAX;
+      for (int b = 0; b < BANKS; b++) age[r][b] = new_age[b];
+      debt[r] = top - t_new + 1;
+      if (debt[r] > DEBT_MAX) debt[r] = DEBT_MAX;
+      if (m_granularity == 0 || old_gran == 0) pointer[r] = 0;
+      else if (m_granularity == 2) pointer[r] = pointer[r] % 8;
+    end
+  endfunction
+
   function automatic void model_step();
+    int old_gran = m_granularity;
+    bit convert;
     decode_settings();
+    convert = swap_done && old_gran != m_granularity;
+    expect_pullin = 0;
     for (int r = 0; r < RANKS; r++) begin
       int code = rate[r];
       bit tick;
@@ -210,9 +284,14 @@ module tb_kmc_ref;
       expect_req[r] = request;
       expect_urgent[r] = request && (debt[r] >= m_postpone || over);
       expect_bank[r] = m_granularity == 1 ? pointer[r] : m_granularity == 2 ? pointer[r] % 8 : 0;
+      if (pay[r] && owed) expect_urgent[r] = request;
+      expect_owed[r] = m_enable && owed;
+      expect_due[r] = m_enable && !freeze[r] && (debt[r] >= m_postpone || over);
+      if (grant && debt[r] <= 0) expect_pullin = 1;
 
       // Debt, ages and rotation
       tick = interval_done[r] && !freeze[r];
+      if (tick && m_enable && debt[r] > 0) postponed_events++;
       if (tick && m_enable && debt[r] < DEBT_MAX) debt[r]++;
       if (grant) debt[r]--;
       for (int b = 0; b < BANKS; b++) begin
@@ -244,6 +323,16 @@ module tb_kmc_ref;
     end
     expect_type = m_granularity == 1 ? `KMC_CMD_REFPB : m_granularity == 2 ? `KMC_CMD_REFP2B :
             `KMC_CMD_REFAB;
+
+    // The outputs of the swap cycle still come from the state before it
+    if (convert) begin
+      longint divisor = m_interval < 8 ? 8 : m_interval;
+      model_convert(old_gran);
+      step = ((64'd1 << 25) + divisor - 1) / divisor;
+      // Exact ages are in ticks of the old interval, so the deadline is
+      // judged again only from each bank's next refresh
+      foreach (exact_valid[r, b]) exact_valid[r][b] = 0;
+    end
 
     // MR4 poll
     begin
@@ -324,6 +413,16 @@ module tb_kmc_ref;
           fail($sformatf("rank %0d bank %0d reached its deadline", r, b));
       end
     end
+    for (int r = 0; r < RANKS; r++) begin
+      check(ref_owed[r] == expect_owed[r], $sformatf("rank %0d owed %0d", r, ref_owed[r]));
+      check(ref_due[r] == expect_due[r], $sformatf("rank %0d due %0d", r, ref_due[r]));
+      check(poll_waiting[r] == (expect_mrr_req && expect_mrr_rank == r), $sformatf(
+            "rank %0d poll waiting", r));
+    end
+    check(ev_pullin == expect_pullin, "pull-in event");
+    if (ev_postponed) postponed_seen++;
+    check(postponed_seen <= postponed_events && postponed_events - postponed_seen <= 3, $sformatf(
+          "postponed events %0d, model %0d", postponed_seen, postponed_events));
     check(mrr_req == expect_mrr_req, "MR4 poll request");
     if (expect_mrr_req) check(mrr_rank == expect_mrr_rank, "MR4 poll rank");
   endtask
@@ -501,6 +600,60 @@ module tb_kmc_ref;
     end
   endtask
 
+  // A frequency switch: freeze both ranks, work out the step of the target
+  // set, swap with a change of granularity, and resume
+  int switches;
+  int step_waits;
+
+  task automatic switch_run(int gran, int ticks);
+    int waited = 0;
+    bit dropped = 0;
+    freeze = '1;
+    target_granularity = gran;
+    target_interval = ticks;
+    wait_cycles(2);
+    step_target = 1'b1;
+    wait_cycles(1);
+    while (!step_ready || waited < 2) begin
+      if (!step_ready) dropped = 1;
+      wait_cycles(1);
+      waited++;
+      if (waited > 120) begin
+        fail("step of the target set never became ready");
+        break;
+      end
+    end
+    if (ticks != interval && !dropped) fail("step_ready stayed high across a change of interval");
+    step_waits += waited;
+    granularity = gran;
+    interval = ticks;
+    swap_now = 1;
+    wait_cycles(1);
+    step_target = 1'b0;
+    wait_cycles(4);
+    freeze = '0;
+    switches++;
+  endtask
+
+  task automatic switch_sequence();
+    int grans[6] = '{0, 2, 1, 2, 0, 1};
+    int ticks[6] = '{3200, 400, 200, 300, 2000, 150};
+    restart(1, 200, 6, 4);
+    busy_random  = 1;
+    busy_level   = 60;
+    grant_policy = 2;
+    pay          = '0;
+    wait_cycles(5000);
+    for (int i = 0; i < 6; i++) begin
+      switch_run(grans[i], ticks[i]);
+      wait_cycles(1500 + $urandom_range(3000));
+      // Paying owed refresh turns it urgent
+      pay = 2'b11;
+      wait_cycles($urandom_range(50, 400));
+      pay = '0;
+    end
+  endtask
+
   int seed;
 
   initial begin
@@ -521,6 +674,11 @@ module tb_kmc_ref;
     freeze = '0;
     granularity = 1;
     interval = 200;
+    target_granularity = 1;
+    target_interval = 200;
+    swap_now = 0;
+    switches = 0;
+    step_waits = 0;
     postpone = 8;
     pullin = 8;
     enable = 1;
@@ -561,6 +719,11 @@ module tb_kmc_ref;
         end
       end
     end
+
+    // Switches with changes of granularity and interval
+    switch_sequence();
+    if (switches != 6) fail("switch sequence incomplete");
+    $display("switches %0d, step ready after %0d cycles on average", switches, step_waits / 6);
 
     // Reset in mid-traffic, with a poll return in the first cycle after
     busy_random = 1;
