@@ -6,13 +6,9 @@ depth 1
 smtbmc boolector
 
 [script]
-read_slang --unroll-limit=1000000 -I . --top mutant10 kmc_sched.v kmc_sched_mutant.v mutant10.sv
+# miter: read_slang --unroll-limit=1000000 -I . --top mutant10 kmc_sched_pick.v kmc_sched.v kmc_sched_mutant.v mutant10.sv
+read_rtlil shared.il
 prep -top mutant10
 
 [files]
-src/kmc_defs.vh
-src/kmc_sched.v
-src/kmc_sched_mutant.v
-src/mutant10.sv
-src/power_up.svh
-src/same_state.svh
+src/shared.il

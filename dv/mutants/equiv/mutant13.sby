@@ -6,14 +6,9 @@ depth 1
 smtbmc boolector
 
 [script]
-read_slang --unroll-limit=1000000 -I . --top mutant13 kmc_cmdq_age.v kmc_cmdq.v kmc_cmdq_mutant.v mutant13.sv
+# miter: read_slang --unroll-limit=1000000 -I . --top mutant13 kmc_cmdq_age.v kmc_cmdq.v kmc_cmdq_mutant.v mutant13.sv
+read_rtlil shared.il
 prep -top mutant13
 
 [files]
-src/kmc_defs.vh
-src/kmc_cmdq_age.v
-src/kmc_cmdq.v
-src/kmc_cmdq_mutant.v
-src/mutant13.sv
-src/power_up.svh
-src/same_state.svh
+src/shared.il

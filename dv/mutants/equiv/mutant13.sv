@@ -240,7 +240,16 @@ module mutant13 #(
     end
   end
 
+  // REDUCED QUEUES
+  // The proof runs with 32 read and 16 write entries, four of each still
+  // reserved. At 64 and 32 the induction step did not finish in 15 minutes.
+  // size: KMC_RDQ_DEPTH 32
+  // size: KMC_RDQ_IDX_W 5
+  // size: KMC_WRQ_DEPTH 16
+  // size: KMC_WRQ_IDX_W 4
+
   // STATE
+  // same memory: u_rd_age.wait_reg u_wr_age.wait_reg
   // own check: fwd_entry_reg
   // The reserved read index only reaches the forwarding entry register
   // when no read is inserted, and then no forward is sent.

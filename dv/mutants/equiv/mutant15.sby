@@ -6,11 +6,12 @@ depth 8
 smtbmc boolector
 
 [script]
-read_slang --unroll-limit=1000000 -I . --top mutant15 kmc_csr.v kmc_csr_mutant.v mutant15.sv
+read_slang --unroll-limit=1000000 -I . --top mutant15 kmc_csr_counters.v kmc_csr.v kmc_csr_mutant.v mutant15.sv
 prep -top mutant15
 
 [files]
 src/kmc_defs.vh
+src/kmc_csr_counters.v
 src/kmc_csr.v
 src/kmc_csr_mutant.v
 src/mutant15.sv

@@ -6,14 +6,9 @@ depth 1
 smtbmc boolector
 
 [script]
-read_slang --unroll-limit=1000000 -I . --top mutant20 kmc_axi_port_fifo.v kmc_axi_port_wbuf.v kmc_axi_port_wbuf_mutant.v mutant20.sv
+# miter: read_slang --unroll-limit=1000000 -I . --top mutant20 kmc_axi_port_fifo.v kmc_axi_port_wbuf.v kmc_axi_port_wbuf_mutant.v mutant20.sv
+read_rtlil shared.il
 prep -top mutant20
 
 [files]
-src/kmc_defs.vh
-src/kmc_axi_port_fifo.v
-src/kmc_axi_port_wbuf.v
-src/kmc_axi_port_wbuf_mutant.v
-src/mutant20.sv
-src/power_up.svh
-src/same_state.svh
+src/shared.il

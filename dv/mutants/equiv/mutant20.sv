@@ -173,22 +173,30 @@ module mutant20 #(
       for (body = 0; body < NUM_CHANNELS; body = body + 1)
         assume (original.wd_strb_reg[body] == mutant.wd_strb_reg[body]);
       for (body = 0; body < BURSTS; body = body + 1)
-        assume (original.done_lines[body] == mutant.done_lines[body]);
+        assume (original.burst_id_reg[body] == mutant.burst_id_reg[body]);
+      for (body = 0; body < BURSTS; body = body + 1)
+        assume (original.burst_dep_reg[body] == mutant.burst_dep_reg[body]);
+      for (body = 0; body < BURSTS; body = body + 1)
+        assume (original.burst_pending_reg[body] == mutant.burst_pending_reg[body]);
       for (body = 0; body < DONE_BODY_DEPTH; body = body + 1)
         assume (original.u_filled.body[body] == mutant.u_filled.body[body]);
     end
   end
 
   // STATE
-  // own check: entry_done_reg
-  // A done bit set by the mutated reset belongs to an entry that is neither
-  // allocated nor sent, and the next allocation clears it in both copies.
+  // same memory: entry_burst_reg entry_mask_reg entry_data_reg first_entry_reg second_entry_reg
+  // same memory: wd_data_reg wd_strb_reg burst_id_reg burst_dep_reg burst_pending_reg u_filled.body
+  // own check: entry_done_reg entry_sent_reg
+  // A free entry's sent and done bits are read by nothing, and a grant or
+  // done naming a free entry can still set them, so the copies are held
+  // equal there only while the entry is allocated. The allocation clears
+  // both bits in both copies.
   integer entry;
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (original.entry_done_reg[entry] != mutant.entry_done_reg[entry]) begin
-        assert (!original.entry_alloc_reg[entry]);
-        assert (!original.entry_sent_reg[entry]);
+      if (original.entry_alloc_reg[entry]) begin
+        assert (original.entry_done_reg[entry] == mutant.entry_done_reg[entry]);
+        assert (original.entry_sent_reg[entry] == mutant.entry_sent_reg[entry]);
       end
     end
   end
@@ -209,7 +217,11 @@ module mutant20 #(
     for (body = 0; body < NUM_CHANNELS; body = body + 1)
       assert (original.wd_strb_reg[body] == mutant.wd_strb_reg[body]);
     for (body = 0; body < BURSTS; body = body + 1)
-      assert (original.done_lines[body] == mutant.done_lines[body]);
+      assert (original.burst_id_reg[body] == mutant.burst_id_reg[body]);
+    for (body = 0; body < BURSTS; body = body + 1)
+      assert (original.burst_dep_reg[body] == mutant.burst_dep_reg[body]);
+    for (body = 0; body < BURSTS; body = body + 1)
+      assert (original.burst_pending_reg[body] == mutant.burst_pending_reg[body]);
     for (body = 0; body < DONE_BODY_DEPTH; body = body + 1)
       assert (original.u_filled.body[body] == mutant.u_filled.body[body]);
   end

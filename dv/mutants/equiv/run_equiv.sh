@@ -20,6 +20,15 @@ module=$(basename "$file" .v)
 rm -rf "$work"
 mkdir -p "$work/src"
 cp "$root"/rtl/*.v "$root"/rtl/*.vh "$here/mutant$id.sv" "$work/src/"
+
+# REDUCED SIZES
+# A miter may set queue sizes on "size: NAME VALUE" lines, which replace the
+# shared definitions in its staged copy only.
+sed -n 's|^\s*// size: ||p' "$here/mutant$id.sv" | while read -r name value; do
+    grep -q "^\`define $name " "$work/src/kmc_defs.vh" || { echo "mutant $id: no definition $name" >&2; exit 1; }
+    sed -i "s|^\`define $name .*|\`define $name $value|" "$work/src/kmc_defs.vh"
+done || exit 1
+
 current=$(sed -n "${line}p" "$root/$file" | sed 's/^\s*//')
 if [ "$current" != "$old" ]; then
     matches=$(sed 's/^\s*//' "$root/$file" | grep -n -x -F -- "$old" | cut -d: -f1)
@@ -42,7 +51,7 @@ fi
 # power up in the same state, and every flop not named on an "own check"
 # line of the miter is asserted equal in every cycle, which makes the
 # output equality inductive.
-sources=$(sed -n 's/^read_slang .*--top [a-z0-9_]* //p' "$here/mutant$id.sby" | tr ' ' '\n' | grep -v mutant | tr "\n" " ")
+sources=$(sed -n 's/^\(# miter: \)\?read_slang .*--top [a-z0-9_]* //p' "$here/mutant$id.sby" | tr ' ' '\n' | grep -v mutant | tr "\n" " ")
 (cd "$work/src" && yosys -q -p "read_slang --unroll-limit=1000000 -I . --top $module $sources; \
     proc; flatten; opt_clean; tee -q -o ../registers.txt select -list t:\$*dff* %co:+[Q] w:* %i") \
     > "$work/registers.log" 2>&1 || { cat "$work/registers.log" >&2; exit 1; }
@@ -52,6 +61,28 @@ sed -n "s|^$module/||p" "$work/registers.txt" | sed 's/^\\//' | sort > "$work/re
 awk '{ printf "assume (original.%s == mutant.%s);\n", $1, $1 }' "$work/registers.list" > "$work/src/power_up.svh"
 grep -vxF -f <(echo "$own" | grep .) "$work/registers.list" |
     awk '{ printf "assert (original.%s == mutant.%s);\n", $1, $1 }' > "$work/src/same_state.svh"
+
+# SHARED STATE
+# A miter whose script reads shared.il is proved on a copy in which the
+# mutant's logic reads the original's registers. A memory named on a "same
+# memory" line of the miter is kept once, and each write port of the mutant
+# is asserted equal to the original's. Every mutant flop is still asserted
+# equal to the original, and while all that holds the rewired copy behaves
+# exactly like the miter, so its proof stands for the miter. Outside the
+# cone of the mutated line both copies fold into one netlist, which keeps
+# the induction step small.
+if grep -q '^read_rtlil shared.il' "$here/mutant$id.sby"; then
+    miter=$(sed -n 's/^# miter: //p' "$here/mutant$id.sby")
+    [ -n "$miter" ] || { echo "mutant $id: no miter line in the script" >&2; exit 1; }
+    grep -vxF -f <(echo "$own" | grep .) "$work/registers.list" > "$work/shared.list"
+    sed -n 's|^\s*// same memory: ||p' "$here/mutant$id.sv" | tr ' ' '\n' | grep . > "$work/memories.list"
+    (cd "$work/src" && yosys -q -p "$miter; hierarchy -top mutant$id; opt_clean; \
+        tee -q -o ../cone.txt select -list w:*_b c:\$driver\$mutant.* %u t:\$memwr* %u %ci*; write_rtlil ../miter.il") \
+        > "$work/shared.log" 2>&1 || { cat "$work/shared.log" >&2; exit 1; }
+    python3 "$here/share_state.py" "$work/miter.il" "$work/cone.txt" "$work/shared.list" \
+        "$work/memories.list" "$work/src/shared.il" >> "$work/shared.log" 2>&1 ||
+        { cat "$work/shared.log" >&2; exit 1; }
+fi
 
 # PROOF
 cp "${EQUIV_SBY:-$here/mutant$id.sby}" "$work/mutant$id.sby"
