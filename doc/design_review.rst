@@ -24,11 +24,13 @@ DR-2      A forwarded read has no entry   high      A forwarded read takes a rea
           write's slot is reused before              entry until both beats are
           the forward reads it.                      read. PHY data has priority on
                                                      the return path.
-DR-3      A merge into a write entry      high      Merge-cmdq_full, top_dr3; make model (OLD_MERGE)
-          picked in the same cycle                   from being picked until the
-          lands after the slot was sent              merged beats are written. An
-          to the PHY.                                entry picked in the insert
-                                                     cycle counts as issued.
+DR-3      A merge into a write entry      high      A merge sets merge-pending,      cmdq_full, top_dr3; make model (OLD_MERGE)
+          picked in the same cycle                   which keeps the entry from
+          lands after the slot was sent              being picked until the merged
+          to the PHY.                                beats are written. An entry
+                                                     picked in the same cycle as
+                                                     the insert compare counts as
+                                                     issued.
 DR-4      A narrow write below the        high      Direction also switches on an    sched_unit, top_dr4
           watermark never issues under               age cap of either kind and
           streaming reads while a read               when a queued request waits on

@@ -2,7 +2,7 @@
 # Tally test results. A failing test listed in the README's known issues does not fail the run.
 results=$1
 shift
-known=$(sed -n '/^Known issues/,/^[A-Z][a-z].*$/p' README.md | sed -n 's/^- `\([A-Za-z0-9_.-]*\)`.*/\1/p')
+known=$(sed -n '/^## Known issues/,/^## [A-Z]/p' README.md | sed -n 's/^- `\([A-Za-z0-9_.-]*\)`.*/\1/p')
 pass=0
 fail=0
 waived=0

@@ -2,7 +2,7 @@
 TB_SOURCES := dv/model/txn.c dv/model/petri.c \
               dv/tb/kmc_axi_master.sv dv/tb/kmc_apb_driver.sv dv/tb/kmc_firmware.sv \
               dv/tb/kmc_phy_model.sv $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb_top.sv
-TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/model/txn.h dv/model/petri.h rtl/kmc_defs.vh
+TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/kmc_tests_pwr.sv dv/tb/kmc_tests_csr.sv dv/model/txn.h dv/model/petri.h rtl/kmc_defs.vh
 TB_FLAGS   := $(SIMFLAGS) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
@@ -22,9 +22,14 @@ $(TB_SINGLE): $(TB_DEPENDS) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_d
 TOP_TESTS += top_bursts top_bursts_single top_split_id top_same_line top_same_line_single
 TOP_TESTS += top_dr1 top_dr2 top_dr3 top_dr4 top_dr5 top_dr7_pb top_dr7_p2b top_dr8 top_dr14
 TOP_TESTS += top_decerr top_decerr_single top_refresh_ab top_refresh_pb top_refresh_p2b
+TOP_TESTS += top_urgent_ranks top_mr4_bound
 TOP_TESTS += top_qos_live top_reset top_reset_single top_ecc_random
+TOP_TESTS += top_commit_live top_irq
 TOP_TESTS += top_latency top_latency_ecc top_latency_single
 TOP_TESTS += top_perf_seq top_perf_random top_perf_mix top_perf_seq_ab top_perf_random_ab top_perf_mix_ab
+TOP_TESTS += top_switch_live top_switch_live_single top_switch_ref_postponed top_sr_exit_switch
+TOP_TESTS += top_train_in_pd top_switch_in_train top_train_in_switch top_switch_pd_sr top_switch_twice
+TOP_TESTS += top_switch_reset top_switch_reset_single top_switch_cost top_latency_pd top_dr15 top_sr3
 
 .PHONY: $(filter top_%,$(TOP_TESTS))
 
@@ -66,8 +71,16 @@ top_refresh_pb: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=refresh_pb +seed=132 +verilator+seed+132 $(TB_RUN))
 top_refresh_p2b: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=refresh_p2b +seed=133 +verilator+seed+133 $(TB_RUN))
+top_urgent_ranks: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=urgent_ranks +seed=134 +verilator+seed+134 $(TB_RUN))
+top_mr4_bound: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=mr4_bound +seed=135 +verilator+seed+135 $(TB_RUN))
 top_qos_live: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=qos_live +seed=141 +verilator+seed+141 $(TB_RUN))
+top_commit_live: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=commit_live +seed=142 +verilator+seed+142 $(TB_RUN))
+top_irq: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=irq +seed=143 +verilator+seed+143 $(TB_RUN))
 top_reset: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=reset +seed=151 +verilator+seed+151 $(TB_RUN))
 top_reset_single: $(TB_SINGLE)
@@ -92,3 +105,35 @@ top_perf_random_ab: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=perf_random_ab +seed=185 +verilator+seed+185 $(TB_RUN))
 top_perf_mix_ab: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=perf_mix_ab +seed=186 +verilator+seed+186 $(TB_RUN))
+
+# POWER-DOWN, SELF-REFRESH, TRAINING AND FREQUENCY SWITCH
+top_switch_live: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_live +seed=201 +verilator+seed+201 $(TB_RUN))
+top_switch_live_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=switch_live +seed=202 +verilator+seed+202 $(TB_RUN))
+top_switch_ref_postponed: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_ref_postponed +seed=203 +verilator+seed+203 $(TB_RUN))
+top_sr_exit_switch: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr_exit_switch +seed=204 +verilator+seed+204 $(TB_RUN))
+top_train_in_pd: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=train_in_pd +seed=205 +verilator+seed+205 $(TB_RUN))
+top_switch_in_train: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_in_train +seed=206 +verilator+seed+206 $(TB_RUN))
+top_train_in_switch: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=train_in_switch +seed=207 +verilator+seed+207 $(TB_RUN))
+top_switch_pd_sr: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_pd_sr +seed=208 +verilator+seed+208 $(TB_RUN))
+top_switch_twice: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_twice +seed=209 +verilator+seed+209 $(TB_RUN))
+top_switch_reset: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_reset +seed=210 +verilator+seed+210 $(TB_RUN))
+top_switch_reset_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=switch_reset +seed=211 +verilator+seed+211 $(TB_RUN))
+top_switch_cost: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_cost +seed=212 +verilator+seed+212 $(TB_RUN))
+top_latency_pd: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=latency_pd +seed=213 +verilator+seed+213 $(TB_RUN))
+top_dr15: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr15 +seed=214 +verilator+seed+214 $(TB_RUN))
+top_sr3: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr3 +seed=215 +verilator+seed+215 $(TB_RUN))

@@ -13,8 +13,14 @@ module kmc_protocol_chk #(
     input logic [`KMC_SLOTS*`KMC_BANK_W-1:0] cmd_bank,
     // Only the protocol fields of the timing set are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [           `KMC_TSET_W-1:0] timing
+    input logic [           `KMC_TSET_W-1:0] timing,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Reachability bounds in cycles, given by the testbench from PWR0, PWR1 and the timing set
+    input logic                              quiet     = 1'b0,  // ports idle, nothing open
+    input logic                              pd_enable = 1'b0,
+    input logic                              sr_enable = 1'b0,
+    input logic [                      31:0] pd_bound  = '1,
+    input logic [                      31:0] sr_bound  = '1
 );
 
   // AGES AND STAMP PLACES
@@ -90,7 +96,9 @@ module kmc_protocol_chk #(
   localparam int I_TSR = 35;
   localparam int I_TXSR = 36;
   localparam int I_BAD_COMMAND = 37;
-  localparam int RELATIONS = 38;
+  localparam int I_PD_REACHABLE = 38;
+  localparam int I_SR_REACHABLE = 39;
+  localparam int RELATIONS = 40;
 
   typedef logic [STAMPS-1:0][AGE_W-1:0] ages_t;
   typedef logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_t;
@@ -463,7 +471,49 @@ module kmc_protocol_chk #(
     end
   end
 
-  assign violation = tick[0].broken | tick[1].broken;
+  // REACHABILITY OF POWER-DOWN AND SELF-REFRESH
+  // The dead-lock analysis of the reference document (DRAMPyML: A Formal Description of DRAM
+  // Protocols with Timed Petri Nets, section on formal analysis) keeps power-down and
+  // self-refresh reachable. Here every rank must have entered them within the bound once the
+  // ports are quiet and the last ACT, RD or WR has issued.
+  logic [31:0] quiet_cycles_reg;
+  logic [31:0] pd_bound_reg;
+  logic [31:0] sr_bound_reg;
+  logic [NUM_RANKS-1:0] pd_reached_reg;  // in power-down or self-refresh since the count began
+  logic [NUM_RANKS-1:0] sr_reached_reg;
+  logic traffic_command;
+  logic restart;
+  relations_t unreachable;
+
+  always_comb begin
+    traffic_command = 1'b0;
+    for (int s = 0; s < `KMC_SLOTS; s++)
+    if (known(command[s]) && (command[s].kind == `KMC_CMD_ACT || command[s].kind == `KMC_CMD_RD ||
+                              command[s].kind == `KMC_CMD_WR))
+      traffic_command = 1'b1;
+    restart = !quiet || traffic_command || pd_bound != pd_bound_reg || sr_bound != sr_bound_reg;
+    unreachable = '0;
+    unreachable[I_PD_REACHABLE] = pd_enable && !restart && quiet_cycles_reg == pd_bound &&
+        !(&pd_reached_reg);
+    unreachable[I_SR_REACHABLE] = sr_enable && !restart && quiet_cycles_reg == sr_bound &&
+        !(&sr_reached_reg);
+  end
+
+  always_ff @(posedge clk) begin
+    pd_bound_reg <= pd_bound;
+    sr_bound_reg <= sr_bound;
+    if (!rst_n || restart) begin
+      quiet_cycles_reg <= '0;
+      pd_reached_reg   <= '0;
+      sr_reached_reg   <= '0;
+    end else begin
+      if (quiet_cycles_reg != '1) quiet_cycles_reg <= quiet_cycles_reg + 1'b1;
+      pd_reached_reg <= pd_reached_reg | state_next.power_down | state_next.self_refresh;
+      sr_reached_reg <= sr_reached_reg | state_next.self_refresh;
+    end
+  end
+
+  assign violation = tick[0].broken | tick[1].broken | unreachable;
 
   // REPORTING
   int unsigned concurrent_fails[RELATIONS];
@@ -520,6 +570,14 @@ module kmc_protocol_chk #(
   `KMC_PROTOCOL_PROPERTY(tXSR, I_TXSR)
   `KMC_PROTOCOL_PROPERTY(bad_command, I_BAD_COMMAND)
 
+  power_down_reachable: assert property (@(posedge clk) disable iff (!rst_n)
+      pd_enable && !restart && quiet_cycles_reg == pd_bound |-> &pd_reached_reg)
+  else report(I_PD_REACHABLE, 1'b0, "power_down_reachable");
+
+  self_refresh_reachable: assert property (@(posedge clk) disable iff (!rst_n)
+      sr_enable && !restart && quiet_cycles_reg == sr_bound |-> &sr_reached_reg)
+  else report(I_SR_REACHABLE, 1'b0, "self_refresh_reachable");
+
   `undef KMC_PROTOCOL_PROPERTY
 
   // IMMEDIATE FORM FOR FORMAL
@@ -566,6 +624,8 @@ module kmc_protocol_chk #(
       `KMC_PROTOCOL_ASSERT(tSR, I_TSR)
       `KMC_PROTOCOL_ASSERT(tXSR, I_TXSR)
       `KMC_PROTOCOL_ASSERT(bad_command, I_BAD_COMMAND)
+      `KMC_PROTOCOL_ASSERT(power_down_reachable, I_PD_REACHABLE)
+      `KMC_PROTOCOL_ASSERT(self_refresh_reachable, I_SR_REACHABLE)
     end
   end
 

@@ -65,14 +65,16 @@ struct transition {
   int arc_count;
 };
 
+/* Refresh time is kept in nanoseconds once a tick length is given, else in ticks. */
 struct refresh {
   int postpone;
   int check;
   int rate[PETRI_RANKS];
   int started;
   long long tick;
-  long long clock[PETRI_RANKS];
-  long long last[PETRI_RANKS][PETRI_BANKS];
+  double tick_ns;
+  double clock[PETRI_RANKS];
+  double last[PETRI_RANKS][PETRI_BANKS];
   int overdue[PETRI_RANKS][PETRI_BANKS];
   double max_fraction[PETRI_RANKS][PETRI_BANKS];
 };
@@ -97,6 +99,8 @@ struct net {
 
   unsigned timing[F_COUNT];
   long long last_tick;
+  long long switch_tick;
+  int switches;
   int violations;
   char error[ERROR_LENGTH];
   struct refresh refresh;
@@ -481,7 +485,9 @@ static struct net *net_of(int channel) {
     n->timing[F_ONE] = 1;
     n->timing[F_TWO] = 2;
     n->last_tick = -1;
+    n->switch_tick = -1;
     n->refresh.check = 1;
+    n->refresh.tick_ns = 1.0;
   }
   return n;
 }
@@ -503,6 +509,11 @@ static void describe(struct net *n, const struct transition *t, long long tick, 
     snprintf(n->error + length, ERROR_LENGTH - length, "%s is marked", p->name);
   else
     snprintf(n->error + length, ERROR_LENGTH - length, "%s is empty", p->name);
+  if (a->kind == ARC_TIMED && n->switches > 0) {
+    length = (int)strlen(n->error);
+    snprintf(n->error + length, ERROR_LENGTH - length, " (timing set of point %u since tick %lld)",
+             n->timing[F_POINT], n->switch_tick);
+  }
 }
 
 #define MAX_LISTED 8
@@ -652,7 +663,7 @@ int petri_reset(int channel) {
 
 /* REFRESH DEADLINE */
 
-/* Refresh time is counted in ticks scaled by the MR4 rate, and stands still in self-refresh. */
+/* Refresh time advances with the MR4 rate and stands still in self-refresh. */
 static void refresh_integrate(struct net *n, long long tick) {
   struct refresh *state = &n->refresh;
   static const int scale[4] = {1, 2, 4, 4};
@@ -667,7 +678,8 @@ static void refresh_integrate(struct net *n, long long tick) {
   delta = tick - state->tick;
   if (delta <= 0) return;
   for (r = 0; r < PETRI_RANKS; r++)
-    if (n->places[n->self_refresh[r]].count == 0) state->clock[r] += delta * scale[state->rate[r] & 3];
+    if (n->places[n->self_refresh[r]].count == 0)
+      state->clock[r] += (double)delta * state->tick_ns * scale[state->rate[r] & 3];
   state->tick = tick;
 }
 
@@ -682,6 +694,10 @@ static long long rotation(const struct net *n) {
     default:
       return 0;
   }
+}
+
+static double deadline_of(const struct net *n) {
+  return (double)(n->refresh.postpone + 1) * (double)rotation(n) * n->refresh.tick_ns;
 }
 
 void petri_set_refresh_limits(int channel, int postpone) {
@@ -714,30 +730,80 @@ void petri_refresh_clear(int channel) {
     }
 }
 
+/* OPERATING POINT */
+void petri_set_tick(int channel, double tick_ns) {
+  struct net *n = net_of(channel);
+
+  if (n && tick_ns > 0.0) n->refresh.tick_ns = tick_ns;
+}
+
+double petri_tick(int channel) {
+  struct net *n = net_of(channel);
+
+  return n ? n->refresh.tick_ns : 0.0;
+}
+
+/*
+ * A switch takes the new timing set and tick length at the tick of the
+ * frequency acknowledge. Refresh time before it is counted at the old tick
+ * length. An age keeps its share of the rotation interval, because the
+ * specification holds ages as whole intervals, so a change of granularity
+ * moves the deadline with the age.
+ */
+void petri_switch(int channel, long long cycle, const svBitVecVal *image, double tick_ns) {
+  struct net *n = net_of(channel);
+  struct refresh *state;
+  double before, after, age;
+  int r, b;
+
+  if (n == NULL || tick_ns <= 0.0) return;
+  state = &n->refresh;
+  refresh_integrate(n, 2 * cycle);
+  before = (double)rotation(n) * state->tick_ns;
+  petri_set_timing(channel, image);
+  state->tick_ns = tick_ns;
+  after = (double)rotation(n) * state->tick_ns;
+  if (before > 0.0 && after > 0.0 && before != after)
+    for (r = 0; r < PETRI_RANKS; r++)
+      for (b = 0; b < PETRI_BANKS; b++) {
+        age = state->clock[r] - state->last[r][b];
+        state->last[r][b] = state->clock[r] - age * after / before;
+      }
+  n->switch_tick = 2 * cycle;
+  n->switches++;
+}
+
+int petri_switches(int channel) {
+  struct net *n = net_of(channel);
+
+  return n ? n->switches : 0;
+}
+
 int petri_advance(int channel, long long cycle) {
   struct net *n = net_of(channel);
   struct refresh *state;
-  long long deadline, age, tick;
+  double deadline, age;
+  long long tick;
   int r, b, overdue = 0, length;
 
   if (n == NULL) return -1;
   state = &n->refresh;
   tick = 2 * cycle;
   refresh_integrate(n, tick);
-  deadline = (long long)(state->postpone + 1) * rotation(n);
-  if (deadline == 0) return 0;
+  deadline = deadline_of(n);
+  if (deadline <= 0.0) return 0;
 
   for (r = 0; r < PETRI_RANKS; r++)
     for (b = 0; b < PETRI_BANKS; b++) {
       age = state->clock[r] - state->last[r][b];
-      if ((double)age / deadline > state->max_fraction[r][b])
-        state->max_fraction[r][b] = (double)age / deadline;
+      if (age / deadline > state->max_fraction[r][b]) state->max_fraction[r][b] = age / deadline;
       if (!state->check || age < deadline || state->overdue[r][b]) continue;
       state->overdue[r][b] = 1;
       if (overdue++ == 0) {
         length = snprintf(n->error, ERROR_LENGTH,
-                          "refresh deadline at tick %lld (cycle %lld): r%d b%d age %lld reached %lld",
-                          tick, cycle, r, b, age, deadline);
+                          "refresh deadline at tick %lld (cycle %lld): r%d b%d age %.0f reached %.0f%s",
+                          tick, cycle, r, b, age, deadline,
+                          state->tick_ns == 1.0 ? " ticks" : " ns");
         n->error[length] = 0;
       }
     }

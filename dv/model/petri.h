@@ -52,6 +52,12 @@ void petri_refresh_check(int channel, int enable);
 void petri_refresh_clear(int channel);
 int petri_advance(int channel, long long cycle);
 
+/* OPERATING POINT */
+void petri_set_tick(int channel, double tick_ns);
+double petri_tick(int channel);
+void petri_switch(int channel, long long cycle, const svBitVecVal *image, double tick_ns);
+int petri_switches(int channel);
+
 /* STATISTICS */
 int petri_stat_commands(int channel, int type);
 double petri_stat_refresh(int channel, int rank, int bank);

@@ -46,6 +46,43 @@ module kmc_firmware #(
   localparam int IRQ_INIT_DONE = 0;
   localparam int IRQ_TRAIN_TIMEOUT = 1;
   localparam int IRQ_ECC_UNCORRECTED = 3;
+  localparam int IRQ_ECC_CORRECTED = 2;
+  localparam int IRQ_SWITCH_DONE = 4;
+  localparam int IRQ_SWITCH_ERROR = 5;
+  localparam int STATUS_SWITCH_BUSY = 8;
+  localparam int STATUS_SWITCH_ERROR = 9;
+  localparam int SWITCH_STATUS_BUSY = 0;
+  localparam int SWITCH_STATUS_ERROR = 1;
+  localparam int SWITCH_STATUS_COST = 16;
+  localparam int ERR_INFO_VALID = 31;
+  localparam int ERR_INFO_OVERFLOW = 30;
+  localparam int ERR_INFO_KIND = 8;
+  localparam int ERR_INFO_WORD = 4;
+  localparam int ERR_INFO_CHANNEL = 0;
+
+  // COUNTER BLOCK, INDEX n AT REG_CNT_BLOCK + 4n
+  localparam bit [11:0] REG_CNT_BLOCK = 12'h400;
+  localparam int CNT_RD = 0;
+  localparam int CNT_WR = 1;
+  localparam int CNT_REF = 2;
+  localparam int CNT_ECC_CORR = 3;
+  localparam int CNT_ECC_UNCORR = 4;
+  localparam int CNT_DECERR = 5;
+  localparam int CNT_REFAB = 6;
+  localparam int CNT_REFPB = 7;
+  localparam int CNT_REFP2B = 8;
+  localparam int CNT_REF_POSTPONED = 9;
+  localparam int CNT_REF_PULLIN = 10;
+  localparam int CNT_PDE = 11;
+  localparam int CNT_SRE = 12;
+  localparam int CNT_SWITCH_DONE = 13;
+  localparam int CNT_SWITCH_REFUSED = 14;
+  localparam int CNT_TRAIN_TIMEOUT = 15;
+  localparam int CNT_ECC_POISON = 16;
+  localparam int CNT_SCRUB_CORR = 17;
+  localparam int CNT_SCRUB_DROP = 18;
+  localparam int CNT_PORT_RD = 24;  // plus 2 x port
+  localparam int CNT_PORT_WR = 25;
 
   localparam int UC_INIT = 0;
   localparam int UC_SWITCH_PRE = 16;
@@ -73,6 +110,8 @@ module kmc_firmware #(
   bit [31:0] ref1;
   bit [31:0] pwr0;
   bit [31:0] pwr1;
+  bit [31:0] pwr0_active;
+  bit [31:0] pwr1_active;
   bit [31:0] ecc_ctrl;
   bit [31:0] ucode[64];
   bit [31:0] mrw_table[2][32];
@@ -116,6 +155,9 @@ module kmc_firmware #(
     t.sr = 17;
     t.pbr2pbr = 104;
     t.pbr2act = 9;
+    // WL and RL count controller cycles, not ticks. 6 and 12 cycles of
+    // 1.739 ns are 10.4 ns and 20.9 ns, the usual LPDDR5X write and read
+    // latency from command to data.
     t.wl = 6;
     t.rl = 12;
     t.refi = 4492;
@@ -126,22 +168,23 @@ module kmc_firmware #(
     return t;
   endfunction
 
-  // Roughly 4266 MT/s: the same nanosecond values in ticks twice as long.
+  // 4266 MT/s, tick 1.875 ns. Minimum times are rounded up to whole ticks and refresh intervals
+  // down, so the set is never looser than the device in nanoseconds.
   function automatic timing_t slow_point();
     timing_t t;
-    t.rcd = 11;
-    t.rppb = 11;
+    t.rcd = 10;
+    t.rppb = 10;
     t.rpab = 12;
-    t.ras = 25;
-    t.rc = 35;
+    t.ras = 23;
+    t.rc = 33;
     t.rrd = 4;
-    t.faw = 12;
-    t.rtp = 5;
+    t.faw = 11;
+    t.rtp = 4;
     t.ccd_s = 4;
     t.ccd_l = 4;
     t.wtr_s = 4;
     t.wtr_l = 7;
-    t.wr = 18;
+    t.wr = 19;
     t.rtw = 12;
     t.ccd_r = 6;
     t.mrd = 8;
@@ -149,20 +192,25 @@ module kmc_firmware #(
     t.mrr = 6;
     t.xp = 5;
     t.cke = 3;
-    t.rfcab = 161;
-    t.rfcpb = 81;
-    t.xsr = 165;
-    t.sr = 9;
-    t.pbr2pbr = 52;
-    t.pbr2act = 5;
+    t.rfcab = 150;
+    t.rfcpb = 75;
+    t.xsr = 154;
+    t.sr = 8;
+    t.pbr2pbr = 48;
+    t.pbr2act = 4;
     t.wl = 4;
     t.rl = 7;
-    t.refi = 2246;
-    t.refipb = 281;
-    t.refip2b = 562;
+    t.refi = 2083;
+    t.refipb = 260;
+    t.refip2b = 520;
     t.gran = `KMC_REFGRAN_PB;
     t.point = 1;
     return t;
+  endfunction
+
+  // Controller clock period of each operating point (575 MHz and 266.7 MHz)
+  function automatic int period_ps(int point);
+    return point == 1 ? 3750 : 1739;
   endfunction
 
   // Refresh intervals cut by two, so refresh limits are reached in a short
@@ -400,6 +448,8 @@ module kmc_firmware #(
 
   task automatic commit();
     write_reg(`KMC_REG_COMMIT, 32'h1);
+    pwr0_active = pwr0;
+    pwr1_active = pwr1;
   endtask
 
   // PROGRAMMING
@@ -546,9 +596,41 @@ module kmc_firmware #(
     if (apply) commit();
   endtask
 
+  // POWER AND FREQUENCY SWITCH
+  task automatic set_power(int pd_idle, int sr_idle, bit pd_enable, bit sr_enable,
+                           bit sw_sr_request, bit apply = 1'b1);
+    pwr0 = 32'((sr_idle << 16) | pd_idle);
+    pwr1 = 32'((int'(sw_sr_request) << 2) | (int'(sr_enable) << 1) | int'(pd_enable));
+    write_reg(`KMC_REG_PWR0, pwr0);
+    write_reg(`KMC_REG_PWR1, pwr1);
+    if (apply) commit();
+  endtask
+
+  // The inactive set is the only one writable after initialization.
+  task automatic load_timing(int set);
+    reg_access_t list[$];
+    add_timing(list, set);
+    write_list(list);
+    check_list(list);
+  endtask
+
+  task automatic start_switch();
+    write_reg(`KMC_REG_SWITCH_CTRL, 32'h1);
+  endtask
+
+  task automatic switch_status(output bit busy, output bit error, output int cost);
+    bit [31:0] value;
+    read_reg(`KMC_REG_SWITCH_STATUS, value);
+    busy = value[0];
+    error = value[1];
+    cost = int'(value[31:16]);
+  endtask
+
   task automatic forget();
     init_started = 1'b0;
     init_done = 1'b0;
+    pwr0_active = '0;
+    pwr1_active = '0;
   endtask
 
   initial begin

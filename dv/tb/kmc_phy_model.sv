@@ -70,10 +70,23 @@ module kmc_phy_model #(
     input int rank,
     input int bank
   );
+  import "DPI-C" function void petri_set_tick(
+    input int  channel,
+    input real tick_ns
+  );
+  import "DPI-C" function void petri_switch(
+    input int channel,
+    input longint cycle,
+    input bit [`KMC_TSET_W-1:0] image,
+    input real tick_ns
+  );
 
   localparam int LINE_W = 2 * `KMC_DATA_W;
   localparam int KEY_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
+  localparam int STATE_OPEN = 1;
+  localparam int STATE_POWER_DOWN = 2;
   localparam int STATE_SELF_REFRESH = 4;
+  localparam int POINTS = 4;
   localparam int MR4 = 4;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -107,6 +120,15 @@ module kmc_phy_model #(
   int unsigned ready_delay = 16;
   bit stop_on_error = 1'b1;
   bit fill_zero = 1'b0;
+
+  // OPERATING POINTS
+  // The timing image and tick length of each point, taken by the net at freq_ack.
+  logic [`KMC_TSET_W-1:0] point_image[POINTS];
+  real point_tick_ns[POINTS];
+  bit [POINTS-1:0] point_known;
+  longint freq_requested_at;
+  longint freq_acked_at;
+  int unsigned switches;
 
   // DEVICE STATE
   line_t memory[key_t];
@@ -193,11 +215,25 @@ module kmc_phy_model #(
   endfunction
 
   // TASKS FOR THE TESTBENCH
+  // A switch in progress keeps the set taken at its acknowledge. Before reset has cleared the
+  // controller, freq_req may hold any value, so it is not trusted then.
   function automatic void set_timing(input logic [`KMC_TSET_W-1:0] image);
+    if (rst_n === 1'b1 && freq_req === 1'b1) return;
     timing_image  = image;
     write_latency = int'(image[`KMC_T_WL]);
     read_latency  = int'(image[`KMC_T_RL]);
     petri_set_timing(CHANNEL, image);
+  endfunction
+
+  function automatic void set_point(input int point, input logic [`KMC_TSET_W-1:0] image,
+                                    input real tick_ns);
+    point_image[point] = image;
+    point_tick_ns[point] = tick_ns;
+    point_known[point] = 1'b1;
+  endfunction
+
+  function automatic void set_tick(input real tick_ns);
+    petri_set_tick(CHANNEL, tick_ns);
   endfunction
 
   function automatic void set_refresh_limits(input int postpone);
@@ -357,6 +393,18 @@ module kmc_phy_model #(
            ));
   endfunction
 
+  // The net and the write and read latencies take the new point's set with the acknowledge.
+  // Nothing may issue between the acknowledge and the swap but SRX, which comes after it.
+  function automatic void take_switch(input logic [1:0] point);
+    if (!point_known[point]) return;
+    petri_switch(CHANNEL, cycle, point_image[point], point_tick_ns[point]);
+    timing_image = point_image[point];
+    write_latency = int'(point_image[point][`KMC_T_WL]);
+    read_latency = int'(point_image[point][`KMC_T_RL]);
+    freq_acked_at = cycle;
+    switches++;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
@@ -388,8 +436,13 @@ module kmc_phy_model #(
       if (rate_due) petri_set_refresh_rate(CHANNEL, rate_rank, rate_code);
       rate_due <= 1'b0;
 
-      // Commands and write data of this cycle
-      for (int s = 0; s < `KMC_SLOTS; s++) if (cmd_valid[s] === 1'b1) take_command(s);
+      // Commands and write data of this cycle. The PHY is relocking while freq_req is high.
+      for (int s = 0; s < `KMC_SLOTS; s++) begin
+        if (cmd_valid[s] === 1'b1 && freq_req === 1'b1 && !freq_lower_due)
+          fail($sformatf("command %0d at cycle %0d while freq_req is high", int'(cmd_type[s*4+:4]),
+                         cycle));
+        if (cmd_valid[s] === 1'b1) take_command(s);
+      end
 
       if (expected_write.exists(cycle)) begin
         if (wr_valid !== 1'b1)
@@ -435,8 +488,12 @@ module kmc_phy_model #(
       end else if (train_ack) begin
         train_lower_due <= 1'b1;
       end else if (train_req === 1'b1) begin
-        if (train_count == 0) train_step_held <= train_step;
-        else if (train_step !== train_step_held)
+        if (train_count == 0) begin
+          train_step_held <= train_step;
+          for (int r = 0; r < `KMC_RANKS; r++)
+          if ((petri_rank_state(CHANNEL, r) & (STATE_OPEN | STATE_POWER_DOWN | STATE_SELF_REFRESH)) != 0)
+            fail($sformatf("train_req at cycle %0d with rank %0d not awake and closed", cycle, r));
+        end else if (train_step !== train_step_held)
           fail($sformatf("train_step changed at cycle %0d while train_req was high", cycle));
         if (train_count + 1 >= train_latency) begin
           train_ack <= 1'b1;
@@ -459,6 +516,10 @@ module kmc_phy_model #(
       end else if (freq_req === 1'b1) begin
         if (freq_count == 0) begin
           freq_point_held <= freq_point;
+          freq_requested_at = cycle;
+          if (|point_known && !point_known[freq_point])
+            fail($sformatf("freq_req at cycle %0d to point %0d, which has no timing set", cycle,
+                           freq_point));
           for (int r = 0; r < `KMC_RANKS; r++)
           if ((petri_rank_state(CHANNEL, r) & STATE_SELF_REFRESH) == 0)
             fail($sformatf("freq_req at cycle %0d while rank %0d is not in self-refresh", cycle, r
@@ -469,6 +530,7 @@ module kmc_phy_model #(
         if (freq_count + 1 >= freq_latency) begin
           freq_ack   <= 1'b1;
           freq_count <= 0;
+          take_switch(freq_count == 0 ? freq_point : freq_point_held);
         end else begin
           freq_count <= freq_count + 1;
         end

@@ -10,9 +10,14 @@ module tb_top #(
   localparam int STALL_LIMIT = 40000;
 
   // CLOCK AND RESET
+  // The controller clock follows the DRAM clock, so its period is that of the point in force.
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  int   clock_period_ps = 1739;
+  always begin
+    #(real'(clock_period_ps - clock_period_ps / 2) / 1000.0) clk = 1'b1;
+    #(real'(clock_period_ps / 2) / 1000.0) clk = 1'b0;
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -236,6 +241,18 @@ module tb_top #(
   int         phy_ready_delay = 30;
   bit         phy_training_request[2];
   bit         phy_fill_zero;
+  bit [511:0] phy_point_image[4];
+  real        phy_point_tick_ns[4];
+  bit         phy_point_known[4];
+  real        phy_tick_ns = 1.0;
+  int         timing_active;  // set in force as the testbench sees it
+
+  // REACHABILITY BOUNDS FOR THE PROTOCOL CHECKER
+  logic       ports_quiet;
+  bit         reach_pd_enable;
+  bit         reach_sr_enable;
+  int         reach_pd_bound = -1;
+  int         reach_sr_bound = -1;
 
   // PHY MONITOR STATE
   typedef struct {
@@ -314,7 +331,12 @@ module tb_top #(
         .cmd_type (phy_cmd_type[c*8+:8]),
         .cmd_rank (phy_cmd_rank[c*2+:2]),
         .cmd_bank (phy_cmd_bank[c*8+:8]),
-        .timing   (phy_timing)
+        .timing   (phy_timing),
+        .quiet    (ports_quiet),
+        .pd_enable(reach_pd_enable),
+        .sr_enable(reach_sr_enable),
+        .pd_bound (reach_pd_bound),
+        .sr_bound (reach_sr_bound)
     );
 
     always @(phy_update) begin
@@ -325,6 +347,9 @@ module tb_top #(
       u_phy.set_train_latency(phy_train_latency);
       u_phy.set_freq_latency(phy_freq_latency);
       u_phy.set_ready_delay(phy_ready_delay);
+      u_phy.set_tick(phy_tick_ns);
+      for (int p = 0; p < 4; p++)
+      if (phy_point_known[p]) u_phy.set_point(p, phy_point_image[p], phy_point_tick_ns[p]);
       if (phy_training_request[c]) begin
         phy_training_request[c] = 1'b0;
         u_phy.request_phy_training();
@@ -375,6 +400,41 @@ module tb_top #(
         end
         if (phy_rd_valid[c] || phy_wr_valid[c]) bus_busy[c]++;
         for (int r = 0; r < 2; r++) refresh_time[c][r] += 2 * refresh_rate[c][r];
+      end
+    end
+  end
+
+  // FREQUENCY CHANGE
+  // Once every channel's PHY has locked, the clock takes the new period and the checker the
+  // inactive set, which the switch makes active.
+  bit [NUM_CHANNELS-1:0] freq_locked;
+  longint                clock_changed_at;
+  always @(posedge clk) begin
+    int point;
+    int next;
+    if (!rst_n) begin
+      freq_locked = '0;
+    end else if (|phy_freq_ack) begin
+      freq_locked = freq_locked | phy_freq_ack;
+      if (&freq_locked) begin
+        point = int'(phy_freq_point[1:0]);
+        next = 1 - timing_active;
+        freq_locked = '0;
+        if (u_fw.timing[next].point != point)
+          tb_error($sformatf("freq_point %0d, the inactive set is for point %0d", point,
+                             u_fw.timing[next].point));
+        // A new granularity continues the rotation at the target holding the old pointer's
+        // bank, which is known only from per-bank to per-2-bank; elsewhere the next refresh sets it.
+        if (u_fw.timing[next].gran != u_fw.timing[timing_active].gran)
+          foreach (next_target[c, r])
+          next_target[c][r] = (u_fw.timing[timing_active].gran == `KMC_REFGRAN_PB &&
+                               u_fw.timing[next].gran == `KMC_REFGRAN_P2B && next_target[c][r] >= 0)
+              ? next_target[c][r] % 8 : -1;
+        timing_active = next;
+        phy_timing = u_fw.image(next);
+        clock_period_ps = u_fw.period_ps(point);
+        phy_tick_ns = real'(clock_period_ps) / 2000.0;
+        clock_changed_at = cycle;
       end
     end
   end
@@ -458,6 +518,15 @@ module tb_top #(
         if (s_axi_rvalid[p]) rvalid_log[p].push_back(cycle);
       end
     end
+  end
+
+  // Ports with no request presented and none open
+  always_comb begin
+    ports_quiet = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++)
+    if (s_axi_arvalid[p] || s_axi_awvalid[p] || s_axi_wvalid[p] || reads_open[p] != 0 ||
+        writes_open[p] != 0)
+      ports_quiet = 1'b0;
   end
 
   // RESET AND READY RULES

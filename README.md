@@ -85,12 +85,12 @@ fails if its target is missed.
 |---|---|---|---|
 | idle AR accept to ACT on the PHY | at most 6 cycles | 6 | top_latency, top_latency_single |
 | PHY read data to R beat, no ECC | at most 4 cycles | 4 | top_latency, top_latency_single |
-| sequential 64-byte reads, per-bank refresh | 90% | 96.6% | top_perf_seq |
-| sequential 64-byte reads, all-bank refresh | 90% | 95.6% | top_perf_seq_ab |
-| random reads over all banks of both ranks, per-bank refresh | 65% | 86.0% | top_perf_random |
-| random reads, all-bank refresh | 65% | 78.8% | top_perf_random_ab |
-| random 2:1 read/write mix, per-bank refresh | 55% | 66.6% | top_perf_mix |
-| random 2:1 read/write mix, all-bank refresh | 55% | 62.3% | top_perf_mix_ab |
+| sequential 64-byte reads, per-bank refresh | 90% | 96.3% | top_perf_seq |
+| sequential 64-byte reads, all-bank refresh | 90% | 97.3% | top_perf_seq_ab |
+| random reads over all banks of both ranks, per-bank refresh | 65% | 86.2% | top_perf_random |
+| random reads, all-bank refresh | 65% | 79.4% | top_perf_random_ab |
+| random 2:1 read/write mix, per-bank refresh | 55% | 67.1% | top_perf_mix |
+| random 2:1 read/write mix, all-bank refresh | 55% | 62.4% | top_perf_mix_ab |
 
 The full build runs these with ECC disabled, because inline ECC is not built
 yet. Synthesis and floorplan timing of single units at 1739 ps on ASAP7,
