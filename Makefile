@@ -69,14 +69,20 @@ equiv:
 	@for id in $$(awk -F'\t' '$$9 ~ /^equivalent: proved by make equiv/ {print $$1}' dv/mutants/mutants.tsv); do \
 	  dv/mutants/equiv/run_equiv.sh $$id || exit 1; done
 
-# SYNTHESIS AND FLOORPLAN TIMING OF ONE UNIT, OUTSIDE CONTINUOUS INTEGRATION
-UNIT ?= kmc_ref
+# SYNTHESIS AND FLOORPLAN TIMING, OUTSIDE CONTINUOUS INTEGRATION
+# The whole full build by default, or one module with UNIT=<module>.
+UNIT        ?= kmc_full
+SYNTH_CORES ?= 4
+SYNTH_DIR   := $(BUILD)/syn/$(UNIT)
+SYNTH_LIST  := $(if $(filter kmc_single,$(UNIT)),kmc_single.f,kmc_full.f)
+SYNTH_FLOW   = cd $(SYNTH_DIR) && TMPDIR=/tmp KMC_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) KMC_FILE_LIST=$(SYNTH_LIST) \
+	  NUM_CORES=$(SYNTH_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(SYNTH_DIR)
 synth:
-	mkdir -p $(BUILD)/syn/$(UNIT)
-	cd $(BUILD)/syn/$(UNIT) && TMPDIR=/tmp KMC_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) \
-	  KMC_FILES="$(wildcard $(CURDIR)/rtl/$(UNIT)_*.v) $(CURDIR)/rtl/$(UNIT).v" NUM_CORES=$(JOBS) \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(UNIT) floorplan
-	grep -A2 'report_worst_slack' $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_FLOW) floorplan
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl > $(CURDIR)/$(SYNTH_DIR)/corners.txt
+	syn/report.sh $(SYNTH_DIR) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -276,6 +276,15 @@ that falls due while the previous one is still waiting to issue is skipped.
 A new code applies from the cycle its MRR data returns, and the past is not
 rescaled.
 
+A poll whose MRR has not been placed 32 cycles after it fell due becomes
+urgent. From then on no RD or WR is placed, no ACT, PRE or refresh that is
+not urgent goes to the polled rank, and the MRR takes the first legal slot
+ahead of urgent refresh. The MRR of a poll is therefore on the PHY at most
+64 cycles after the poll falls due, under any traffic, provided tWTR_L,
+tCCD_L and tCCD_R are at most 40 ticks. Cycles in which the polled rank is
+within tRFCab of a REFAB, in power-down or self-refresh, or held by a
+frequency switch or by initialization are not counted.
+
 The firmware must give refresh room to keep up at the 4x rate: tREFI / 4 of
 at least tRFCab, and tREFIpb / 4 and tREFIp2b / 4 of at least tpbR2pbR.
 Debt saturates at +31, so intervals owed beyond that under an overload that

@@ -91,7 +91,9 @@ is visible to the scheduler from G + 1.
   merges.
 
 The arbiter forces the write bit of ``grant_req`` to the FIFO kind and
-clears its urgent bit when the port's urgent_en is low. Token buckets are
+clears its urgent bit when the port's urgent_en is low. A head is aged when it has
+waited the age_limit of the previous cycle, so a COMMIT reaches aging one
+cycle after the other QoS fields. Token buckets are
 floored at minus one line per channel.
 
 Scheduler to bank
@@ -130,9 +132,12 @@ hold the direction.
 kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
 
-Row pick priority is maintenance, urgent refresh, capped entries, ACT,
-PRE, refresh requests that are not urgent, MRR for MR4 polling, and idle
-close. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
+Row pick priority is maintenance, an urgent MR4 poll, urgent refresh,
+capped entries, ACT, PRE, refresh requests that are not urgent, MRR for MR4
+polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
+for 32 cycles, counted from its first cycle and restarted by every cycle
+with ``ref_mrr_grant`` high. While a poll is urgent there is no column pick,
+and no row pick to its rank but the MRR, maintenance and urgent refresh. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
 cycle the row pick register holds that command. The column tag of an MRR is
 ``{rank, owner}`` in its two low bits, owner 1 for kmc_ref.
 
@@ -148,6 +153,38 @@ after the second forwarded beat is on ``ret_*``. It keeps a tag FIFO of RD and M
 pairs it with ``phy_rd_valid`` beats. PHY data has priority on ``ret_*``;
 forwarded beats use the free cycles. MRR data leaves on ``mrr_*`` instead of
 ``ret_*``.
+
+RAM macros
+----------
+
+Arrays of more than 4,096 bits are built from the ASAP7 platform's macros
+inside the RAM wrappers, and smaller arrays stay in flops. kmc_ram_1r1w
+tiles the word across the shallowest one-read one-write register file that
+holds the depth (fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to
+64 and fakeregfile_128x64 up to 128). kmc_ram_1p does the same with
+fakeram7_64x256 or fakeram7_256x256. Every tile sees the same addresses, so
+the wrappers keep the one-cycle registered read of the flop version, and a
+deeper array stops elaboration.
+
+=========================================  ======  ============  =====================
+buffer                                     build   words x bits  macros per instance
+=========================================  ======  ============  =====================
+read reorder buffer, per port and channel  full    32 x 256      6 x fakeregfile_32x46
+read reorder buffer                        single  64 x 256      4 x fakeregfile_64x64
+kmc_dp write buffer, per half line         both    32 x 256      6 x fakeregfile_32x46
+=========================================  ======  ============  =====================
+
+No buffer needs a byte write or a second write port from a macro. kmc_dp
+merges a partial write by reading the old half line and writing the merged
+word whole, so the bit masks of the register files are tied high. The
+reorder buffer takes returns from both channels in one cycle, and it does so
+because each channel writes its own RAM (the tag's channel bit selects it).
+
+The wrappers, and the simulation models of the macros in
+``rtl/fakeregfile_*.v`` and ``rtl/fakeram7_*.v``, behave as follows. A read
+of the word being written in the same cycle returns the old word, and
+``rd_data`` holds its value while no read is enabled. The flow reads the
+macros from their Liberty views as black boxes and never sees the models.
 
 Refresh
 -------

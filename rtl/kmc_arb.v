@@ -36,7 +36,10 @@ module kmc_arb #(
   localparam WRF_W = `KMC_WRQ_IDX_W + 1;
   localparam LEVEL_W = 2;
   localparam LEVELS = 4;
-  localparam LEVEL_URGENT = 2'd3;
+  localparam AT_URGENT = 3;  // bit of a requester's one-hot level
+  localparam AT_HIGH = 2;
+  localparam AT_MID = 1;
+  localparam AT_LOW = 0;
   localparam AGE_W = 8;
   localparam MODE_W = 2;
   localparam TOKEN_FRAC = 10;  // tokens in 1/1024 line
@@ -51,6 +54,7 @@ module kmc_arb #(
   reg  [      NC*REQ_W-1:0] grant_req_reg;
   reg  [NC*LEVELS*NREQ-1:0] rr_above_reg;  // requesters after the last grant, per level
   reg  [ NC*NREQ*AGE_W-1:0] wait_reg;
+  reg  [       NC*NREQ-1:0] aged_reg;  // head has waited the age limit of the previous cycle
   reg  [    NP*TOKEN_W-1:0] tokens_reg;
   reg  [            NP-1:0] bucket_ok_reg;  // at least one line of tokens
 
@@ -81,13 +85,16 @@ module kmc_arb #(
   endgenerate
 
   // CREDITS
+  // The free counts are only compared with zero and one, so each credit is
+  // a small OR tree beside the level decode.
   reg [NC-1:0] rd_credit;
   reg [NC-1:0] wr_credit;
   always @(*) begin : b_credit
     integer c;
+    reg read_in_flight;
     for (c = 0; c < NC; c = c + 1) begin
-      rd_credit[c] = rd_free[c*RDF_W+:RDF_W] >
-                {{(RDF_W - 1) {1'b0}}, grant_valid_reg[c] & ~grant_req_reg[c*REQ_W+`KMC_REQ_WRITE]};
+      read_in_flight = grant_valid_reg[c] & ~grant_req_reg[c*REQ_W+`KMC_REQ_WRITE];
+      rd_credit[c] = read_in_flight ? (|rd_free[c*RDF_W+1+:RDF_W-1]) : (|rd_free[c*RDF_W+:RDF_W]);
       // The write-data path of a channel is busy for two cycles per line
       wr_credit[c] = (|wr_free[c*WRF_W+:WRF_W]) &
                 ~(grant_valid_reg[c] & grant_req_reg[c*REQ_W+`KMC_REQ_WRITE]);
@@ -95,10 +102,12 @@ module kmc_arb #(
   end
 
   // REQUEST LEVELS
-  reg [        NC*NREQ-1:0] req_valid;
-  reg [        NC*NREQ-1:0] req_eligible;
-  reg [NC*NREQ*LEVEL_W-1:0] req_level;
-  reg [  NC*NREQ*REQ_W-1:0] req_data;
+  // Each requester gets a one-hot level, so the four levels are searched side
+  // by side rather than one after the other.
+  reg [NC*NREQ-1:0] req_valid;
+  reg [NC*NREQ-1:0] req_eligible;
+  reg [NC*NREQ*LEVELS-1:0] req_at_level;  // bit (r * LEVELS + level)
+  reg [NC*NREQ*REQ_W-1:0] req_data;
   always @(*) begin : b_levels
     integer c;
     integer w;
@@ -106,15 +115,16 @@ module kmc_arb #(
     integer r;
     reg [REQ_W-1:0] data;
     reg [MODE_W-1:0] mode;
-    reg [AGE_W-1:0] age_limit;
-    reg [LEVEL_W-1:0] qos_class;
-    reg bucket_empty;
+    reg is_hi;
+    reg is_mid;
+    reg aged;
+    reg demoted;
+    reg urgent;
     for (c = 0; c < NC; c = c + 1) begin
       for (w = 0; w < 2; w = w + 1) begin
         for (p = 0; p < NP; p = p + 1) begin
           r = c * NREQ + w * NP + p;
           mode = cfg_mode[p*MODE_W+:MODE_W];
-          age_limit = cfg_age_limit[p*AGE_W+:AGE_W];
           if (w == 1) begin
             req_valid[r] = wrreq_valid[p*NC+c];
             data = wrreq_data[(p*NC+c)*REQ_W+:REQ_W];
@@ -126,67 +136,99 @@ module kmc_arb #(
           data[`KMC_REQ_URGENT] = data[`KMC_REQ_URGENT] & cfg_urgent_en[p];
           req_data[r*REQ_W+:REQ_W] = data;
 
-          if (data[`KMC_REQ_QOS] >= cfg_hi_min[p*`KMC_QOS_W+:`KMC_QOS_W])
-            qos_class = `KMC_CLASS_HIGH;
-          else if (data[`KMC_REQ_QOS] >= cfg_mid_min[p*`KMC_QOS_W+:`KMC_QOS_W])
-            qos_class = `KMC_CLASS_MID;
-          else qos_class = `KMC_CLASS_LOW;
-          if ((|age_limit) && (wait_reg[r*AGE_W+:AGE_W] >= age_limit) &&
-                        (qos_class != `KMC_CLASS_HIGH)) begin
-            qos_class = qos_class + 1'b1;
-          end
+          is_hi = data[`KMC_REQ_QOS] >= cfg_hi_min[p*`KMC_QOS_W+:`KMC_QOS_W];
+          is_mid = data[`KMC_REQ_QOS] >= cfg_mid_min[p*`KMC_QOS_W+:`KMC_QOS_W];
+          aged = aged_reg[r];
+          demoted = (mode == `KMC_QOS_MODE_DEMOTE) & ~bucket_ok_reg[p];
+          urgent = data[`KMC_REQ_URGENT];
 
-          bucket_empty = ~bucket_ok_reg[p];
-          if (mode == `KMC_QOS_MODE_DEMOTE && bucket_empty) begin
-            req_level[r*LEVEL_W+:LEVEL_W] = `KMC_CLASS_LOW;
-          end else if (data[`KMC_REQ_URGENT]) begin
-            req_level[r*LEVEL_W+:LEVEL_W] = LEVEL_URGENT;
-          end else begin
-            req_level[r*LEVEL_W+:LEVEL_W] = qos_class;
-          end
-          req_eligible[r] = rst_n & req_valid[r] & ((w == 1) ? wr_credit[c] : rd_credit[c]) &
-                        ~(mode == `KMC_QOS_MODE_THROTTLE && bucket_empty);
+          // An aged request moves up one class, but never above high
+          req_at_level[r*LEVELS+AT_URGENT] = ~demoted & urgent;
+          req_at_level[r*LEVELS+AT_HIGH] = ~demoted & ~urgent & (is_hi | (is_mid & aged));
+          req_at_level[r*LEVELS+AT_MID] = ~demoted & ~urgent & ~is_hi & (is_mid ^ aged);
+          req_at_level[r*LEVELS+AT_LOW] = demoted | (~urgent & ~is_mid & ~aged);
+
+          req_eligible[r] = rst_n & req_valid[r] & ~((mode == `KMC_QOS_MODE_THROTTLE) & ~bucket_ok_reg[p]);
         end
       end
     end
   end
 
   // ROUND ROBIN WITHIN THE TOP LEVEL
+  // Every level makes its own round-robin pick, and the highest level with
+  // an eligible requester selects one of them. The pick is made for reads
+  // and writes together, reads alone and writes alone, and the channel's
+  // credits choose among the three at the end, to keep the free counts off
+  // the long path to the ready outputs.
+  localparam VARIANTS = 3;
+  localparam BOTH_KINDS = 0;
+  localparam READS_ONLY = 1;
+  localparam WRITES_ONLY = 2;
+
   reg [   NC*NREQ-1:0] grant_onehot;
   reg [NC*LEVEL_W-1:0] grant_level;
   always @(*) begin : b_pick
     integer c;
     integer r;
     integer level;
-    reg [NREQ-1:0] level_mask;
-    reg [NREQ-1:0] candidates;
+    integer variant;
+    reg [NREQ-1:0] at_level;
     reg [NREQ-1:0] after_last;
-    reg found;
+    reg [NREQ-1:0] lower_after;
+    reg [NREQ-1:0] lower_any;
+    reg [NREQ-1:0] below;
+    reg [NREQ-1:0] kind_mask;
+    reg [NREQ-1:0] level_pick[0:LEVELS-1];
+    reg [LEVELS-1:0] level_any;
+    reg [LEVELS-1:0] level_top;
+    reg [NREQ-1:0] variant_pick[0:VARIANTS-1];
+    reg [LEVEL_W-1:0] variant_level[0:VARIANTS-1];
     for (c = 0; c < NC; c = c + 1) begin
-      candidates = {NREQ{1'b0}};
-      grant_level[c*LEVEL_W+:LEVEL_W] = {LEVEL_W{1'b0}};
-      for (level = 0; level < LEVELS; level = level + 1) begin
-        for (r = 0; r < NREQ; r = r + 1) begin
-          level_mask[r] = req_eligible[c*NREQ+r] &&
-                        (req_level[(c*NREQ+r)*LEVEL_W+:LEVEL_W] == level[LEVEL_W-1:0]);
+      for (variant = 0; variant < VARIANTS; variant = variant + 1) begin
+        kind_mask = {{NP{variant != READS_ONLY}}, {NP{variant != WRITES_ONLY}}};
+        for (level = 0; level < LEVELS; level = level + 1) begin
+          for (r = 0; r < NREQ; r = r + 1) begin
+            at_level[r] = req_eligible[c*NREQ+r] & kind_mask[r] & req_at_level[(c*NREQ+r)*LEVELS+level];
+          end
+          after_last  = at_level & rr_above_reg[(c*LEVELS+level)*NREQ+:NREQ];
+          lower_after = {NREQ{1'b0}};
+          lower_any   = {NREQ{1'b0}};
+          for (r = 1; r < NREQ; r = r + 1) begin
+            below = ({{(NREQ - 1) {1'b0}}, 1'b1} << r) - 1'b1;
+            lower_after[r] = |(after_last & below);
+            lower_any[r] = |(at_level & below);
+          end
+          level_pick[level] = (|after_last) ? (after_last & ~lower_after) : (at_level & ~lower_any);
+          level_any[level] = |at_level;
         end
-        if (|level_mask) begin
-          candidates = level_mask;
-          grant_level[c*LEVEL_W+:LEVEL_W] = level[LEVEL_W-1:0];
+
+        for (level = 0; level < LEVELS; level = level + 1) begin
+          level_top[level] = level_any[level];
+          for (r = level + 1; r < LEVELS; r = r + 1) begin
+            level_top[level] = level_top[level] & ~level_any[r];
+          end
+        end
+
+        variant_pick[variant]  = {NREQ{1'b0}};
+        variant_level[variant] = {LEVEL_W{1'b0}};
+        for (level = 0; level < LEVELS; level = level + 1) begin
+          variant_pick[variant] = variant_pick[variant] | ({NREQ{level_top[level]}} & level_pick[level]);
+          variant_level[variant] = variant_level[variant] | ({LEVEL_W{level_top[level]}} & level[LEVEL_W-1:0]);
         end
       end
 
-      after_last = {NREQ{1'b0}};
-      for (level = 0; level < LEVELS; level = level + 1) begin
-        if (grant_level[c*LEVEL_W+:LEVEL_W] == level[LEVEL_W-1:0]) begin
-          after_last = candidates & rr_above_reg[(c*LEVELS+level)*NREQ+:NREQ];
-        end
-      end
-      if (|after_last) candidates = after_last;
-      found = 1'b0;
-      for (r = 0; r < NREQ; r = r + 1) begin
-        grant_onehot[c*NREQ+r] = candidates[r] & ~found;
-        found = found | candidates[r];
+      if (rd_credit[c] && wr_credit[c]) begin
+        grant_onehot[c*NREQ+:NREQ] = variant_pick[BOTH_KINDS];
+        grant_level[c*LEVEL_W+:LEVEL_W] = variant_level[BOTH_KINDS];
+      end else if (rd_credit[c]) begin
+        grant_onehot[c*NREQ+:NREQ] = variant_pick[READS_ONLY];
+        grant_level[c*LEVEL_W+:LEVEL_W] = variant_level[READS_ONLY];
+      end else if (wr_credit[c]) begin
+        grant_onehot[c*NREQ+:NREQ] = variant_pick[WRITES_ONLY];
+        grant_level[c*LEVEL_W+:LEVEL_W] = variant_level[WRITES_ONLY];
+      end else begin
+        grant_onehot[c*NREQ+:NREQ] = {NREQ{1'b0}};
+        grant_level[c*LEVEL_W+:LEVEL_W] = {LEVEL_W{1'b0}};
       end
     end
   end
@@ -239,14 +281,24 @@ module kmc_arb #(
   end
 
   // HEAD WAIT COUNTERS
+  // The age compare is registered, so a head counts as aged against the
+  // limit of the previous cycle. This keeps the limit and the counter off
+  // the path from the FIFO heads to the ready outputs.
   reg [NC*NREQ*AGE_W-1:0] wait_next;
+  reg [      NC*NREQ-1:0] aged_next;
   always @(*) begin : b_wait
     integer r;
+    reg [AGE_W-1:0] counted;
+    reg [AGE_W-1:0] age_limit;
     for (r = 0; r < NC * NREQ; r = r + 1) begin
+      counted   = wait_reg[r*AGE_W+:AGE_W] + {{(AGE_W - 1) {1'b0}}, ~&wait_reg[r*AGE_W+:AGE_W]};
+      age_limit = cfg_age_limit[(r%NREQ%NP)*AGE_W+:AGE_W];
       if (req_valid[r] && !grant_onehot[r]) begin
-        wait_next[r*AGE_W+:AGE_W] = wait_reg[r*AGE_W+:AGE_W] + {{(AGE_W - 1) {1'b0}}, ~&wait_reg[r*AGE_W+:AGE_W]};
+        wait_next[r*AGE_W+:AGE_W] = counted;
+        aged_next[r] = (|age_limit) & (counted >= age_limit);
       end else begin
         wait_next[r*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+        aged_next[r] = 1'b0;
       end
     end
   end
@@ -310,6 +362,7 @@ module kmc_arb #(
       grant_req_reg   <= {(NC * REQ_W) {1'b0}};
       rr_above_reg    <= {(NC * LEVELS * NREQ) {1'b0}};
       wait_reg        <= {(NC * NREQ * AGE_W) {1'b0}};
+      aged_reg        <= {(NC * NREQ) {1'b0}};
       tokens_reg      <= {(NP * TOKEN_W) {1'b0}};
       bucket_ok_reg   <= {NP{1'b0}};
     end else begin
@@ -319,6 +372,7 @@ module kmc_arb #(
       grant_req_reg <= grant_req_next;
       rr_above_reg  <= rr_above_next;
       wait_reg      <= wait_next;
+      aged_reg      <= aged_next;
       tokens_reg    <= tokens_next;
       bucket_ok_reg <= bucket_ok_next;
     end

@@ -131,6 +131,21 @@ module kmc_axi_port_rob #(
     end
   endfunction
 
+  // Decoding the returns into slot vectors first keeps the tag compare off
+  // the path behind the queue pick.
+  reg [SLOTS-1:0] hit0;
+  reg [SLOTS-1:0] hit1;
+  reg [SLOTS-1:0] slot_ready;
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      hit0[i] = ret_hit(i[TAG_W-1:0], 1'b0, ret_valid, ret_tag, ret_beat);
+      hit1[i] = ret_hit(i[TAG_W-1:0], 1'b1, ret_valid, ret_tag, ret_beat);
+      slot_ready[i] = desc_decerr_reg[i] | (desc_offset_reg[i][HALF_BIT] ? (present1_reg[i] | hit1[i]) :
+                (present0_reg[i] | hit0[i]));
+    end
+  end
+
   function automatic [NUM_CHANNELS-1:0] slot_channel;
     input [TAG_W-1:0] slot;
     integer n;
@@ -147,35 +162,43 @@ module kmc_axi_port_rob #(
   // release in another queue would free, and the release is locked on it.
   reg [QUEUES-1:0] nonempty;
   reg [QUEUES-1:0] head_ready;
-  reg [TAG_W-1:0] head_slot;
-  reg head_half;
 
   always @(*) begin
     for (q = 0; q < QUEUES; q = q + 1) begin
       nonempty[q] = (count_reg[q] != {COUNT_W{1'b0}});
     end
     for (q = 0; q < QUEUES; q = q + 1) begin
-      head_slot = head_reg[q];
-      head_half = desc_offset_reg[head_slot][HALF_BIT];
       head_ready[q] = nonempty[q]
                 & ((bursts_reg[q] != {COUNT_W{1'b0}}) | ((nonempty & ~(1 << q)) == {QUEUES{1'b0}}))
-                & (desc_decerr_reg[head_slot]
-                   | (head_half ? present1_reg[head_slot] : present0_reg[head_slot])
-                   | ret_hit(head_slot, head_half, ret_valid, ret_tag, ret_beat));
+                & slot_ready[head_reg[q]];
     end
   end
 
   // ROUND ROBIN QUEUE PICK
+  // The first ready queue after the last one picked, found with and without
+  // the wrap in parallel.
+  reg [ QUEUES-1:0] after_last;
+  reg [ QUEUES-1:0] lower_after;
+  reg [ QUEUES-1:0] lower_ready;
+  reg [ QUEUES-1:0] pick_onehot;
   reg [QUEUE_W-1:0] pick_queue;
-  reg [QUEUE_W-1:0] rotated;
 
   always @(*) begin
-    pick_queue = last_queue_reg;
-    for (k = QUEUES - 1; k >= 0; k = k - 1) begin
-      rotated = last_queue_reg + 1'b1 + k[QUEUE_W-1:0];
-      if (head_ready[rotated]) begin
-        pick_queue = rotated;
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      after_last[q] = head_ready[q] & (q[QUEUE_W-1:0] > last_queue_reg);
+    end
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      lower_after[q] = 1'b0;
+      lower_ready[q] = 1'b0;
+      for (k = 0; k < q; k = k + 1) begin
+        lower_after[q] = lower_after[q] | after_last[k];
+        lower_ready[q] = lower_ready[q] | head_ready[k];
       end
+    end
+    pick_onehot = (|after_last) ? (after_last & ~lower_after) : (head_ready & ~lower_ready);
+    pick_queue  = (|head_ready) ? {QUEUE_W{1'b0}} : last_queue_reg;
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      pick_queue = pick_queue | ({QUEUE_W{pick_onehot[q]}} & q[QUEUE_W-1:0]);
     end
   end
 
@@ -187,7 +210,7 @@ module kmc_axi_port_rob #(
   wire select_half = beat_offset[HALF_BIT];
   wire select_decerr = desc_decerr_reg[select_slot];
   wire select_present = select_half ? present1_reg[select_slot] : present0_reg[select_slot];
-  wire select_hit = ret_hit(select_slot, select_half, ret_valid, ret_tag, ret_beat);
+  wire select_hit = select_half ? hit1[select_slot] : hit0[select_slot];
   wire [NUM_CHANNELS-1:0] select_channel = slot_channel(select_slot);
 
   wire [R_BODY_ADDR_W:0] r_count;

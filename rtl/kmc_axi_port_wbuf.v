@@ -74,46 +74,46 @@ module kmc_axi_port_wbuf #(
   localparam DONE_BODY_ADDR_W = 3;
 
   // LINE ENTRIES
-  reg     [         ENTRIES-1:0] entry_alloc_reg;
-  reg     [         ENTRIES-1:0] entry_sent_reg;
-  reg     [         ENTRIES-1:0] entry_done_reg;
-  reg     [         BURST_W-1:0] entry_burst_reg                                      [0:ENTRIES-1];
-  reg     [`KMC_LINE_MASK_W-1:0] entry_mask_reg                                       [0:ENTRIES-1];
-  reg     [       LINE_BITS-1:0] entry_data_reg                                       [0:ENTRIES-1];
+  reg [ENTRIES-1:0] entry_alloc_reg;
+  reg [ENTRIES-1:0] entry_sent_reg;
+  reg [ENTRIES-1:0] entry_done_reg;
+  reg [BURST_W-1:0] entry_burst_reg[0:ENTRIES-1];
+  wire [ENTRIES*`KMC_LINE_MASK_W-1:0] entry_mask;
+  wire [ENTRIES*LINE_BITS-1:0] entry_data;
 
   // FILL REGISTER
-  reg                            fill_valid_reg;
-  reg     [         ENTRY_W-1:0] fill_entry_reg;
-  reg     [        OFFSET_W-1:0] fill_offset_reg;
-  reg     [                 2:0] fill_size_reg;
-  reg     [        OFFSET_W-1:0] fill_remaining_reg;  // beats still to come minus one
-  reg     [          LINE_W-1:0] fill_line_reg;
-  reg     [      `KMC_QOS_W-1:0] fill_qos_reg;
-  reg                            fill_urgent_reg;
+  reg fill_valid_reg;
+  reg [ENTRY_W-1:0] fill_entry_reg;
+  reg [OFFSET_W-1:0] fill_offset_reg;
+  reg [2:0] fill_size_reg;
+  reg [OFFSET_W-1:0] fill_remaining_reg;  // beats still to come minus one
+  reg [LINE_W-1:0] fill_line_reg;
+  reg [`KMC_QOS_W-1:0] fill_qos_reg;
+  reg fill_urgent_reg;
 
   // BURST TABLE
-  reg     [          BURSTS-1:0] burst_valid_reg;
-  reg     [          BURSTS-1:0] burst_split_done_reg;
-  reg     [          BURSTS-1:0] burst_decerr_reg;
-  reg     [          BURSTS-1:0] burst_slverr_reg;
-  reg     [       `KMC_ID_W-1:0] burst_id_reg                                         [ 0:BURSTS-1];
-  reg     [          BURSTS-1:0] burst_dep_reg                                        [ 0:BURSTS-1];
-  reg     [       PENDING_W-1:0] burst_pending_reg                                    [ 0:BURSTS-1];
-  reg     [         BURST_W-1:0] last_burst_reg;
+  reg [BURSTS-1:0] burst_valid_reg;
+  reg [BURSTS-1:0] burst_split_done_reg;
+  reg [BURSTS-1:0] burst_decerr_reg;
+  reg [BURSTS-1:0] burst_slverr_reg;
+  reg [`KMC_ID_W-1:0] burst_id_reg[0:BURSTS-1];
+  reg [BURSTS-1:0] burst_dep_reg[0:BURSTS-1];
+  reg [PENDING_W-1:0] burst_pending_reg[0:BURSTS-1];
+  reg [BURST_W-1:0] last_burst_reg;
 
   // B OUTPUT
-  reg                            b_valid_reg;
-  reg     [       `KMC_ID_W-1:0] b_id_reg;
-  reg     [     `KMC_RESP_W-1:0] b_resp_reg;
+  reg b_valid_reg;
+  reg [`KMC_ID_W-1:0] b_id_reg;
+  reg [`KMC_RESP_W-1:0] b_resp_reg;
 
-  integer                        e;
-  integer                        b;
-  integer                        c;
-  integer                        n;
+  integer e;
+  integer b;
+  integer c;
+  integer n;
 
   // ENTRY PICK
-  reg     [         ENTRY_W-1:0] entry_pick;
-  reg                            entry_available;
+  reg [ENTRY_W-1:0] entry_pick;
+  reg entry_available;
 
   always @(*) begin
     entry_available = 1'b0;
@@ -165,21 +165,49 @@ module kmc_axi_port_wbuf #(
   end
 
   // LINE DATA AND MASK
+  // Every byte of a line is its own register with its own enable. As one
+  // array written lane by lane, the buffer would get a write port per lane,
+  // which the synthesis memory passes do not finish in reasonable time.
   always @(posedge clk) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       if (run_take && entry_pick == e[ENTRY_W-1:0]) begin
-        entry_mask_reg[e]  <= {`KMC_LINE_MASK_W{1'b0}};
         entry_burst_reg[e] <= run_burst;
-      end else if (w_fire && fill_entry_reg == e[ENTRY_W-1:0]) begin
-        for (n = 0; n < `KMC_STRB_W; n = n + 1) begin
-          if (s_axi_wstrb[n]) begin
-            entry_mask_reg[e][{fill_half, n[HALF_BIT-1:0]}] <= 1'b1;
-            entry_data_reg[e][{fill_half, n[HALF_BIT-1:0], 3'b000}+:8] <= s_axi_wdata[n*8+:8];
-          end
-        end
       end
     end
   end
+
+  genvar line_entry_index;
+  genvar byte_index;
+  generate
+    for (
+        line_entry_index = 0; line_entry_index < ENTRIES; line_entry_index = line_entry_index + 1
+    ) begin : g_line
+      wire start = run_take & (entry_pick == line_entry_index);
+      wire fill = w_fire & (fill_entry_reg == line_entry_index);
+      for (
+          byte_index = 0; byte_index < `KMC_LINE_MASK_W; byte_index = byte_index + 1
+      ) begin : g_byte
+        localparam HALF = byte_index / `KMC_STRB_W;
+        localparam LANE = byte_index % `KMC_STRB_W;
+        localparam FLAT = line_entry_index * `KMC_LINE_MASK_W + byte_index;
+        wire write_byte = fill & (fill_half == HALF[0]) & s_axi_wstrb[LANE];
+        reg mask_reg;
+        reg [7:0] data_reg;
+
+        always @(posedge clk) begin
+          if (start) begin
+            mask_reg <= 1'b0;
+          end else if (write_byte) begin
+            mask_reg <= 1'b1;
+            data_reg <= s_axi_wdata[LANE*8+:8];
+          end
+        end
+
+        assign entry_mask[FLAT] = mask_reg;
+        assign entry_data[FLAT*8+:8] = data_reg;
+      end
+    end
+  endgenerate
 
   // FILLED LINES
   wire [DONE_W-1:0] done_head;
@@ -205,7 +233,7 @@ module kmc_axi_port_wbuf #(
   assign line_entry  = done_head[LINE_W+:ENTRY_W];
   assign line_urgent = done_head[LINE_W+ENTRY_W];
   assign line_qos    = done_head[LINE_W+ENTRY_W+1+:`KMC_QOS_W];
-  assign line_mask   = entry_mask_reg[line_entry];
+  assign line_mask   = entry_mask[line_entry*`KMC_LINE_MASK_W+:`KMC_LINE_MASK_W];
 
   // BEATS TO THE CHANNELS
   reg [NUM_CHANNELS-1:0] first_valid_reg;
@@ -232,11 +260,11 @@ module kmc_axi_port_wbuf #(
       // Idle beats are zero because the top level ORs the ports together
       for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
         if (first_valid_reg[c]) begin
-          wd_data_reg[c] <= entry_data_reg[first_entry_reg[c]][0+:`KMC_DATA_W];
-          wd_strb_reg[c] <= entry_mask_reg[first_entry_reg[c]][0+:`KMC_STRB_W];
+          wd_data_reg[c] <= entry_data[first_entry_reg[c]*LINE_BITS+:`KMC_DATA_W];
+          wd_strb_reg[c] <= entry_mask[first_entry_reg[c]*`KMC_LINE_MASK_W+:`KMC_STRB_W];
         end else if (second_valid_reg[c]) begin
-          wd_data_reg[c] <= entry_data_reg[second_entry_reg[c]][`KMC_DATA_W+:`KMC_DATA_W];
-          wd_strb_reg[c] <= entry_mask_reg[second_entry_reg[c]][`KMC_STRB_W+:`KMC_STRB_W];
+          wd_data_reg[c] <= entry_data[second_entry_reg[c]*LINE_BITS+`KMC_DATA_W+:`KMC_DATA_W];
+          wd_strb_reg[c] <= entry_mask[second_entry_reg[c]*`KMC_LINE_MASK_W+`KMC_STRB_W+:`KMC_STRB_W];
         end else begin
           wd_data_reg[c] <= {`KMC_DATA_W{1'b0}};
           wd_strb_reg[c] <= {`KMC_STRB_W{1'b0}};

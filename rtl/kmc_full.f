@@ -1,4 +1,9 @@
 +incdir+rtl
+rtl/fakeregfile_32x46.v
+rtl/fakeregfile_64x64.v
+rtl/fakeregfile_128x64.v
+rtl/fakeram7_64x256.v
+rtl/fakeram7_256x256.v
 rtl/kmc_ram_1p.v
 rtl/kmc_ram_1r1w.v
 rtl/kmc_map.v
@@ -10,6 +15,7 @@ rtl/kmc_axi_port.v
 rtl/kmc_arb.v
 rtl/kmc_cmdq_age.v
 rtl/kmc_cmdq.v
+rtl/kmc_sched_pick.v
 rtl/kmc_sched.v
 rtl/kmc_bank_timer.v
 rtl/kmc_bank.v

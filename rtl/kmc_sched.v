@@ -114,6 +114,8 @@ module kmc_sched (
   localparam MRD_W = `KMC_MRD_W;
   localparam IDLE_W = 16;
   localparam PAIR_W = BANK_W - 1;
+  localparam MRR_WAIT_W = 6;
+  localparam [MRR_WAIT_W-1:0] MRR_URGENT_WAIT = 6'd32;
 
   localparam [MRA_W-1:0] MR4_ADDR = 8'd4;
   localparam OWNER_MAINT = 1'b0;
@@ -141,6 +143,7 @@ module kmc_sched (
   reg dir_write_reg;
   reg cap_turn_reg;  // queue preferred when both have capped row picks
   reg [NB*IDLE_W-1:0] idle_count_reg;
+  reg [MRR_WAIT_W-1:0] mrr_wait_reg;  // cycles the MR4 poll has waited
 
   // MASKS FOR THE PICK BEING PLACED
   // Derive them from the pick registers, because the ready flags of this
@@ -183,6 +186,8 @@ module kmc_sched (
   reg  [         NB-1:0] wr_hits;
   reg  [         NB-1:0] capped_miss;
   reg  [         NB-1:0] capped_hit;
+  reg  [         NB-1:0] rd_busy;
+  reg  [         NB-1:0] wr_busy;
 
   generate
     for (i = 0; i < RDQ; i = i + 1) begin : g_rd_index
@@ -206,7 +211,10 @@ module kmc_sched (
     wr_hits = {NB{1'b0}};
     capped_miss = {NB{1'b0}};
     capped_hit = {NB{1'b0}};
+    rd_busy = {NB{1'b0}};
+    wr_busy = {NB{1'b0}};
     for (entry_loop = 0; entry_loop < RDQ; entry_loop = entry_loop + 1) begin
+      rd_busy = rd_busy | ({NB{rdq_valid[entry_loop]}} & (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
       rd_hits = rd_hits | ({NB{rdq_valid[entry_loop] & rdq_hit[entry_loop]}} &
                 (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
       capped_miss = capped_miss | ({NB{rdq_valid[entry_loop] & rdq_ready[entry_loop] &
@@ -215,6 +223,7 @@ module kmc_sched (
                 rdq_capped[entry_loop] & rdq_hit[entry_loop]}} & (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
     end
     for (entry_loop = 0; entry_loop < WRQ; entry_loop = entry_loop + 1) begin
+      wr_busy = wr_busy | ({NB{wrq_valid[entry_loop]}} & (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
       wr_hits = wr_hits | ({NB{wrq_valid[entry_loop] & wrq_hit[entry_loop]}} &
                 (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
       capped_miss = capped_miss | ({NB{wrq_valid[entry_loop] & wrq_ready[entry_loop] &
@@ -297,21 +306,35 @@ module kmc_sched (
   endgenerate
 
   // MR4 POLL
+  // A poll that has waited MRR_URGENT_WAIT cycles stops every column pick,
+  // because the MRR needs the data bus, and keeps row picks off its rank so
+  // that no new rank mask can push it back.
+  wire mrr_urgent = ref_mrr_req & (mrr_wait_reg == MRR_URGENT_WAIT);
   wire mrr_go = ref_mrr_req & mrr_ok[ref_mrr_rank] & ~rank_mask[ref_mrr_rank] & ~col_mask & ~traffic_hold;
+  wire [MRR_WAIT_W-1:0] mrr_wait_next = (~ref_mrr_req | ref_mrr_grant_reg) ? {MRR_WAIT_W{1'b0}} :
+        mrr_urgent ? mrr_wait_reg : mrr_wait_reg + 1'b1;
+  wire [NB-1:0] mrr_block;
+
+  generate
+    for (b = 0; b < NB; b = b + 1) begin : g_mrr_block
+      localparam [INDEX_W-1:0] INDEX = b;
+      assign mrr_block[b] = mrr_urgent & (ref_mrr_rank == INDEX[INDEX_W-1:BANK_W]);
+    end
+  endgenerate
 
   // PER-BANK GO VECTORS
-  wire col_free = ~col_mask & ~traffic_hold & ~mrr_go & ~maint_mrr_block;
+  wire col_free = ~col_mask & ~traffic_hold & ~mrr_go & ~mrr_urgent & ~maint_mrr_block;
   wire [NB-1:0] col_block = bank_mask | urgent_block | cap_block | maint_block;
   wire [NB-1:0] act_go;
   wire [NB-1:0] rd_go = rd_ok & ~col_block & {NB{col_free}};
   wire [NB-1:0] wr_go = wr_ok & ~col_block & {NB{col_free}};
-  wire [NB-1:0] pre_cap_go = pre_ok & ~bank_mask & cap_block & {NB{~traffic_hold}};
+  wire [NB-1:0] pre_cap_go = pre_ok & ~bank_mask & cap_block & ~mrr_block & {NB{~traffic_hold}};
 
   generate
     for (b = 0; b < NB; b = b + 1) begin : g_act_go
       localparam integer RANK = b >> BANK_W;
       assign act_go[b] = act_ok[b] & ~bank_mask[b] & ~actref_mask[RANK] & ~urgent_block[b] &
-                ~maint_block[b] & ~traffic_hold;
+                ~maint_block[b] & ~mrr_block[b] & ~traffic_hold;
     end
   endgenerate
 
@@ -343,52 +366,50 @@ module kmc_sched (
   // AGE ORDER
   // Entry j beats entry i when it ranks higher as {capped, urgent}, or
   // ranks the same and is older. This order is fixed within a cycle.
-  reg     [RDQ*RDQ-1:0] rd_beats;
-  reg     [WRQ*WRQ-1:0] wr_beats;
-  wire    [    RDQ-1:0] rd_col_win;
-  wire    [    RDQ-1:0] rd_row_win;
-  wire    [    WRQ-1:0] wr_col_win;
-  wire    [    WRQ-1:0] wr_row_win;
-  wire    [  2*RDQ-1:0] rd_key;
-  wire    [  2*WRQ-1:0] wr_key;
-  integer               other_loop;
+  wire [RDQ-1:0] rd_col_win;
+  wire [RDQ-1:0] rd_row_win;
+  wire [WRQ-1:0] wr_col_win;
+  wire [WRQ-1:0] wr_row_win;
 
-  generate
-    for (i = 0; i < RDQ; i = i + 1) begin : g_rd_key
-      assign rd_key[2*i+:2] = {rdq_capped[i], rdq_urgent[i]};
-    end
-    for (i = 0; i < WRQ; i = i + 1) begin : g_wr_key
-      assign wr_key[2*i+:2] = {wrq_capped[i], wrq_urgent[i]};
-    end
-  endgenerate
+  kmc_sched_pick #(
+      .DEPTH(RDQ)
+  ) u_rd_col_pick (
+      .candidate(rd_col_cand),
+      .capped   (rdq_capped),
+      .urgent   (rdq_urgent),
+      .older    (rdq_older),
+      .winner   (rd_col_win)
+  );
 
-  always @* begin
-    for (entry_loop = 0; entry_loop < RDQ; entry_loop = entry_loop + 1) begin
-      for (other_loop = 0; other_loop < RDQ; other_loop = other_loop + 1) begin
-        rd_beats[entry_loop*RDQ+other_loop] = (entry_loop != other_loop) &
-                    ((rd_key[2*other_loop+:2] > rd_key[2*entry_loop+:2]) |
-                     ((rd_key[2*other_loop+:2] == rd_key[2*entry_loop+:2]) & rdq_older[entry_loop*RDQ+other_loop]));
-      end
-    end
-    for (entry_loop = 0; entry_loop < WRQ; entry_loop = entry_loop + 1) begin
-      for (other_loop = 0; other_loop < WRQ; other_loop = other_loop + 1) begin
-        wr_beats[entry_loop*WRQ+other_loop] = (entry_loop != other_loop) &
-                    ((wr_key[2*other_loop+:2] > wr_key[2*entry_loop+:2]) |
-                     ((wr_key[2*other_loop+:2] == wr_key[2*entry_loop+:2]) & wrq_older[entry_loop*WRQ+other_loop]));
-      end
-    end
-  end
+  kmc_sched_pick #(
+      .DEPTH(RDQ)
+  ) u_rd_row_pick (
+      .candidate(rd_row_cand),
+      .capped   (rdq_capped),
+      .urgent   (rdq_urgent),
+      .older    (rdq_older),
+      .winner   (rd_row_win)
+  );
 
-  generate
-    for (i = 0; i < RDQ; i = i + 1) begin : g_rd_win
-      assign rd_col_win[i] = rd_col_cand[i] & ~|(rd_col_cand & rd_beats[i*RDQ+:RDQ]);
-      assign rd_row_win[i] = rd_row_cand[i] & ~|(rd_row_cand & rd_beats[i*RDQ+:RDQ]);
-    end
-    for (i = 0; i < WRQ; i = i + 1) begin : g_wr_win
-      assign wr_col_win[i] = wr_col_cand[i] & ~|(wr_col_cand & wr_beats[i*WRQ+:WRQ]);
-      assign wr_row_win[i] = wr_row_cand[i] & ~|(wr_row_cand & wr_beats[i*WRQ+:WRQ]);
-    end
-  endgenerate
+  kmc_sched_pick #(
+      .DEPTH(WRQ)
+  ) u_wr_col_pick (
+      .candidate(wr_col_cand),
+      .capped   (wrq_capped),
+      .urgent   (wrq_urgent),
+      .older    (wrq_older),
+      .winner   (wr_col_win)
+  );
+
+  kmc_sched_pick #(
+      .DEPTH(WRQ)
+  ) u_wr_row_pick (
+      .candidate(wr_row_cand),
+      .capped   (wrq_capped),
+      .urgent   (wrq_urgent),
+      .older    (wrq_older),
+      .winner   (wr_row_win)
+  );
 
   // WINNER FIELDS
   reg [    RI-1:0] rd_col_index;
@@ -474,9 +495,10 @@ module kmc_sched (
   wire entry_go = (rd_row_any | wr_row_any) & ~(entry_is_act & col_next_valid);
 
   // PRECHARGE FOR ROW MISSES AND IDLE CLOSE
-  wire [NB-1:0] miss_pre = bank_open & bank_busy & ~hit_pending & pre_ok & ~bank_mask & {NB{~traffic_hold}};
+  wire [NB-1:0] miss_pre = bank_open & bank_busy & ~hit_pending & pre_ok & ~bank_mask & ~mrr_block &
+        {NB{~traffic_hold}};
   wire [NB-1:0] idle_expired;
-  wire [NB-1:0] idle_pre = idle_expired & pre_ok & ~bank_mask & {NB{~traffic_hold}};
+  wire [NB-1:0] idle_pre = idle_expired & pre_ok & ~bank_mask & ~mrr_block & {NB{~traffic_hold}};
   wire [IDLE_W-1:0] idle_count_next[0:NB-1];
 
   generate
@@ -489,6 +511,11 @@ module kmc_sched (
     end
   endgenerate
 
+  // Misses of the current direction are closed first. Banks opened by ACTs
+  // of the other direction would otherwise take every PRE slot by their
+  // lower index.
+  wire [NB-1:0] miss_pre_dir = miss_pre & (dir_write_reg ? wr_busy : rd_busy);
+  wire [NB-1:0] miss_pick = (|miss_pre_dir) ? miss_pre_dir : miss_pre;
   reg [INDEX_W-1:0] miss_index;
   reg [INDEX_W-1:0] idle_index;
 
@@ -496,7 +523,7 @@ module kmc_sched (
     miss_index = {INDEX_W{1'b0}};
     idle_index = {INDEX_W{1'b0}};
     for (bank_loop = NB - 1; bank_loop >= 0; bank_loop = bank_loop - 1) begin
-      if (miss_pre[bank_loop]) miss_index = bank_loop[INDEX_W-1:0];
+      if (miss_pick[bank_loop]) miss_index = bank_loop[INDEX_W-1:0];
       if (idle_pre[bank_loop]) idle_index = bank_loop[INDEX_W-1:0];
     end
   end
@@ -544,9 +571,17 @@ module kmc_sched (
     end
   endgenerate
 
-  wire    [    NR-1:0] ref_any = ref_do_prea | ref_do_pre | ref_do_ref;
-  wire    [    NR-1:0] urgent_any = ref_any & ref_urgent;
-  wire    [    NR-1:0] normal_any = ref_any & ~ref_urgent;
+  wire [NR-1:0] ref_any = ref_do_prea | ref_do_pre | ref_do_ref;
+  wire [NR-1:0] urgent_any = ref_any & ref_urgent;
+  wire [NR-1:0] mrr_rank_hold;
+  wire [NR-1:0] normal_any = ref_any & ~ref_urgent & ~mrr_rank_hold;
+
+  generate
+    for (r = 0; r < NR; r = r + 1) begin : g_mrr_rank_hold
+      localparam [RANK_W-1:0] RANK = r;
+      assign mrr_rank_hold[r] = mrr_urgent & (ref_mrr_rank == RANK);
+    end
+  endgenerate
 
   // ROW PICK PRIORITY
   reg                  row_next_valid;
@@ -608,6 +643,13 @@ module kmc_sched (
       row_next_mrd   = maint_mrd;
       row_next_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, maint_rank, OWNER_MAINT};
       maint_take     = 1'b1;
+    end else if (mrr_urgent & mrr_go) begin
+      row_next_valid = 1'b1;
+      row_next_type  = `KMC_CMD_MRR;
+      row_next_rank  = ref_mrr_rank;
+      row_next_mra   = MR4_ADDR;
+      row_next_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
+      mrr_take       = 1'b1;
     end else if (|urgent_any) begin
       for (rank_loop = 0; rank_loop < NR; rank_loop = rank_loop + 1) begin
         if (urgent_any[rank_loop] && !ref_found) begin
@@ -681,6 +723,7 @@ module kmc_sched (
       dir_write_reg     <= 1'b0;
       cap_turn_reg      <= 1'b0;
       idle_count_reg    <= {(NB * IDLE_W) {1'b0}};
+      mrr_wait_reg      <= {MRR_WAIT_W{1'b0}};
     end else begin
       row_valid_reg     <= row_next_valid;
       row_type_reg      <= row_next_type;
@@ -701,6 +744,7 @@ module kmc_sched (
       ref_grant_reg     <= ref_take;
       ref_mrr_grant_reg <= mrr_take;
       dir_write_reg     <= dir_write_next;
+      mrr_wait_reg      <= mrr_wait_next;
       if (entry_take && both_capped) begin
         cap_turn_reg <= ~entry_from_write;
       end

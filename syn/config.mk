@@ -1,7 +1,11 @@
 export PLATFORM            = asap7
-export DESIGN_NAME        ?= kmc_bank
+export DESIGN_NAME        ?= kmc_full
 export DESIGN_NICKNAME     = $(DESIGN_NAME)
-export VERILOG_FILES       = $(if $(KMC_FILES),$(KMC_FILES),$(shell sed -n "s|^rtl/|$(KMC_ROOT)/rtl/|p" $(KMC_ROOT)/rtl/kmc_full.f))
+export KMC_FILE_LIST      ?= kmc_full.f
+
+# The macro models (rtl/fake*.v) are for simulation only, so the flow reads
+# the macros from their Liberty views as black boxes.
+export VERILOG_FILES       = $(shell sed -n "s|^rtl/|$(KMC_ROOT)/rtl/|p" $(KMC_ROOT)/rtl/$(KMC_FILE_LIST) | grep -v "/rtl/fake")
 export VERILOG_INCLUDE_DIRS = $(KMC_ROOT)/rtl
 export SDC_FILE            = $(KMC_ROOT)/syn/constraint.sdc
 
@@ -11,6 +15,13 @@ export SYNTH_SLANG_ARGS    = --unroll-limit=1000000
 export ADDER_MAP_FILE      =
 export SYNTH_HIERARCHICAL  = 1
 
+# RAM MACROS
+KMC_MACROS                 = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+                             fakeram7_64x256 fakeram7_256x256
+export ADDITIONAL_LEFS     = $(foreach macro,$(KMC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(KMC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# CORNERS
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -82,6 +82,17 @@ module kmc_sched_chk (
     logic [BANK_W-1:0] maint_bank_q;
     logic prev_col_valid;
 
+    // MR4 POLL WAIT
+    localparam int POLL_URGENT_WAIT = 32;
+    int poll_wait;
+    logic poll_urgent_q;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || !ref_mrr_req || ref_mrr_grant) poll_wait <= 0;
+        else if (poll_wait < POLL_URGENT_WAIT) poll_wait <= poll_wait + 1;
+        poll_urgent_q <= rst_n && ref_mrr_req && poll_wait == POLL_URGENT_WAIT;
+    end
+
     always_ff @(posedge clk) begin
         prev_valid <= rst_n;
         prev_hold <= traffic_hold;
@@ -167,6 +178,7 @@ module kmc_sched_chk (
     wire mrr_match = !ref_mrr_grant || (ref_mrr_req_q && row_cmd_valid && row_cmd_type == `KMC_CMD_MRR &&
         row_cmd_rank == ref_mrr_rank_q && row_cmd_ctag == CTAG_W'({ref_mrr_rank_q, 1'b1}));
     wire grant_single = $onehot0({ref_grant, ref_mrr_grant, maint_ready});
+    wire poll_respected = !poll_urgent_q || (!col_cmd_valid && !(row_act && row_cmd_rank == ref_mrr_rank_q));
     logic grant_match;
 
     always_comb begin
@@ -189,6 +201,7 @@ module kmc_sched_chk (
     a_hold_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> hold_respected);
     a_maint_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> maint_match);
     a_mrr_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mrr_match);
+    a_poll_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_respected);
     a_grant_single: assert property (@(posedge clk) disable iff (!rst_n) grant_single);
     a_grant_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> grant_match);
 
@@ -207,6 +220,7 @@ module kmc_sched_chk (
                 f_maint_match: assert (maint_match);
                 f_mrr_match: assert (mrr_match);
                 f_grant_match: assert (grant_match);
+                f_poll_respected: assert (poll_respected);
             end
         end
     end

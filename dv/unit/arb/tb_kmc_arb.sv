@@ -107,6 +107,7 @@ module tb_kmc_arb #(
 
   // REFERENCE MODEL
   int wait_count[NC][NREQ];
+  int age_limit_before[NP];  // aging compares with the limit of the previous cycle
   int last_grant[NC][4];
   longint tokens[NP];
   bit bucket_ok[NP];
@@ -126,6 +127,7 @@ module tb_kmc_arb #(
     for (int p = 0; p < NP; p++) begin
       tokens[p] = 0;
       bucket_ok[p] = 0;
+      age_limit_before[p] = 0;
     end
   endfunction
 
@@ -155,7 +157,7 @@ module tb_kmc_arb #(
         int   q = head[`KMC_REQ_QOS];
         int   cls = q >= cfg[p].hi_min ? 2 : q >= cfg[p].mid_min ? 1 : 0;
         bit   empty = !bucket_ok[p];
-        if (cfg[p].age_limit != 0 && wait_count[c][r] >= cfg[p].age_limit && cls < 2) cls++;
+        if (age_limit_before[p] != 0 && wait_count[c][r] >= age_limit_before[p] && cls < 2) cls++;
         if (head[`KMC_REQ_URGENT] && cfg[p].urgent_en) cls = 3;
         if (cfg[p].mode == 1 && empty) cls = 0;
         level[r] = cls;
@@ -204,6 +206,7 @@ module tb_kmc_arb #(
     end
     for (int p = 0; p < NP; p++) begin
       longint limit = longint'(cfg[p].burst) * LINE_TOKENS;
+      age_limit_before[p] = cfg[p].age_limit;
       if (tokens[p] + cfg[p].rate >= limit) tokens[p] = limit - cost[p] * LINE_TOKENS;
       else tokens[p] = tokens[p] + cfg[p].rate - cost[p] * LINE_TOKENS;
       if (tokens[p] < -NC * LINE_TOKENS) tokens[p] = -NC * LINE_TOKENS;

@@ -259,6 +259,14 @@ module tb_kmc_sched;
     longint worst_urgent = 0;
     longint mrr_grants = 0;
 
+    // MR4 POLL BOUND
+    localparam int POLL_URGENT_WAIT = 32;
+    localparam int POLL_BOUND = 64;  // cycles from the poll falling due to its MRR on the PHY
+    int mrr_wait_model = 0;
+    bit poll_bound_check = 1'b0;
+    longint poll_worst = 0;
+    longint poll_checked = 0;
+
     // MAINTENANCE SCRIPT
     int maint_script_type[$], maint_script_rank[$];
     longint maint_since;
@@ -328,6 +336,7 @@ module tb_kmc_sched;
         int kind, r, b, index;
         longint tick;
         bit mrr_poll;
+        bit mrr_urgent_now;
 
         rst_n <= !next_reset;
         if (!rst_n) begin
@@ -337,6 +346,7 @@ module tb_kmc_sched;
             ref_req <= '0;
             ref_urgent <= '0;
             ref_mrr_req <= 1'b0;
+            mrr_wait_model = 0;
             maint_valid <= 1'b0;
             expect_rd = -1;
             expect_wr = -1;
@@ -370,6 +380,13 @@ module tb_kmc_sched;
                     end
                 end
                 if (kind == `KMC_CMD_REFPB) refpb_cycle[r] = cycle;
+                if (kind == `KMC_CMD_MRR && poll_bound_check) begin
+                    if (cycle - mrr_since > poll_worst) poll_worst = cycle - mrr_since;
+                    if (cycle - mrr_since > POLL_BOUND)
+                        fail($sformatf("MR4 poll MRR on the PHY %0d cycles after it fell due", cycle - mrr_since));
+                    poll_checked++;
+                    checks++;
+                end
                 if (kind == `KMC_CMD_PRE) pre_cycle[r][b] = cycle;
             end
 
@@ -392,6 +409,9 @@ module tb_kmc_sched;
             rules.set_picks(row_cmd_valid, row_cmd_type, row_cmd_rank, row_cmd_bank, col_cmd_valid, col_cmd_rank,
                             col_cmd_bank);
             mrr_poll = ref_mrr_req && rules.row_allowed(`KMC_CMD_MRR, ref_mrr_rank, 0) && !traffic_hold;
+            mrr_urgent_now = ref_mrr_req && mrr_wait_model == POLL_URGENT_WAIT;
+            if (!ref_mrr_req || ref_mrr_grant) mrr_wait_model = 0;
+            else if (mrr_wait_model < POLL_URGENT_WAIT) mrr_wait_model++;
             for (r = 0; r < NR; r++)
                 for (b = 0; b < NBR; b++) begin
                     bit urgent_here, maint_here;
@@ -402,7 +422,7 @@ module tb_kmc_sched;
                     maint_here = maint_valid && maint_rank == r &&
                         (kmc_pick_rules::rankwide(maint_type) || (maint_type == `KMC_CMD_PRE && maint_bank == b));
                     blocked[r][b] = urgent_here || maint_here || queue.cap_block(r, b) || traffic_hold || mrr_poll ||
-                        (maint_valid && maint_type == `KMC_CMD_MRR);
+                        mrr_urgent_now || (maint_valid && maint_type == `KMC_CMD_MRR);
                 end
             expect_rd = queue.best(0, rules, blocked);
             expect_wr = queue.best(1, rules, blocked);
@@ -752,6 +772,46 @@ module tb_kmc_sched;
         run(1000);
         if (pre_cycle[1][6] >= 0) fail("DR-13 page closed with idle close at zero");
         checks += 2;
+
+        // MR4 polls under a continuous write stream, with write-to-read and
+        // rank-to-rank spacing at the largest values the poll bound allows
+        begin
+            logic [`KMC_TSET_W-1:0] set;
+            longint writes_before;
+            set = minimum_set();
+            set[`KMC_T_CCDL] = 40;
+            set[`KMC_T_WTRS] = 40;
+            set[`KMC_T_WTRL] = 40;
+            set[`KMC_T_CCDR] = 40;
+            new_timing(set);
+            writes_before = placed[`KMC_CMD_WR];
+            poll_bound_check = 1'b1;
+            queue.rd_cap = 400;
+            queue.wr_cap = 400;
+            wm_high = 6'd4;
+            wm_low = 6'd2;
+            bank_span = NB;
+            row_span = 1;
+            wr_keep = 28;
+            mrr_percent = 20;
+            run(20000);
+            row_span = 4;
+            rd_percent = 20;
+            wr_keep = 24;
+            run(10000);
+            rd_percent = 0;
+            wr_keep = -1;
+            quiet_traffic();
+            poll_bound_check = 1'b0;
+            queue.rd_cap = 0;
+            queue.wr_cap = 0;
+            wm_high = 6'd20;
+            wm_low = 6'd6;
+            $display("MR4 polls under a write stream: %0d checked, worst %0d cycles (bound %0d), %0d writes placed",
+                     poll_checked, poll_worst, POLL_BOUND, placed[`KMC_CMD_WR] - writes_before);
+            if (poll_checked < 50) fail("too few MR4 polls under the write stream");
+            if (placed[`KMC_CMD_WR] - writes_before < 2000) fail("the write stream did not run");
+        end
 
         // Traffic hold with queued requests: maintenance still served
         rd_percent = 30;

@@ -1,0 +1,25 @@
+#!/bin/sh
+# Print cells, area, macros and worst slack per corner of one synthesis run.
+set -e
+dir=$1
+design=$2
+stat=$dir/reports/asap7/$design/base/synth_stat.txt
+corners=$dir/corners.txt
+
+for file in "$stat" "$corners"; do
+  if [ ! -s "$file" ]; then
+    echo "synth: $design has no $(basename "$file")" >&2
+    exit 1
+  fi
+done
+if ! grep -q "== corner BC hold" "$corners"; then
+  echo "synth: $design corner report is incomplete" >&2
+  exit 1
+fi
+
+echo "design $design"
+grep -E "^ +[0-9]+ +[0-9.]+ +cells$" "$stat" | tail -1 | awk '{print "cells", $1}'
+grep "Chip area for" "$stat" | tail -1 | awk '{print "area", $NF, "um2"}'
+grep -E "^ +[0-9]+ +[0-9.]+ +fake" "$stat" | awk '{print "macro", $3, $1}' | sort -u
+awk '/^== corner/ {name = $3 " " $4} /^clk / {print name, $2, "ps"}' "$corners"
+sed -n '/^== worst setup endpoints/,$p' "$corners" | grep -E "\((MET|VIOLATED)\)" | head -5
