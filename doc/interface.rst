@@ -276,10 +276,10 @@ that falls due while the previous one is still waiting to issue is skipped.
 A new code applies from the cycle its MRR data returns, and the past is not
 rescaled.
 
-A poll whose MRR has not been placed 32 cycles after it fell due becomes
-urgent. From then on no RD or WR is placed, no ACT, PRE or refresh that is
-not urgent goes to the polled rank, and the MRR takes the first legal slot
-ahead of urgent refresh. The MRR of a poll is therefore on the PHY at most
+A poll that has waited 32 cycles for its MRR becomes urgent. From then on
+no RD or WR is placed, no ACT, PRE or refresh that is not urgent goes to the
+polled rank, and the MRR takes the first legal slot ahead of urgent
+refresh. The MRR of a poll is therefore on the PHY at most
 64 cycles after the poll falls due, under any traffic, provided tWTR_L,
 tCCD_L and tCCD_R are at most 40 ticks. Cycles in which the polled rank is
 within tRFCab of a REFAB, in power-down or self-refresh, or held by a

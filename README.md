@@ -93,16 +93,42 @@ fails if its target is missed.
 | random 2:1 read/write mix, all-bank refresh | 55% | 62.3% | top_perf_mix_ab |
 
 The full build runs these with ECC disabled, because inline ECC is not built
-yet. Synthesis and floorplan timing of single units at 1739 ps on ASAP7,
-slow corner (`make synth UNIT=<module>`, outside continuous integration,
-each unit alone with 30% of the cycle as input and output delay):
+yet.
 
-| unit | cells | worst setup slack |
-|---|---|---|
-| kmc_bank | 27,214 | +498 ps |
-| kmc_init | 20,791 | +184 ps |
-| kmc_ref | 3,951 | +258 ps |
-| kmc_arb | 5,395 | -236 ps (input to ready, see known issues) |
+### Synthesis
+
+`make synth` takes the whole full build (`kmc_full`) through the stock
+OpenROAD flow on ASAP7 up to floorplan timing, at 1739 ps with the WC and
+BC corners, from `syn/config.mk` and `syn/constraint.sdc`. Every port has
+30% of the cycle as maximum and 5% as minimum input and output delay. The
+reset is not timed before placement, because its net has no buffer tree
+yet. `make synth UNIT=<module>` times one module alone with the same config
+and SDC, so its inputs and outputs get the same 30% budgets. Arrays over
+4,096 bits are built from the platform's register file macros, 72
+fakeregfile_32x46 in the full build (see RAM macros in `doc/units.rst`).
+Both targets run outside continuous integration.
+
+The whole design has not finished the flow on this machine. One run of
+`make synth` was stopped after 60 minutes in ABC mapping, with 27 module
+instances mapped (kmc_arb, the four ports with their split, FIFO, reorder
+and write buffers, and both kmc_bank) and the first kmc_cmdq in progress.
+That run still had the flat scheduler pick, which made kmc_sched about
+121,000 gates for ABC. kmc_sched now places the pick in four kmc_sched_pick
+instances, and its own ABC input is about 63,000 gates. The whole design is
+therefore reported unit by unit below until a full run completes.
+
+| unit (`make synth UNIT=...`) | cells | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|
+| kmc_arb | 6,309 | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
+| kmc_axi_port_rob | 17,615 (12 macros) | -302 ps | not reached | not reached | not reached |
+| kmc_sched | 56,297 | -633 ps | not reached | not reached | not reached |
+
+The three rows are slack at the unit's own boundary. For kmc_axi_port_rob
+and kmc_sched the setup figure is the worst slack after the floorplan
+repair step, because their runs had not reached the final floorplan report
+when these figures were taken. The earlier runs of kmc_bank (+498 ps),
+kmc_init (+184 ps) and kmc_ref (+258 ps), slow corner only, used the
+previous SDC and have not been repeated.
 
 Mutants (`make mutants`): 24 of the 30 deliberate test bugs are drawn, for
 the ten units that exist. Each is applied to a copy of the RTL and run
@@ -125,14 +151,22 @@ as equivalent, as listed below.
   equivalent by analysis, but their SymbiYosys induction proofs did not
   finish within 10 to 20 minutes. Easing of the limit is requested until
   the proofs close.
-- Timing is not closed or measured for the whole design. kmc_arb misses by
-  236 ps at its own boundary on the input-to-ready path, which is
-  combinational by design (the grant is the FIFO's ready). kmc_sched did
-  not finish ABC mapping within 50 minutes. kmc_cmdq, kmc_axi_port, kmc_dp
-  and kmc_csr were not synthesized, the RAM wrappers are not mapped to the
-  platform macros yet, and `make pnr` does not exist.
-- The read release path of kmc_axi_port (queue head check, round-robin
-  pick, descriptor mux) is deep and may not meet 575 MHz.
+- The whole design is not timed. `make synth` has not finished on this
+  machine (see Synthesis), so kmc_cmdq, kmc_sched, kmc_dp, kmc_ref,
+  kmc_init and kmc_csr have no figures in context, and `make pnr` does not
+  exist.
+- kmc_sched misses at its own boundary (see Synthesis). The worst paths run
+  from the queue inputs through the per-entry candidate, the age pick and
+  the row pick priority into the pick registers and cap_turn_reg.
+- The read release path of the reorder buffer misses at the unit boundary
+  (see Synthesis). It runs from the channel returns through the slot ready
+  vector, the queue round robin and the descriptor mux into the queue head,
+  count and RAM read enable. In the design the returns leave registers in
+  kmc_dp, so the 30% input budget overstates it, but it is not closed.
+- The latency and utilization figures above were measured before the
+  arbiter, reorder buffer, write buffer and scheduler changes made for
+  timing. top_latency, top_latency_single and top_perf_* have not been
+  rerun on them yet.
 - The coverage and formal targets are not in continuous integration yet.
   The immediate-assertion forms of the checkers have not been run in
   SymbiYosys.
@@ -143,5 +177,4 @@ as equivalent, as listed below.
   internal reads (ECC-line and scrub reads never forward), and an internal
   read's column tag is not distinguishable from port 0. Both must be
   settled with kmc_ecc.
-- The MR4 poll of kmc_sched can wait out a long write stream, and urgent
-  refresh serves rank 0 before rank 1.
+- Urgent refresh serves rank 0 before rank 1.
