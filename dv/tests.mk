@@ -92,3 +92,14 @@ top_perf_random_ab: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=perf_random_ab +seed=185 +verilator+seed+185 $(TB_RUN))
 top_perf_mix_ab: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=perf_mix_ab +seed=186 +verilator+seed+186 $(TB_RUN))
+
+# SEC-DED MODEL
+UNIT_TESTS += model_secded
+
+.PHONY: model_secded
+
+model_secded: dv/model/kmc_secded.c dv/model/kmc_secded.h dv/model/kmc_secded_test.c
+	@mkdir -p $(BUILD)/secded
+	$(CC) -O2 -std=c99 -Wall -Wextra -Werror -Idv/model -o $(BUILD)/secded/kmc_secded_test \
+	  dv/model/kmc_secded_test.c dv/model/kmc_secded.c
+	$(call run_test,model_secded,$(BUILD)/secded/kmc_secded_test)
