@@ -1,8 +1,9 @@
 # TOP-LEVEL TESTBENCH
-TB_SOURCES := dv/model/txn.c dv/model/petri.c \
+TB_SOURCES := dv/model/txn.c dv/model/petri.c dv/model/kmc_secded.c \
               dv/tb/kmc_axi_master.sv dv/tb/kmc_apb_driver.sv dv/tb/kmc_firmware.sv \
               dv/tb/kmc_phy_model.sv $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb_top.sv
-TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/model/txn.h dv/model/petri.h rtl/kmc_defs.vh
+TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_ecc.sv dv/model/txn.h dv/model/petri.h \
+              dv/model/kmc_secded.h rtl/kmc_defs.vh
 TB_FLAGS   := $(SIMFLAGS) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
@@ -103,3 +104,33 @@ model_secded: dv/model/kmc_secded.c dv/model/kmc_secded.h dv/model/kmc_secded_te
 	$(CC) -O2 -std=c99 -Wall -Wextra -Werror -Idv/model -o $(BUILD)/secded/kmc_secded_test \
 	  dv/model/kmc_secded_test.c dv/model/kmc_secded.c
 	$(call run_test,model_secded,$(BUILD)/secded/kmc_secded_test)
+
+# INLINE ECC AT THE TOP LEVEL
+TOP_TESTS += top_ecc_errors top_ecc_rmw_double top_dr9 top_dr10 top_sr1 top_dr11 top_sr2 top_sr4
+TOP_TESTS += top_perf_seq_ecc top_perf_random_ecc top_perf_mix_ecc
+
+.PHONY: top_ecc_errors top_ecc_rmw_double top_dr9 top_dr10 top_sr1 top_dr11 top_sr2 top_sr4
+.PHONY: top_perf_seq_ecc top_perf_random_ecc top_perf_mix_ecc
+
+top_ecc_errors: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=ecc_errors +seed=191 +verilator+seed+191 $(TB_RUN))
+top_ecc_rmw_double: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=ecc_rmw_double +seed=192 +verilator+seed+192 $(TB_RUN))
+top_dr9: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr9 +seed=193 +verilator+seed+193 $(TB_RUN))
+top_dr10: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr10 +seed=194 +verilator+seed+194 $(TB_RUN))
+top_sr1: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr1 +seed=195 +verilator+seed+195 $(TB_RUN))
+top_dr11: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=dr11 +seed=196 +verilator+seed+196 $(TB_RUN))
+top_sr2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr2 +seed=197 +verilator+seed+197 $(TB_RUN))
+top_sr4: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr4 +seed=198 +verilator+seed+198 $(TB_RUN))
+top_perf_seq_ecc: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_seq_ecc +seed=187 +verilator+seed+187 $(TB_RUN))
+top_perf_random_ecc: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_random_ecc +seed=188 +verilator+seed+188 $(TB_RUN))
+top_perf_mix_ecc: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=perf_mix_ecc +seed=189 +verilator+seed+189 $(TB_RUN))

@@ -19,7 +19,11 @@ enum { UNWRITTEN_ANY = 0, UNWRITTEN_CONSTANT = 1, UNWRITTEN_PATTERN = 2 };
 
 enum { STRB_FULL = 0, STRB_RANDOM = 1, STRB_SPARSE = 2, STRB_MIXED = 3, STRB_LANE_SET = 16 };
 enum { STAT_READ_BEATS, STAT_WRITE_BEATS, STAT_READ_DECERR, STAT_WRITE_DECERR, STAT_ECC_SLVERR,
-       STAT_READS, STAT_WRITES, STAT_COUNT };
+       STAT_READS, STAT_WRITES, STAT_ECC_INJECTED, STAT_ECC_SLVERR_SURE, STAT_ECC_SLVERR_MAYBE,
+       STAT_ECC_OKAY_MAYBE, STAT_COUNT };
+
+/* ECC word states, as sets: bit 0 clean or corrected, bit 1 uncorrectable */
+enum { WORD_CLEAN = 1, WORD_BAD = 2, WORD_EITHER = 3 };
 
 /* ADDRESS MAP */
 static struct {
@@ -65,6 +69,8 @@ typedef struct {
     int may_poison;
     int next;
     int done;
+    unsigned long long request_line;
+    unsigned char request_mask[LINE_BYTES / WORD_BYTES];
 } write_rec;
 
 typedef struct {
@@ -89,10 +95,24 @@ typedef struct {
     int count, capacity;
 } byte_hist;
 
+/* The last error injected into a word, and the full-word writes accepted since */
+typedef struct {
+    int write;
+    long long visible;
+} full_write;
+
+typedef struct {
+    long long cycle;
+    int kind;
+    full_write *full;
+    int full_count, full_capacity;
+} word_error;
+
 typedef struct {
     unsigned long long key;
     int clean_write[LINE_BYTES / WORD_BYTES];
     byte_hist byte[LINE_BYTES];
+    word_error error[LINE_BYTES / WORD_BYTES];
 } line_rec;
 
 static write_rec *writes;
@@ -279,7 +299,10 @@ static line_rec *find_line(unsigned long long key, int create) {
     if (!create) return NULL;
     line_rec *line = (line_rec *)calloc(1, sizeof(line_rec));
     line->key = key;
-    for (int w = 0; w < LINE_BYTES / WORD_BYTES; w++) line->clean_write[w] = -1;
+    for (int w = 0; w < LINE_BYTES / WORD_BYTES; w++) {
+        line->clean_write[w] = -1;
+        line->error[w].cycle = -1;
+    }
     lines[h] = line;
     line_used++;
     return line;
@@ -335,6 +358,136 @@ static int word_clean(const line_rec *line, int word, long long ar_cycle) {
     return writes[line->clean_write[word]].b_cycle < ar_cycle;
 }
 
+
+/* ECC ERRORS
+ * Errors are injected only while no transaction is open. A word keeps an
+ * uncorrectable error, poisoned or not, until a full-word write, and the
+ * commit order of writes is known only from B-before-AW and per-ID order, so
+ * the model keeps the set of states a word can be in. */
+static int write_before(const write_rec *f, const write_rec *w) {
+    if (f->b_cycle != NEVER && f->b_cycle < w->aw_cycle) return 1;
+    return f->port == w->port && f->id == w->id && f->seq < w->seq;
+}
+
+static int write_after(const write_rec *f, const write_rec *w) {
+    return f->port == w->port && f->id == w->id && f->seq > w->seq;
+}
+
+static int word_states_write(const line_rec *line, int word, int handle) {
+    const write_rec *w = &writes[handle];
+    if (!line || line->error[word].cycle < 0 || line->error[word].cycle > w->aw_cycle) return WORD_CLEAN;
+    const word_error *e = &line->error[word];
+    int states = e->kind;
+    for (int i = 0; i < e->full_count; i++) {
+        const write_rec *f = &writes[e->full[i].write];
+        if (e->full[i].write == handle || write_after(f, w)) continue;
+        if (write_before(f, w)) return WORD_CLEAN;
+        states |= WORD_CLEAN;
+    }
+    return states;
+}
+
+static int word_states_read(const line_rec *line, int word, const read_rec *r, long long r_cycle) {
+    if (!line || line->error[word].cycle < 0 || line->error[word].cycle > r->ar_cycle) return WORD_CLEAN;
+    const word_error *e = &line->error[word];
+    int states = e->kind;
+    for (int i = 0; i < e->full_count; i++) {
+        const write_rec *f = &writes[e->full[i].write];
+        if (f->b_cycle != NEVER && f->b_cycle < r->ar_cycle) return WORD_CLEAN;
+        if (e->full[i].visible < r_cycle) states |= WORD_CLEAN;
+    }
+    return states;
+}
+
+static void note_full_write(line_rec *line, int word, int handle, long long visible) {
+    word_error *e = &line->error[word];
+    if (e->cycle < 0) return;
+    if (e->full_count == e->full_capacity) {
+        e->full_capacity = e->full_capacity ? 2 * e->full_capacity : 4;
+        e->full = (full_write *)realloc(e->full, (size_t)e->full_capacity * sizeof(full_write));
+    }
+    e->full[e->full_count].write = handle;
+    e->full[e->full_count].visible = visible;
+    e->full_count++;
+}
+
+static int any_open(void) {
+    for (int p = 0; p < MAX_PORTS; p++)
+        if (outstanding[p]) return 1;
+    return 0;
+}
+
+int txn_ecc_word_clean(long long addr, int word) {
+    const line_rec *line = find_line(((unsigned long long)addr & ((1ull << 40) - 1)) >> 6, 0);
+    if (!line || line->error[word & 7].cycle < 0) return 1;
+    return line->error[word & 7].full_count > 0;
+}
+
+int txn_ecc_inject(long long addr, int word, int kind, long long cycle) {
+    char text[160];
+    now = cycle;
+    if (any_open()) {
+        snprintf(text, sizeof text, "ECC error injected at 0x%010llx word %d while transactions are open",
+                 (unsigned long long)addr, word);
+        fail(cycle, text);
+        return 1;
+    }
+    if (!txn_ecc_word_clean(addr, word)) {
+        snprintf(text, sizeof text, "ECC error injected at 0x%010llx word %d over an earlier one",
+                 (unsigned long long)addr, word);
+        fail(cycle, text);
+        return 1;
+    }
+    stats[STAT_ECC_INJECTED]++;
+    if (kind != TXN_ECC_UNCORRECTABLE && kind != TXN_ECC_MAYBE) return 0;
+    line_rec *line = find_line(((unsigned long long)addr & ((1ull << 40) - 1)) >> 6, 1);
+    word_error *e = &line->error[word & 7];
+    e->cycle = cycle;
+    e->kind = kind == TXN_ECC_UNCORRECTABLE ? WORD_BAD : WORD_EITHER;
+    e->full_count = 0;
+    return 0;
+}
+
+/* B outcome of the ECC words: bit 0 SLVERR allowed, bit 1 SLVERR required.
+ * Each line request is judged in beat order, with the words the write itself
+ * covered in an earlier request counted as clean. */
+static int write_ecc_outcome(int handle) {
+    const write_rec *w = &writes[handle];
+    unsigned char mask[LINE_BYTES / WORD_BYTES];
+    unsigned char own_full[LINE_BYTES / WORD_BYTES];
+    unsigned long long current = ~0ull, own_line = ~0ull;
+    int outcome = 0;
+    memset(mask, 0, sizeof mask);
+    memset(own_full, 0, sizeof own_full);
+    for (int beat = 0; beat <= w->len; beat++) {
+        unsigned long long base = ~0ull;
+        unsigned long long a = 0;
+        if (beat < w->len) {
+            a = beat_addr(w->addr, w->len, w->size, w->burst, beat);
+            base = a & ~(unsigned long long)(LINE_BYTES - 1);
+        }
+        if (current != ~0ull && (base != current || w->burst == BURST_FIXED || beat == w->len)) {
+            const line_rec *line = find_line(current >> 6, 0);
+            if (current != own_line) memset(own_full, 0, sizeof own_full);
+            own_line = current;
+            for (int word = 0; word < LINE_BYTES / WORD_BYTES; word++) {
+                if (mask[word] == 0xffu) own_full[word] = 1;
+                if (mask[word] == 0 || mask[word] == 0xffu || own_full[word] || line_decerr(current)) continue;
+                int states = word_states_write(line, word, handle);
+                if (states & WORD_BAD) outcome |= 1;
+                if (states == WORD_BAD) outcome |= 2;
+            }
+            memset(mask, 0, sizeof mask);
+        }
+        if (beat == w->len) break;
+        current = base;
+        unsigned half = (unsigned)(a & BUS_BYTES);
+        for (int k = 0; k < BUS_BYTES / WORD_BYTES; k++)
+            mask[half / WORD_BYTES + k] |= (unsigned char)(w->strb[beat] >> (k * WORD_BYTES));
+    }
+    return outcome;
+}
+
 /* WRITES */
 int txn_write_new(int port, int id, long long addr, int len, int size, int burst, int strb_mode) {
     writes = (write_rec *)grow(writes, &write_capacity, write_count + 1, sizeof(write_rec));
@@ -351,6 +504,7 @@ int txn_write_new(int port, int id, long long addr, int len, int size, int burst
     w->aw_cycle = -1;
     w->b_cycle = NEVER;
     w->next = -1;
+    w->request_line = ~0ull;
     w->data = (unsigned char *)malloc((size_t)len * BUS_BYTES);
     w->strb = (unsigned *)malloc((size_t)len * sizeof(unsigned));
     w->w_cycle = (long long *)malloc((size_t)len * sizeof(long long));
@@ -398,9 +552,16 @@ static void apply_beat(int handle, int beat) {
     unsigned strb = w->strb[beat];
     for (int j = 0; j < BUS_BYTES; j++)
         if ((strb >> j) & 1u) add_entry(&line->byte[half + j], handle, beat, w->data[beat * BUS_BYTES + j], visible);
+    if (base != w->request_line || w->burst == BURST_FIXED) {
+        w->request_line = base;
+        memset(w->request_mask, 0, sizeof w->request_mask);
+    }
     for (int k = 0; k < BUS_BYTES / WORD_BYTES; k++) {
         unsigned word_strb = (strb >> (k * WORD_BYTES)) & 0xffu;
         int word = (int)(half / WORD_BYTES) + k;
+        unsigned char before = w->request_mask[word];
+        w->request_mask[word] |= (unsigned char)word_strb;
+        if (before != 0xffu && w->request_mask[word] == 0xffu) note_full_write(line, word, handle, visible);
         if (word_strb == 0xffu) line->clean_write[word] = handle;
         else if (word_strb != 0 && line->clean_write[word] < 0 && unwritten_mode == UNWRITTEN_ANY) w->may_poison = 1;
     }
@@ -455,14 +616,18 @@ int txn_b(int port, int id, int resp, long long cycle) {
                  w->beats_in, w->len);
         fail(cycle, text);
     }
-    int expect = w->decerr ? RESP_DECERR : RESP_OKAY;
-    int allowed = resp == expect || (expect == RESP_OKAY && resp == RESP_SLVERR && ecc_enable && w->may_poison);
+    int ecc = ecc_enable && !w->decerr ? write_ecc_outcome(handle) : 0;
+    int expect = w->decerr ? RESP_DECERR : (ecc & 2) ? RESP_SLVERR : RESP_OKAY;
+    int allowed = resp == expect ||
+                  (expect == RESP_OKAY && resp == RESP_SLVERR && ecc_enable && (w->may_poison || (ecc & 1)));
     if (!allowed) {
         snprintf(text, sizeof text, "port %d B id 0x%02x addr 0x%010llx len %d size %d burst %d: expected %s, seen %s",
                  port, id, w->addr, w->len, w->size, w->burst, resp_name(expect), resp_name(resp));
         fail(cycle, text);
     }
     if (resp == RESP_SLVERR && allowed) stats[STAT_ECC_SLVERR]++;
+    if (allowed && (ecc & 2)) stats[STAT_ECC_SLVERR_SURE]++;
+    else if (allowed && (ecc & 1)) stats[resp == RESP_SLVERR ? STAT_ECC_SLVERR_MAYBE : STAT_ECC_OKAY_MAYBE]++;
     w->b_cycle = cycle;
     w->done = 1;
     wr_head[port][id] = w->next;
@@ -600,10 +765,17 @@ int txn_r(int port, int id, const svBitVecVal *data, int resp, int last, long lo
         fail(cycle, text);
     }
     const line_rec *line = find_line(base >> 6, 0);
+    unsigned lanes = beat_lanes(a, r->size);
     int ecc_doubt = 0;
-    for (int k = 0; k < BUS_BYTES / WORD_BYTES; k++)
-        if (!word_clean(line, (int)(half / WORD_BYTES) + k, r->ar_cycle)) ecc_doubt = 1;
-    int expect = decerr ? RESP_DECERR : RESP_OKAY;
+    int ecc_sure = 0;
+    int word_states[BUS_BYTES / WORD_BYTES];
+    for (int k = 0; k < BUS_BYTES / WORD_BYTES; k++) {
+        int word = (int)(half / WORD_BYTES) + k;
+        word_states[k] = ecc_enable ? word_states_read(line, word, r, cycle) : WORD_CLEAN;
+        if (!word_clean(line, word, r->ar_cycle) || (word_states[k] & WORD_BAD)) ecc_doubt = 1;
+        if (word_states[k] == WORD_BAD && ((lanes >> (k * WORD_BYTES)) & 0xffu)) ecc_sure = 1;
+    }
+    int expect = decerr ? RESP_DECERR : ecc_sure ? RESP_SLVERR : RESP_OKAY;
     int resp_ok = resp == expect || (!decerr && resp == RESP_SLVERR && ecc_enable && ecc_doubt);
     if (!resp_ok) {
         snprintf(text, sizeof text,
@@ -612,13 +784,16 @@ int txn_r(int port, int id, const svBitVecVal *data, int resp, int last, long lo
         fail(cycle, text);
     }
     if (resp == RESP_SLVERR && resp_ok) stats[STAT_ECC_SLVERR]++;
+    if (resp_ok && ecc_sure) stats[STAT_ECC_SLVERR_SURE]++;
+    else if (resp_ok && !decerr && ecc_doubt) stats[resp == RESP_SLVERR ? STAT_ECC_SLVERR_MAYBE : STAT_ECC_OKAY_MAYBE]++;
     if (!decerr && resp_ok) {
-        unsigned lanes = beat_lanes(a, r->size);
         int reported = 0;
         for (int j = 0; j < BUS_BYTES; j++) {
             if (!((lanes >> j) & 1u)) continue;
             int word = (int)(half + (unsigned)j) / WORD_BYTES;
-            if (resp == RESP_SLVERR && !word_clean(line, word, r->ar_cycle)) continue;
+            if (resp == RESP_SLVERR &&
+                (!word_clean(line, word, r->ar_cycle) || (word_states[j / WORD_BYTES] & WORD_BAD)))
+                continue;
             unsigned char seen = (unsigned char)(data[j / 4] >> (8 * (j % 4)));
             if (byte_allowed(line, base + half + (unsigned)j, seen, r->ar_cycle, cycle, allowed, sizeof allowed)) continue;
             if (!reported) {
@@ -692,6 +867,11 @@ void txn_report(void) {
            "ECC SLVERR accepted %lld, responses checked %lld, errors %d\n",
            stats[STAT_READS], stats[STAT_READ_BEATS], stats[STAT_READ_DECERR], stats[STAT_WRITES],
            stats[STAT_WRITE_BEATS], stats[STAT_WRITE_DECERR], stats[STAT_ECC_SLVERR], checked, errors);
+    if (stats[STAT_ECC_INJECTED])
+        printf("TXN ECC errors injected %lld, responses that had to be SLVERR %lld, either way %lld SLVERR and "
+               "%lld OKAY\n",
+               stats[STAT_ECC_INJECTED], stats[STAT_ECC_SLVERR_SURE], stats[STAT_ECC_SLVERR_MAYBE],
+               stats[STAT_ECC_OKAY_MAYBE]);
     for (int p = 0; p < MAX_PORTS; p++)
         for (int id = 0; id < NUM_IDS; id++) {
             if (rd_head[p][id] >= 0) {
@@ -713,6 +893,7 @@ void txn_clear(void) {
     for (int i = 0; i < line_slots; i++) {
         if (!lines[i]) continue;
         for (int j = 0; j < LINE_BYTES; j++) free(lines[i]->byte[j].entry);
+        for (int w = 0; w < LINE_BYTES / WORD_BYTES; w++) free(lines[i]->error[w].full);
         free(lines[i]);
     }
     free(lines);

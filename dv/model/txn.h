@@ -33,6 +33,13 @@ int txn_read_new(int port, int id, long long addr, int len, int size, int burst)
 void txn_ar_accept(int handle, long long cycle);
 int txn_r(int port, int id, const svBitVecVal *data, int resp, int last, long long cycle);
 
+/* ECC ERRORS: kinds of an injected error */
+#define TXN_ECC_CORRECTABLE 0
+#define TXN_ECC_UNCORRECTABLE 1
+#define TXN_ECC_MAYBE 2
+int txn_ecc_inject(long long addr, int word, int kind, long long cycle);
+int txn_ecc_word_clean(long long addr, int word);
+
 /* TESTBENCH EXPORT: word of the PHY model's fill for a never-written line */
 int tb_unwritten_word(int rank, int bank, int row, int lcol, int word);
 

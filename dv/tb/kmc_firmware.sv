@@ -46,6 +46,8 @@ module kmc_firmware #(
   localparam int IRQ_INIT_DONE = 0;
   localparam int IRQ_TRAIN_TIMEOUT = 1;
   localparam int IRQ_ECC_UNCORRECTED = 3;
+  localparam bit [11:0] REG_ECC_SCRUB0 = 12'h0AC;
+  localparam bit [11:0] REG_ECC_SCRUB1 = 12'h0B0;
 
   localparam int UC_INIT = 0;
   localparam int UC_SWITCH_PRE = 16;
@@ -543,6 +545,15 @@ module kmc_firmware #(
     qos_rate[port] = rate;
     write_reg(`KMC_REG_QOS0 + 12'(8 * port), ctrl);
     write_reg(REG_QOS_RATE0 + 12'(8 * port), rate);
+    if (apply) commit();
+  endtask
+
+  // Scrub rate and row range are shadowed like the other live settings.
+  task automatic set_scrub(bit enable, int interval, int first_row, int last_row, bit apply = 1'b1);
+    ecc_ctrl = 32'((interval << 8) | int'(enable));
+    write_reg(`KMC_REG_ECC_CTRL, ecc_ctrl);
+    write_reg(REG_ECC_SCRUB0, 32'(first_row));
+    write_reg(REG_ECC_SCRUB1, 32'(last_row));
     if (apply) commit();
   endtask
 

@@ -110,6 +110,7 @@ module kmc_phy_model #(
 
   // DEVICE STATE
   line_t memory[key_t];
+  line_t flipped[key_t];  // injected bit errors not yet overwritten
   logic [`KMC_ROW_W-1:0] open_row[`KMC_RANKS][`KMC_BANKS];
   logic [7:0] mode_register[`KMC_RANKS][256];
   write_beat_t expected_write[longint];
@@ -237,11 +238,39 @@ module kmc_phy_model #(
                                     input int bit0, input int bit1);
     key_t  key;
     line_t line;
+    line_t mask;
     key = line_key(`KMC_RANK_W'(rank), `KMC_BANK_W'(bank), `KMC_ROW_W'(row), `KMC_LCOL_W'(col));
     line = read_line(key);
+    mask = flipped.exists(key) ? flipped[key] : '0;
     line[bit0] = ~line[bit0];
-    if (bit1 >= 0 && bit1 != bit0) line[bit1] = ~line[bit1];
+    mask[bit0] = ~mask[bit0];
+    if (bit1 >= 0 && bit1 != bit0) begin
+      line[bit1] = ~line[bit1];
+      mask[bit1] = ~mask[bit1];
+    end
     memory[key] = line;
+    flipped[key] = mask;
+  endfunction
+
+  // An injected error is live until a WR overwrites its byte. Data word w of
+  // line column c has its check byte at byte 8 x (c mod 8) + w of line column
+  // 28 + c / 8.
+  function automatic bit error_live(input int rank, input int bank, input int row, input int col,
+                                    input int word);
+    key_t data_key;
+    key_t check_key;
+    int   check_bit;
+    data_key = line_key(`KMC_RANK_W'(rank), `KMC_BANK_W'(bank), `KMC_ROW_W'(row), `KMC_LCOL_W'(col));
+    check_key = line_key(`KMC_RANK_W'(rank), `KMC_BANK_W'(bank), `KMC_ROW_W'(row),
+                         `KMC_LCOL_W'(28 + col / 8));
+    check_bit = 8 * (8 * (col % 8) + word);
+    if (flipped.exists(data_key) && flipped[data_key][64*word+:64] != '0) return 1'b1;
+    return flipped.exists(check_key) && flipped[check_key][check_bit+:8] != '0;
+  endfunction
+
+  function automatic line_t stored_line(input int rank, input int bank, input int row, input int col);
+    return read_line(
+        line_key(`KMC_RANK_W'(rank), `KMC_BANK_W'(bank), `KMC_ROW_W'(row), `KMC_LCOL_W'(col)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -347,6 +376,9 @@ module kmc_phy_model #(
     for (int i = 0; i < `KMC_STRB_W; i++)
     if (!wr_mask[i]) line[expected.beat*`KMC_DATA_W+i*8+:8] = wr_data[i*8+:8];
     memory[expected.key] = line;
+    if (flipped.exists(expected.key))
+      for (int i = 0; i < `KMC_STRB_W; i++)
+      if (!wr_mask[i]) flipped[expected.key][expected.beat*`KMC_DATA_W+i*8+:8] = '0;
     foreach (reads[i])
     if (reads[i].key == expected.key && reads[i].writes_before > expected.order)
       for (int b = 0; b < `KMC_STRB_W; b++)
@@ -363,6 +395,7 @@ module kmc_phy_model #(
     // DRAM reset loses the contents and the protocol state
     if (dram_reset_n !== 1'b1) begin
       memory.delete();
+      flipped.delete();
       void'(petri_reset(CHANNEL));
     end else if (rst_n) begin
       if (petri_advance(CHANNEL, cycle) != 0) fail(petri_error(CHANNEL));

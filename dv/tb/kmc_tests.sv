@@ -1328,7 +1328,8 @@
     known = {"bursts", "split_id", "same_line", "dr1", "dr2", "dr3", "dr4", "dr5", "dr7_pb", "dr7_p2b",
              "dr8", "dr14", "decerr", "refresh_ab", "refresh_pb", "refresh_p2b", "qos_live", "reset",
              "latency", "latency_ecc", "perf_seq", "perf_random", "perf_mix", "perf_seq_ab",
-             "perf_random_ab", "perf_mix_ab", "ecc_random"};
+             "perf_random_ab", "perf_mix_ab", "ecc_random", "ecc_errors", "ecc_rmw_double", "dr9", "dr10",
+             "sr1", "dr11", "sr2", "sr4", "perf_seq_ecc", "perf_random_ecc", "perf_mix_ecc"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);
@@ -1372,3 +1373,5 @@
   `KMC_TOP_TEST("perf_random_ab", test_perf(1, `KMC_REFGRAN_AB))
   `KMC_TOP_TEST("perf_mix_ab", test_perf(2, `KMC_REFGRAN_AB))
   `KMC_TOP_TEST("ecc_random", test_ecc_random())
+
+`include "kmc_tests_ecc.sv"
