@@ -398,8 +398,13 @@ offset   name            acc   fields
 0x09C    SWITCH_STATUS   RO    0 busy, 1 error, 31:16 cost of the last
                                switch in cycles
 0x0A0    ECC_CTRL        S     0 scrub_enable, 31:8 scrub interval
-0x0A4    ECC_ERR_ADDR    RO    line address of the last uncorrectable word
-0x0A8    ECC_ERR_INFO    RO    31 valid, 1:0 channel
+0x0A4    ECC_ERR_ADDR    RO    last logged word: 4:0 line column, 22:5
+                               row, 26:23 bank, 27 rank
+0x0A8    ECC_ERR_INFO    RO    31 valid, 9:8 kind (0 read, 1
+                               read-modify-write, 2 scrub), 6:4 word,
+                               1:0 channel
+0x0AC    ECC_SCRUB0      S     17:0 first row to scrub
+0x0B0    ECC_SCRUB1      S     17:0 last row to scrub
 0x0C0    CNT_RD          RO    read lines issued, channel 0 plus 1
 0x0C4    CNT_WR          RO    write lines issued
 0x0C8    CNT_REF         RO    refresh commands issued
@@ -545,15 +550,108 @@ Inline ECC
 ----------
 
 With ECC present and CTRL.ecc_enable set, SEC-DED (72,64) protects every
-64-bit word. Each 2 KB row holds 28 data lines in line columns 0 to 27. Line
-columns 28 to 31 hold their check bytes: the eight check bytes of line
-column ``c`` are at byte offset 8 x (``c`` mod 8) of line column
-28 + ``c`` / 8. Addresses that map to line columns 28 to 31 are holes and
-end with DECERR. A read with an uncorrectable word returns SLVERR on that
-beat, and a corrected word returns OKAY and counts in CNT_ECC_CORR. The
-ordering rules of ECC-line reads, check-byte write-backs, read-modify-write
-and scrub are given in the ordering section. The ECC unit (kmc_ecc) is not
-part of this release: the holes are decoded, but no check bytes are kept.
+64-bit word. CTRL.ecc_enable is writable only before initialization ends,
+so the mode never changes under traffic.
+
+Code
+~~~~
+
+A word ``d[63:0]`` has a check byte ``c[7:0]``. Column ``j`` of the data
+part of the parity-check matrix is an 8-bit value ``h[j]``: the 56 values
+with exactly three bits set, in ascending order, are ``h[0]`` to
+``h[55]``, and the 8 smallest values with five bits set, in ascending
+order, are ``h[56]`` to ``h[63]`` (0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E,
+0x4F, 0x57). Check bit ``k`` is the XOR of every ``d[j]`` whose ``h[j]``
+has bit ``k`` set, and the column of check bit ``k`` is ``1 << k``.
+
+The decoder forms the syndrome, the stored check byte XOR the check byte
+of the stored data:
+
+* 0: the word is clean.
+* equal to ``h[j]``: data bit ``j`` is flipped and is corrected.
+* one bit set: a check bit is flipped, the data is good, and the word
+  counts as corrected.
+* any other value: the word is uncorrectable.
+
+A poisoned word is written with the check byte of its data with bits 1:0
+inverted, so it always reads back with syndrome 0x03 (uncorrectable).
+
+Layout
+~~~~~~
+
+Each 2 KB row holds 28 data lines in line columns 0 to 27, and line
+columns 28 to 31 hold their check bytes. Word ``w`` (0 to 7) of a line is
+bytes ``8w`` to ``8w + 7``, little-endian, so beat 0 carries words 0 to 3
+and beat 1 words 4 to 7. The check byte of word ``w`` of line column ``c``
+is byte ``8 x (c mod 8) + w`` of line column ``28 + c / 8`` of the same
+row. Addresses that map to line columns 28 to 31 are holes and end with
+DECERR.
+
+Check-byte cache
+~~~~~~~~~~~~~~~~
+
+Each channel caches 32 check-byte lines, fully associative, with a valid
+and a dirty bit per check byte.
+
+* A read whose eight check bytes are not all valid, and are not on their
+  way from a fill already issued, inserts a check-byte line read (a fill)
+  in the same cycle on a reserved read entry. The data read is not picked
+  before its fill. A fill writes only bytes that are still invalid.
+* A write takes a cache entry at insert without a fill. When it issues,
+  the check bytes of its whole words enter the cache, valid and dirty,
+  once every read issued before it has read its check bytes, and before
+  any read issued after it does.
+* A dirty entry that no queued request uses is written back when fewer
+  than 16 entries are free to take. The write-back is a write of the
+  check-byte line with a byte mask of the dirty bytes only, and the
+  scheduler treats it as capped from its insert, so it drains in either
+  direction.
+* An entry is taken for another line only when it is clean and no
+  queued, issued or deferred request uses it. While fewer than 4 entries
+  can be taken, or the internal request queue is more than half full,
+  ``rd_free`` and ``wr_free`` read zero and the arbiter grants nothing on
+  that channel.
+
+The decode adds two cycles to the read return: PHY read data reaches the R
+beat in 6 cycles instead of 4. The write-back of check bytes and the
+fills count as busy cycles of the data bus.
+
+With ECC enabled the PHY must return the data of two RDs no closer
+together than the RDs were issued, as a fixed read latency does. The
+cache takes one deferred write update a cycle between the reads around it,
+and the bound checker of the datapath reports an update that would be
+late.
+
+Read errors
+~~~~~~~~~~~
+
+A corrected word returns the corrected data with OKAY and counts in
+CNT_ECC_CORR. A beat with an uncorrectable word returns SLVERR, the word
+counts in CNT_ECC_UNCORR, and the first uncorrectable word of the beat is
+logged in ECC_ERR_ADDR and ECC_ERR_INFO and sets
+IRQ_STATUS.ecc_uncorrected. A beat forwarded from a write slot with a
+poisoned word in that beat returns SLVERR.
+
+Partial writes
+~~~~~~~~~~~~~~
+
+A write with a partly written 64-bit word reads its line under its own
+write entry (a read-modify-write read), corrects it, completes every word
+it writes in part with the read data in the write buffer, and only then
+may issue. Words it does not write at all stay unwritten, with their check
+bytes unchanged. Its B is sent once the merge is done. A word written in
+part whose read was uncorrectable is poisoned and written with inverted
+check bits, and that write's B is SLVERR. A word the write covers in full
+is encoded clean. Uncorrectable words of these reads are counted and logged
+with kind 1. The ordering section gives the rules of merges meeting a
+read-modify-write.
+
+Scrubber
+~~~~~~~~
+
+ECC_CTRL, ECC_SCRUB0 and ECC_SCRUB1 are written and committed like other
+shadowed settings, but the scrubber is not part of this release, so no
+scrub reads are made.
 
 Resets
 ------

@@ -261,9 +261,24 @@ RTL must follow them:
   reads are never forwarded and wait for an unissued write of their line.
 - New check bytes wait behind older reads of the line. Cache entries are
   pinned as listed above.
-- Internal requests are inserted before AXI requests, in the order given for
-  the pipeline model. The command queue as built gives the AXI grant priority
-  over its internal insert port. This must be revisited with inline ECC.
+- The models insert internal requests before AXI requests. The command
+  queue gives the AXI grant priority over its internal insert port instead,
+  and this cannot starve the port. A read that needs a fill brings it in
+  the grant cycle on a reserved entry. Other fills, write-backs and
+  read-modify-write reads wait in an in-order queue of kmc_ecc, and while
+  that queue is more than half full, or fewer than four cache entries are
+  free to take, kmc_ecc holds ``rd_free`` and ``wr_free`` at zero. The grant
+  register is then empty from the second cycle on, and the internal port
+  inserts in every cycle that a reserved entry of its kind is free.
+- With ECC a write that writes part of a word never merges, and no write
+  merges into an entry whose read-modify-write is outstanding. Such a
+  write takes a new entry ordered behind the unissued one, and its own
+  read-modify-write read waits for that older entry to be picked. So no B
+  waits on another write's merge, and the outcomes are a subset of the
+  modelled ones.
+- New check bytes wait for every read issued before their write, not only
+  reads of the same line. This is stricter than the rule above and keeps
+  one sequence count in place of a compare per line.
 - B SLVERR follows the commit-order rule above, and DECERR takes precedence
   over SLVERR.
 

@@ -149,6 +149,53 @@ pairs it with ``phy_rd_valid`` beats. PHY data has priority on ``ret_*``;
 forwarded beats use the free cycles. MRR data leaves on ``mrr_*`` instead of
 ``ret_*``.
 
+Inline ECC
+----------
+
+kmc_ecc looks up the grant register in cycle G, beside the insert compare
+of kmc_cmdq, and answers in the same cycle:
+
+* ``ecc_index`` names the cache entry of the line, taken in G on a miss.
+  ``ecc_wait`` marks a read that must wait for a fill, and
+  ``ecc_fill_now`` asks kmc_cmdq to insert that fill beside the read on a
+  free reserved read entry (``ecc_fill_taken``). A fill not taken goes to
+  the internal queue.
+* A read waiting for a fill becomes ready in the cycle after the fill's
+  column pick. A read inserted in the cycle of that pick does not wait.
+* ``ecc_block`` is registered. While it is high ``rd_free`` and ``wr_free``
+  read zero.
+* ``pin_wr_*`` reports a new write entry in G + 1. A read entry is unpinned
+  by the lookup of its check bytes or by ``fwd_done``.
+* ``rmw_req_*`` is registered in G + 1 for a write with a partly written
+  word. kmc_ecc inserts a fill first if the check bytes are missing, then
+  the read-modify-write read with ``int_target`` naming the write slot.
+  At most four read-modify-writes are between that queue and their merge.
+* ``int_ready`` for a fill may use any reserved read entry, and for a
+  read-modify-write read any but the last. An internal write is inserted
+  not ready until ``int_done`` reports that kmc_ecc has written both halves
+  of its data into the slot through ``ib_*``.
+
+kmc_cmdq registers ``rd_issue_kind``, ``rd_issue_index``, the line and
+``rd_issue_target`` with the pick, so they are valid with ``rd_issue_valid``.
+Kind 0 is a plain read or MRR, 1 a port read with ECC, 2 a fill and 3 a
+read-modify-write read.
+
+In kmc_dp a read beat of kind 1 or 3 looks up its check bytes in the
+cycle after the PHY beat is registered, at the first beat of the line.
+The syndrome is registered one cycle later, the corrected beat is in the
+return register one cycle after that, and the return register is loaded
+four cycles after ``phy_rd_valid`` instead of two. Fill beats write the
+cache in the cycle after their PHY beat and never reach the return
+register. Read-modify-write beats go to the merge engine, which reads the
+slot half, keeps the bytes of the slot mask, writes the half back whole,
+and pulses ``rmw_done`` after the second half.
+
+A write issued with ECC queues its check-byte update. The update enters the
+cache when every read of kind 1 or 3 issued before the write has looked up
+its check bytes, at most one update a cycle. ``wr_done`` is sent when both
+the data and the update are out, one slot a cycle, so with ECC it comes at
+least one cycle after the second beat.
+
 Refresh
 -------
 

@@ -40,6 +40,7 @@ module kmc_channel #(
     input  wire [`KMC_SCHEDCFG_W-1:0]        sched_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`KMC_REFCFG_W-1:0]          ref_cfg,
+    input  wire                              ecc_enable,
 
     // MAINTENANCE COMMANDS
     input  wire                              maint_valid,
@@ -64,6 +65,11 @@ module kmc_channel #(
     output wire                              ev_rd,
     output wire                              ev_wr,
     output wire                              ev_ref,
+    output wire [2:0]                        ev_ecc_corr,
+    output wire [2:0]                        ev_ecc_uncorr,
+    output wire                              ev_ecc_poison,
+    output wire                              ecc_log_valid,
+    output wire [`KMC_ECC_LOG_W-1:0]         ecc_log,
 
     // PHY
     output wire [`KMC_SLOTS-1:0]             phy_cmd_valid,
@@ -184,9 +190,71 @@ module kmc_channel #(
     wire [`KMC_RANK_W-1:0]         ref_mrr_rank;
     wire                           ref_mrr_grant;
 
-    // Internal insert port, used by inline ECC
+    // INLINE ECC
+    // A build without ECC has no check-byte cache to read these
     /* verilator lint_off UNUSEDSIGNAL */
+    localparam CIDX_W = 5;
+    wire                           ecc_on = ecc_enable & (ECC_PRESENT != 0);
+    wire                           int_valid;
+    wire [`KMC_REQ_W-1:0]          int_req;
+    wire [1:0]                     int_kind;
+    wire                           int_wait;
+    wire [`KMC_WRQ_IDX_W-1:0]      int_target;
+    wire                           rmw_req_valid;
+    wire [`KMC_WRQ_IDX_W-1:0]      rmw_req_slot;
+    wire [CIDX_W-1:0]              rmw_req_index;
+    wire [`KMC_RANK_W-1:0]         rmw_req_rank;
+    wire [`KMC_BANK_W-1:0]         rmw_req_bank;
+    wire [`KMC_ROW_W-1:0]          rmw_req_row;
+    wire [`KMC_LCOL_W-1:0]         rmw_req_lcol;
+    wire                           rmw_done_valid;
+    wire [`KMC_WRQ_IDX_W-1:0]      rmw_done_slot;
+    wire                           rmw_done_poison;
+    wire [`KMC_WRQ_IDX_W-1:0]      rd_issue_target;
     wire                           int_ready;
+    wire [`KMC_WRQ_IDX_W-1:0]      int_slot;
+    wire                           int_done_valid;
+    wire [`KMC_WRQ_IDX_W-1:0]      int_done_slot;
+    wire                           ecc_block;
+    wire                           ecc_wait;
+    wire [CIDX_W-1:0]              ecc_index;
+    wire                           ecc_fill_now;
+    wire                           ecc_fill_taken;
+    wire                           fill_pick_valid;
+    wire [CIDX_W-1:0]              fill_pick_index;
+    wire                           pin_wr_valid;
+    wire [CIDX_W-1:0]              pin_wr_index;
+    wire                           unpin_fwd_valid;
+    wire [CIDX_W-1:0]              unpin_fwd_index;
+    wire [1:0]                     rd_issue_kind;
+    wire [CIDX_W-1:0]              rd_issue_index;
+    wire [`KMC_RANK_W-1:0]         rd_issue_rank;
+    wire [`KMC_BANK_W-1:0]         rd_issue_bank;
+    wire [`KMC_ROW_W-1:0]          rd_issue_row;
+    wire [`KMC_LCOL_W-1:0]         rd_issue_lcol;
+    wire                           wr_issue_ecc;
+    wire [CIDX_W-1:0]              wr_issue_index;
+    wire [2:0]                     wr_issue_sub;
+    wire                           ib_valid;
+    wire                           ib_half;
+    wire [`KMC_WRQ_IDX_W-1:0]      ib_slot;
+    wire [`KMC_DATA_W-1:0]         ib_data;
+    wire [`KMC_STRB_W-1:0]         ib_mask;
+    wire                           ib_ready;
+    wire                           look_valid;
+    wire [CIDX_W-1:0]              look_index;
+    wire [2:0]                     look_sub;
+    wire [63:0]                    look_check;
+    wire                           fill_valid;
+    wire [CIDX_W-1:0]              fill_index;
+    wire                           fill_half;
+    wire [`KMC_DATA_W-1:0]         fill_data;
+    wire                           upd_valid;
+    wire [CIDX_W-1:0]              upd_index;
+    wire [2:0]                     upd_sub;
+    wire [63:0]                    upd_check;
+    wire [7:0]                     upd_words;
+    wire                           upd_ready;
     /* verilator lint_on UNUSEDSIGNAL */
 
     kmc_cmdq #(
@@ -198,8 +266,8 @@ module kmc_channel #(
         .grant_valid     (grant_valid),
         .grant_port      (grant_port),
         .grant_req       (grant_req),
-        .int_valid       (1'b0),
-        .int_req         ({`KMC_REQ_W{1'b0}}),
+        .int_valid       (int_valid),
+        .int_req         (int_req),
         .int_ready       (int_ready),
         .rd_free         (rd_free),
         .wr_free         (wr_free),
@@ -258,7 +326,45 @@ module kmc_channel #(
         .fwd_ctag        (fwd_ctag),
         .fwd_done_valid  (fwd_done_valid),
         .fwd_done_slot   (fwd_done_slot),
-        .fwd_done_entry  (fwd_done_entry)
+        .fwd_done_entry  (fwd_done_entry),
+        .ecc_on          (ecc_on),
+        .ecc_block       (ecc_block),
+        .ecc_wait        (ecc_wait),
+        .ecc_index       (ecc_index),
+        .ecc_fill_now    (ecc_fill_now),
+        .ecc_fill_taken  (ecc_fill_taken),
+        .int_kind        (int_kind),
+        .int_wait        (int_wait),
+        .int_target      (int_target),
+        .rmw_req_valid   (rmw_req_valid),
+        .rmw_req_slot    (rmw_req_slot),
+        .rmw_req_index   (rmw_req_index),
+        .rmw_req_rank    (rmw_req_rank),
+        .rmw_req_bank    (rmw_req_bank),
+        .rmw_req_row     (rmw_req_row),
+        .rmw_req_lcol    (rmw_req_lcol),
+        .rmw_done_valid  (rmw_done_valid),
+        .rmw_done_slot   (rmw_done_slot),
+        .rmw_done_poison (rmw_done_poison),
+        .int_slot        (int_slot),
+        .int_done_valid  (int_done_valid),
+        .int_done_slot   (int_done_slot),
+        .fill_pick_valid (fill_pick_valid),
+        .fill_pick_index (fill_pick_index),
+        .pin_wr_valid    (pin_wr_valid),
+        .pin_wr_index    (pin_wr_index),
+        .unpin_fwd_valid (unpin_fwd_valid),
+        .unpin_fwd_index (unpin_fwd_index),
+        .rd_issue_kind   (rd_issue_kind),
+        .rd_issue_index  (rd_issue_index),
+        .rd_issue_rank   (rd_issue_rank),
+        .rd_issue_bank   (rd_issue_bank),
+        .rd_issue_row    (rd_issue_row),
+        .rd_issue_lcol   (rd_issue_lcol),
+        .rd_issue_target (rd_issue_target),
+        .wr_issue_ecc    (wr_issue_ecc),
+        .wr_issue_index  (wr_issue_index),
+        .wr_issue_sub    (wr_issue_sub)
     );
 
     kmc_sched u_sched (
@@ -395,7 +501,8 @@ module kmc_channel #(
     );
 
     kmc_dp #(
-        .NUM_PORTS(NUM_PORTS)
+        .NUM_PORTS  (NUM_PORTS),
+        .ECC_PRESENT(ECC_PRESENT)
     ) u_dp (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -435,8 +542,127 @@ module kmc_channel #(
         .phy_wr_data     (phy_wr_data),
         .phy_wr_mask     (phy_wr_mask),
         .phy_rd_valid    (phy_rd_valid),
-        .phy_rd_data     (phy_rd_data)
+        .phy_rd_data     (phy_rd_data),
+        .ecc_on          (ecc_on),
+        .rd_issue_kind   (rd_issue_kind),
+        .rd_issue_index  (rd_issue_index),
+        .rd_issue_rank   (rd_issue_rank),
+        .rd_issue_bank   (rd_issue_bank),
+        .rd_issue_row    (rd_issue_row),
+        .rd_issue_lcol   (rd_issue_lcol),
+        .rd_issue_target (rd_issue_target),
+        .wr_issue_ecc    (wr_issue_ecc),
+        .wr_issue_index  (wr_issue_index),
+        .wr_issue_sub    (wr_issue_sub),
+        .ib_valid        (ib_valid),
+        .ib_half         (ib_half),
+        .ib_slot         (ib_slot),
+        .ib_data         (ib_data),
+        .ib_mask         (ib_mask),
+        .ib_ready        (ib_ready),
+        .int_done_valid  (int_done_valid),
+        .int_done_slot   (int_done_slot),
+        .look_valid      (look_valid),
+        .look_index      (look_index),
+        .look_sub        (look_sub),
+        .look_check      (look_check),
+        .fill_valid      (fill_valid),
+        .fill_index      (fill_index),
+        .fill_half       (fill_half),
+        .fill_data       (fill_data),
+        .upd_valid       (upd_valid),
+        .upd_index       (upd_index),
+        .upd_sub         (upd_sub),
+        .upd_check       (upd_check),
+        .upd_words       (upd_words),
+        .upd_ready       (upd_ready),
+        .ev_ecc_corr     (ev_ecc_corr),
+        .ev_ecc_uncorr   (ev_ecc_uncorr),
+        .ev_ecc_poison   (ev_ecc_poison),
+        .rmw_done_valid  (rmw_done_valid),
+        .rmw_done_slot   (rmw_done_slot),
+        .rmw_done_poison (rmw_done_poison),
+        .ecc_log_valid   (ecc_log_valid),
+        .ecc_log         (ecc_log)
     );
+
+    // CHECK-BYTE CACHE
+    generate
+        if (ECC_PRESENT != 0) begin : g_ecc
+            kmc_ecc #(
+                .CIDX_W(CIDX_W)
+            ) u_ecc (
+                .clk            (clk),
+                .rst_n          (rst_n),
+                .ecc_on         (ecc_on),
+                .grant_valid    (grant_valid),
+                .grant_req      (grant_req),
+                .ecc_wait       (ecc_wait),
+                .ecc_index      (ecc_index),
+                .ecc_block      (ecc_block),
+                .ecc_fill_now   (ecc_fill_now),
+                .ecc_fill_taken (ecc_fill_taken),
+                .pin_wr_valid   (pin_wr_valid),
+                .pin_wr_index   (pin_wr_index),
+                .unpin_fwd_valid(unpin_fwd_valid),
+                .unpin_fwd_index(unpin_fwd_index),
+                .fill_pick_valid(fill_pick_valid),
+                .fill_pick_index(fill_pick_index),
+                .int_valid      (int_valid),
+                .int_req        (int_req),
+                .int_kind       (int_kind),
+                .int_wait       (int_wait),
+                .int_target     (int_target),
+                .int_ready      (int_ready),
+                .int_slot       (int_slot),
+                .rmw_req_valid  (rmw_req_valid),
+                .rmw_req_slot   (rmw_req_slot),
+                .rmw_req_index  (rmw_req_index),
+                .rmw_req_rank   (rmw_req_rank),
+                .rmw_req_bank   (rmw_req_bank),
+                .rmw_req_row    (rmw_req_row),
+                .rmw_req_lcol   (rmw_req_lcol),
+                .rmw_done_valid (rmw_done_valid),
+                .ib_valid       (ib_valid),
+                .ib_half        (ib_half),
+                .ib_slot        (ib_slot),
+                .ib_data        (ib_data),
+                .ib_mask        (ib_mask),
+                .ib_ready       (ib_ready),
+                .look_valid     (look_valid),
+                .look_index     (look_index),
+                .look_sub       (look_sub),
+                .look_check     (look_check),
+                .fill_valid     (fill_valid),
+                .fill_index     (fill_index),
+                .fill_half      (fill_half),
+                .fill_data      (fill_data),
+                .upd_valid      (upd_valid),
+                .upd_index      (upd_index),
+                .upd_sub        (upd_sub),
+                .upd_check      (upd_check),
+                .upd_words      (upd_words),
+                .upd_ready      (upd_ready)
+            );
+        end else begin : g_no_ecc
+            assign ecc_wait   = 1'b0;
+            assign ecc_index  = {CIDX_W{1'b0}};
+            assign ecc_block  = 1'b0;
+            assign ecc_fill_now = 1'b0;
+            assign int_valid  = 1'b0;
+            assign int_req    = {`KMC_REQ_W{1'b0}};
+            assign int_kind   = 2'd0;
+            assign int_wait   = 1'b0;
+            assign int_target = {`KMC_WRQ_IDX_W{1'b0}};
+            assign ib_valid   = 1'b0;
+            assign ib_half    = 1'b0;
+            assign ib_slot    = {`KMC_WRQ_IDX_W{1'b0}};
+            assign ib_data    = {`KMC_DATA_W{1'b0}};
+            assign ib_mask    = {`KMC_STRB_W{1'b0}};
+            assign look_check = 64'd0;
+            assign upd_ready  = 1'b1;
+        end
+    endgenerate
 
     kmc_ref u_ref (
         .clk           (clk),

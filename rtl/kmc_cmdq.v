@@ -3,7 +3,8 @@
 
 module kmc_cmdq #(
     parameter NUM_PORTS   = 4,
-    parameter ECC_PRESENT = 1
+    parameter ECC_PRESENT = 1,
+    parameter CIDX_W      = 5   // check-byte cache index
 ) (
     input wire clk,
     input wire rst_n,
@@ -80,7 +81,47 @@ module kmc_cmdq #(
     output wire [   `KMC_CTAG_W-1:0] fwd_ctag,
     input  wire                      fwd_done_valid,
     input  wire [`KMC_WRQ_IDX_W-1:0] fwd_done_slot,
-    input  wire [`KMC_RDQ_IDX_W-1:0] fwd_done_entry
+    input  wire [`KMC_RDQ_IDX_W-1:0] fwd_done_entry,
+
+    // INLINE ECC
+    input  wire                      ecc_on,
+    input  wire                      ecc_block,
+    input  wire                      ecc_wait,
+    input  wire [        CIDX_W-1:0] ecc_index,
+    input  wire                      ecc_fill_now,
+    output wire                      ecc_fill_taken,
+    input  wire [               1:0] int_kind,
+    input  wire                      int_wait,
+    input  wire [`KMC_WRQ_IDX_W-1:0] int_target,
+    output wire                      rmw_req_valid,
+    output wire [`KMC_WRQ_IDX_W-1:0] rmw_req_slot,
+    output wire [        CIDX_W-1:0] rmw_req_index,
+    output wire [   `KMC_RANK_W-1:0] rmw_req_rank,
+    output wire [   `KMC_BANK_W-1:0] rmw_req_bank,
+    output wire [    `KMC_ROW_W-1:0] rmw_req_row,
+    output wire [   `KMC_LCOL_W-1:0] rmw_req_lcol,
+    input  wire                      rmw_done_valid,
+    input  wire [`KMC_WRQ_IDX_W-1:0] rmw_done_slot,
+    input  wire                      rmw_done_poison,
+    output wire [`KMC_WRQ_IDX_W-1:0] int_slot,
+    input  wire                      int_done_valid,
+    input  wire [`KMC_WRQ_IDX_W-1:0] int_done_slot,
+    output wire                      fill_pick_valid,
+    output wire [        CIDX_W-1:0] fill_pick_index,
+    output wire                      pin_wr_valid,
+    output wire [        CIDX_W-1:0] pin_wr_index,
+    output wire                      unpin_fwd_valid,
+    output wire [        CIDX_W-1:0] unpin_fwd_index,
+    output wire [               1:0] rd_issue_kind,
+    output wire [        CIDX_W-1:0] rd_issue_index,
+    output wire [   `KMC_RANK_W-1:0] rd_issue_rank,
+    output wire [   `KMC_BANK_W-1:0] rd_issue_bank,
+    output wire [    `KMC_ROW_W-1:0] rd_issue_row,
+    output wire [   `KMC_LCOL_W-1:0] rd_issue_lcol,
+    output wire [`KMC_WRQ_IDX_W-1:0] rd_issue_target,
+    output wire                      wr_issue_ecc,
+    output wire [        CIDX_W-1:0] wr_issue_index,
+    output wire [               2:0] wr_issue_sub
 );
 
   localparam RDQ = `KMC_RDQ_DEPTH;
@@ -104,6 +145,12 @@ module kmc_cmdq #(
   localparam CAP_STEP_W = 4;  // age-cap counters tick every 16 cycles
   localparam CAP_OFFSET = 2;
   localparam PAIR_W = BANK_W - 1;
+
+  // Read kinds, also the encoding of rd_issue_kind
+  localparam [1:0] KIND_PLAIN = 2'd0;
+  localparam [1:0] KIND_DATA = 2'd1;  // port read decoded with ECC
+  localparam [1:0] KIND_FILL = 2'd2;  // check-byte line read
+  localparam [1:0] KIND_RMW = 2'd3;  // data read merged under its own write entry
 
   // ROW-HIT UPDATE BY ONE ROW PICK
   function row_hit_update;
@@ -149,6 +196,10 @@ module kmc_cmdq #(
   reg     [  RDQ*ROW_W-1:0] rd_row_reg;
   reg     [ RDQ*LCOL_W-1:0] rd_lcol_reg;
   reg     [ RDQ*CTAG_W-1:0] rd_ctag_reg;
+  reg     [      RDQ*2-1:0] rd_kind_reg;
+  reg     [        RDQ-1:0] rd_fill_wait_reg;  // waits for the pick of its check-byte fill
+  reg     [ RDQ*CIDX_W-1:0] rd_cidx_reg;
+  reg     [     RDQ*WI-1:0] rd_target_reg;
 
   // WRITE CAM
   reg     [        WRQ-1:0] wr_valid_reg;
@@ -170,6 +221,14 @@ module kmc_cmdq #(
   reg     [ WRQ*BANK_W-1:0] wr_bank_reg;
   reg     [  WRQ*ROW_W-1:0] wr_row_reg;
   reg     [ WRQ*LCOL_W-1:0] wr_lcol_reg;
+  reg     [        WRQ-1:0] wr_ecc_reg;  // new check bytes go to the cache at issue
+  reg     [        WRQ-1:0] wr_nodata_reg;  // internal write data not yet in its slot
+  reg     [ WRQ*CIDX_W-1:0] wr_cidx_reg;
+  reg     [        WRQ-1:0] wr_rmw_reg;  // read-modify-write data not merged yet
+  reg     [        WRQ-1:0] wr_bsend_reg;  // B of a read-modify-write write still to send
+  reg     [        WRQ-1:0] wr_bpoison_reg;
+  reg     [ WRQ*`KMC_PORT_W-1:0] wr_port_reg;
+  reg     [ WRQ*`KMC_TAG_W-1:0] wr_tag_reg;
 
   // MERGE AWAITING THE PICK CHECK OF G + 1
   reg                       pm_valid_reg;
@@ -183,6 +242,7 @@ module kmc_cmdq #(
   reg                       pm_urgent_reg;
   reg                       pm_hit_reg;
   reg     [        RDQ-1:0] pm_war_reg;
+  reg     [     CIDX_W-1:0] pm_cidx_reg;
 
   // OUTPUT REGISTERS
   reg                       wb_first_valid_reg;
@@ -210,6 +270,26 @@ module kmc_cmdq #(
   reg     [  CAP_CNT_W-1:0] wr_cap_threshold_reg;
   reg                       rd_cap_enable_reg;
   reg                       wr_cap_enable_reg;
+  reg                       pin_wr_valid_reg;
+  reg     [     CIDX_W-1:0] pin_wr_index_reg;
+  reg     [            1:0] iss_rd_kind_reg;
+  reg     [     CIDX_W-1:0] iss_rd_index_reg;
+  reg     [     RANK_W-1:0] iss_rd_rank_reg;
+  reg     [     BANK_W-1:0] iss_rd_bank_reg;
+  reg     [      ROW_W-1:0] iss_rd_row_reg;
+  reg     [     LCOL_W-1:0] iss_rd_lcol_reg;
+  reg                       iss_wr_ecc_reg;
+  reg     [     CIDX_W-1:0] iss_wr_index_reg;
+  reg     [            2:0] iss_wr_sub_reg;
+  reg     [         WI-1:0] iss_rd_target_reg;
+  reg                       rmw_req_valid_reg;
+  reg     [         WI-1:0] rmw_req_slot_reg;
+  reg     [     CIDX_W-1:0] rmw_req_index_reg;
+  reg     [     RANK_W-1:0] rmw_req_rank_reg;
+  reg     [     BANK_W-1:0] rmw_req_bank_reg;
+  reg     [      ROW_W-1:0] rmw_req_row_reg;
+  reg     [     LCOL_W-1:0] rmw_req_lcol_reg;
+  reg     [`KMC_RESP_W-1:0] wdone_resp_reg;
 
   integer                   i;
   integer                   j;
@@ -221,8 +301,11 @@ module kmc_cmdq #(
   wire                      rd_res_avail;
   wire                      wr_res_avail;
   wire                      int_is_write = int_req[`KMC_REQ_WRITE];
+  // The last reserved read entry is kept for check-byte fills
+  wire rd_res_shared;
   assign int_ready = rst_n & ~grant_valid &
-        (int_is_write ? (wr_res_avail & ~pm_valid_reg) : rd_res_avail);
+        (int_is_write ? (wr_res_avail & ~pm_valid_reg) :
+         (int_kind == KIND_FILL) ? rd_res_avail : rd_res_shared);
 
   wire int_fire = int_valid & int_ready;
   wire ins_valid = grant_valid | int_fire;
@@ -242,6 +325,8 @@ module kmc_cmdq #(
   wire [LCOL_W-1:0] ins_lcol = ins_req[`KMC_REQ_LCOL];
   wire [MASK_W-1:0] ins_mask = ins_req[`KMC_REQ_MASK];
   wire [CTAG_W-1:0] ins_ctag = {ins_port, ins_req[`KMC_REQ_TAG]};
+  wire [1:0] ins_kind = ins_internal ? int_kind : ecc_on ? KIND_DATA : KIND_PLAIN;
+  wire [CIDX_W-1:0] ins_cidx = ins_internal ? ins_req[`KMC_REQ_TAG] : ecc_index;
   wire [RB_W-1:0] ins_rb = {ins_rank, ins_bank};
 
   // PICK AND HANDSHAKE DECODE
@@ -258,6 +343,57 @@ module kmc_cmdq #(
         ({{(WRQ - 1) {1'b0}}, 1'b1} << merge_done_slot) : {WRQ{1'b0}};
   wire [WRQ-1:0] wr_data_done = wr_done_valid ?
         ({{(WRQ - 1) {1'b0}}, 1'b1} << wr_done_slot) : {WRQ{1'b0}};
+  wire [WRQ-1:0] wr_int_done = int_done_valid ?
+        ({{(WRQ - 1) {1'b0}}, 1'b1} << int_done_slot) : {WRQ{1'b0}};
+  wire [WRQ-1:0] wr_rmw_done = rmw_done_valid ?
+        ({{(WRQ - 1) {1'b0}}, 1'b1} << rmw_done_slot) : {WRQ{1'b0}};
+
+
+  // FILL PICK
+  // Reads that wait on a check-byte fill may go once the fill is picked,
+  // because the PHY returns data in command order.
+  wire fill_pick_now = pick_read & (rd_kind_reg[col_pick_index*2+:2] == KIND_FILL);
+  wire [CIDX_W-1:0] fill_pick_cidx = rd_cidx_reg[col_pick_index*CIDX_W+:CIDX_W];
+  wire ins_fill_wait = ecc_on & (ins_internal ? int_wait : ecc_wait) &
+        ~(fill_pick_now && fill_pick_cidx == ins_cidx);
+
+  // PARTIAL WORDS
+  // With ECC a write with a partly written word never merges. It takes its
+  // own entry and waits for a read-modify-write of the line, and no write
+  // merges into it until that is done.
+  reg [7:0] ins_word_any;
+  reg [7:0] ins_word_full;
+  always @(*) begin
+    for (i = 0; i < 8; i = i + 1) begin
+      ins_word_any[i]  = |ins_mask[i*8+:8];
+      ins_word_full[i] = &ins_mask[i*8+:8];
+    end
+  end
+  wire ins_rmw = ecc_on & ins_port_write & |(ins_word_any & ~ins_word_full);
+  wire ins_is_rmw = ins_internal & ins_read & (int_kind == KIND_RMW);
+
+  // B RESPONSES
+  // A plain write is done in G + 1. The B of a read-modify-write write goes
+  // once its merge is done, in a cycle without a plain one.
+  wire wdone_now = ins_port_write & ~ins_rmw;
+  reg [WI-1:0] bsend_slot;
+  always @(*) begin
+    bsend_slot = {WI{1'b0}};
+    for (j = WRQ - 1; j >= 0; j = j - 1) begin
+      if (wr_bsend_reg[j]) bsend_slot = j[WI-1:0];
+    end
+  end
+  wire bsend_fire = ~wdone_now & |wr_bsend_reg;
+
+  // A read-modify-write completes the words the write touched, and words
+  // it never wrote stay unwritten
+  reg [MASK_W-1:0] rmw_mask;
+  always @(*) begin
+    for (i = 0; i < 8; i = i + 1) begin
+      rmw_mask[i*8+:8] = {8{|wr_mask_reg[rmw_done_slot*MASK_W+i*8+:8]}};
+    end
+  end
+
 
   // HAZARD COMPARE
   reg [RDQ-1:0] rd_match;
@@ -292,6 +428,7 @@ module kmc_cmdq #(
   wire cand_held = |(wr_cand & wr_held);
   wire cand_internal = |(wr_cand & wr_internal_reg);
   wire cand_merge_full = |(wr_cand & wr_merge_full);
+  wire cand_rmw = |(wr_cand & wr_rmw_reg);
   reg [WI-1:0] cand_slot;
   always @(*) begin
     cand_slot = {WI{1'b0}};
@@ -325,12 +462,20 @@ module kmc_cmdq #(
   // READ DECISION
   // A merge-pending source is not forwarded because its merged bytes may
   // not be in the buffer yet. The read waits for the pick instead.
-  wire rd_do_fwd = ~pm_line_match & cand_any & cand_full & ~cand_merging;
+  wire rd_do_fwd = ~pm_line_match & cand_any & cand_full & ~cand_merging & ~(ins_internal & ecc_on);
   wire rd_do_wait = pm_line_match | (cand_any & ~rd_do_fwd);
   wire [WI-1:0] rd_wait_slot_new = pm_line_match ? pm_slot : cand_slot;
 
+  // A read-modify-write read waits only for the older write its own entry
+  // is ordered behind
+  wire [WI-1:0] rmw_waw_slot = wr_waw_slot_reg[int_target*WI+:WI];
+  wire rmw_waw = wr_waw_reg[int_target] & ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, rmw_waw_slot}));
+  wire rd_wait_all = ins_is_rmw ? rmw_waw : rd_do_wait;
+  wire [WI-1:0] rd_wait_slot_all = ins_is_rmw ? rmw_waw_slot : rd_wait_slot_new;
+
   // WRITE DECISION
-  wire wr_do_merge = ~ins_internal & cand_any & ~cand_held & ~cand_internal & ~cand_merge_full;
+  wire wr_do_merge = ~ins_internal & cand_any & ~cand_held & ~cand_internal & ~cand_merge_full &
+        ~ins_rmw & ~(ecc_on & cand_rmw);
   wire wr_do_waw = cand_any & ~wr_do_merge;
   wire [RDQ-1:0] war_new = rd_valid_reg & rd_match & ~rd_fwd_live & ~rd_picked;
 
@@ -368,7 +513,33 @@ module kmc_cmdq #(
     end
   endgenerate
 
+  assign rd_res_shared = rd_res_avail & (rd_res_index != RDQ[RI-1:0] - 1'b1);
   wire [RI-1:0] rd_alloc_index = ins_internal ? rd_res_index : rd_open_index;
+
+  // FILL BESIDE ITS READ
+  // A read that misses the check-byte cache brings its fill in the same
+  // cycle, on a reserved entry, so the ACT of an idle bank is not delayed.
+  // The fill still waits for an unissued write-back of its check-byte line.
+  wire [LCOL_W-1:0] fill_lcol = {3'b111, ins_lcol[LCOL_W-1:3]};
+  reg [WRQ-1:0] wr_match_fill;
+  always @(*) begin
+    for (j = 0; j < WRQ; j = j + 1) begin
+      wr_match_fill[j] = (wr_rank_reg[j*RANK_W+:RANK_W] == ins_rank) &&
+                (wr_bank_reg[j*BANK_W+:BANK_W] == ins_bank) &&
+                (wr_row_reg[j*ROW_W+:ROW_W] == ins_row) &&
+                (wr_lcol_reg[j*LCOL_W+:LCOL_W] == fill_lcol);
+    end
+  end
+  wire [WRQ-1:0] fill_cand = wr_valid_reg & wr_match_fill & ~wr_issued_reg & ~wr_picked & ~wr_superseded_reg;
+  reg [WI-1:0] fill_cand_slot;
+  always @(*) begin
+    fill_cand_slot = {WI{1'b0}};
+    for (j = 0; j < WRQ; j = j + 1) begin
+      if (fill_cand[j]) fill_cand_slot = fill_cand_slot | j[WI-1:0];
+    end
+  end
+  wire fill_companion = ins_read & ~ins_internal & ecc_on & ecc_fill_now & rd_res_avail;
+  wire [RDQ-1:0] rd_extra = fill_companion ? ({{(RDQ - 1) {1'b0}}, 1'b1} << rd_res_index) : {RDQ{1'b0}};
   wire [RDQ-1:0] rd_alloc = ins_read ? ({{(RDQ - 1) {1'b0}}, 1'b1} << rd_alloc_index) : {RDQ{1'b0}};
   wire wr_ins_alloc = ins_write & ~wr_do_merge;
   wire [WI-1:0] wr_alloc_index = race_lost ? pm_new_reg : ins_internal ? wr_res_index : wr_open_index;
@@ -410,6 +581,7 @@ module kmc_cmdq #(
   reg [RDQ-1:0] rd_fwd_next;
   reg [RDQ-1:0] rd_ready_next;
   reg [RDQ-1:0] rd_hit_next;
+  reg [RDQ-1:0] rd_fill_wait_next;
   always @(*) begin
     for (i = 0; i < RDQ; i = i + 1) begin
       rd_release[i] = rd_valid_reg[i] & (rd_picked[i] | rd_fwd_done[i]);
@@ -417,10 +589,19 @@ module kmc_cmdq #(
           ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, rd_wait_slot_reg[i*WI+:WI]}));
       if (rd_alloc[i]) begin
         rd_valid_next[i] = 1'b1;
-        rd_wait_next[i]  = rd_do_wait;
+        rd_wait_next[i]  = rd_wait_all;
         rd_fwd_next[i]   = rd_do_fwd;
         rd_hit_next[i]   = ins_hit;
+        rd_fill_wait_next[i] = ins_fill_wait;
+      end else if (rd_extra[i]) begin
+        rd_valid_next[i] = 1'b1;
+        rd_wait_next[i]  = |fill_cand;
+        rd_fwd_next[i]   = 1'b0;
+        rd_hit_next[i]   = ins_hit;
+        rd_fill_wait_next[i] = 1'b0;
       end else begin
+        rd_fill_wait_next[i] = rd_fill_wait_reg[i] &
+            ~(fill_pick_now && rd_cidx_reg[i*CIDX_W+:CIDX_W] == fill_pick_cidx);
         rd_valid_next[i] = rd_valid_reg[i] & ~rd_release[i];
         rd_wait_next[i] = rd_wait_kept[i];
         rd_fwd_next[i] = rd_fwd_live[i];
@@ -436,7 +617,7 @@ module kmc_cmdq #(
           row_cmd_row
         );
       end
-      rd_ready_next[i] = rd_valid_next[i] & ~rd_wait_next[i] & ~rd_fwd_next[i];
+      rd_ready_next[i] = rd_valid_next[i] & ~rd_wait_next[i] & ~rd_fwd_next[i] & ~rd_fill_wait_next[i];
     end
   end
 
@@ -455,6 +636,9 @@ module kmc_cmdq #(
   reg [        WRQ-1:0] wr_hit_next;
   reg [        WRQ-1:0] wr_war_any_next;
   reg [        WRQ-1:0] wr_war_kept;
+  reg [        WRQ-1:0] wr_nodata_next;
+  reg [        WRQ-1:0] wr_rmw_next;
+  reg [        WRQ-1:0] wr_bsend_next;
   reg [     HOLD_W-1:0] holds_tmp;
   reg [    MERGE_W-1:0] merges_tmp;
   always @(*) begin
@@ -467,7 +651,7 @@ module kmc_cmdq #(
                 {{(MERGE_W - 1) {1'b0}}, wr_merge_done[j]} -
                 {{(MERGE_W - 1) {1'b0}}, (race_lost && (pm_target_reg == j[WI-1:0]))};
       wr_written_next[j] = wr_written_reg[j] | wr_data_done[j];
-      wr_release[j] = wr_valid_reg[j] & wr_written_next[j] & ~|holds_tmp;
+      wr_release[j] = wr_valid_reg[j] & wr_written_next[j] & ~|holds_tmp & ~wr_bsend_reg[j];
       if (wr_alloc[j]) begin
         wr_valid_next[j] = 1'b1;
         wr_issued_next[j] = 1'b0;
@@ -476,7 +660,13 @@ module kmc_cmdq #(
         wr_hit_next[j] = race_lost ? pm_hit_now : ins_hit;
         wr_holds_next[j*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
         wr_merges_next[j*MERGE_W+:MERGE_W] = {MERGE_W{1'b0}};
+        wr_nodata_next[j] = ~race_lost & ins_internal & ecc_on;
+        wr_rmw_next[j] = ~race_lost & ins_rmw;
+        wr_bsend_next[j] = 1'b0;
       end else begin
+        wr_nodata_next[j] = wr_nodata_reg[j] & ~wr_int_done[j];
+        wr_rmw_next[j] = wr_rmw_reg[j] & ~wr_rmw_done[j];
+        wr_bsend_next[j] = (wr_bsend_reg[j] & ~(bsend_fire && bsend_slot == j[WI-1:0])) | wr_rmw_done[j];
         wr_valid_next[j] = wr_valid_reg[j] & ~wr_release[j];
         wr_issued_next[j] = wr_issued_reg[j] | wr_picked[j];
         wr_waw_next[j] = wr_waw_reg[j] &
@@ -501,7 +691,7 @@ module kmc_cmdq #(
           (|(wr_war_reg[j*RDQ+:RDQ] & ~rd_picked));
       wr_ready_next[j] = wr_valid_next[j] & ~wr_issued_next[j] & ~wr_waw_next[j] &
                 ~wr_war_any_next[j] & ~|wr_merges_next[j*MERGE_W+:MERGE_W] &
-                ~|wr_holds_next[j*HOLD_W+:HOLD_W];
+                ~|wr_holds_next[j*HOLD_W+:HOLD_W] & ~wr_nodata_next[j] & ~wr_rmw_next[j];
     end
   end
 
@@ -522,7 +712,8 @@ module kmc_cmdq #(
         {{RI{1'b0}}, rd_pick_free & rd_pick_open} + {{RI{1'b0}}, rd_fwd_free & rd_fwd_open};
   wire [WI:0] wr_free_next = wr_free_reg - {{WI{1'b0}}, ins_port_write} + {{WI{1'b0}}, pm_commit} +
         {{WI{1'b0}}, wr_done_free & wr_done_open} + {{WI{1'b0}}, wr_hold_free & wr_hold_open};
-  wire [RI:0] rd_count_next = rd_count_reg + {{RI{1'b0}}, ins_read} - {{RI{1'b0}}, rd_pick_free} -
+  wire [RI:0] rd_count_next = rd_count_reg + {{RI{1'b0}}, ins_read} + {{RI{1'b0}}, fill_companion} -
+        {{RI{1'b0}}, rd_pick_free} -
         {{RI{1'b0}}, rd_fwd_free};
   wire [WI:0] wr_count_next = wr_count_reg + {{WI{1'b0}}, |wr_alloc} - {{WI{1'b0}}, wr_done_free} -
         {{WI{1'b0}}, wr_hold_free};
@@ -552,22 +743,37 @@ module kmc_cmdq #(
       rd_ready_reg <= {RDQ{1'b0}};
       rd_fwd_reg   <= {RDQ{1'b0}};
       rd_wait_reg  <= {RDQ{1'b0}};
+      rd_fill_wait_reg <= {RDQ{1'b0}};
     end else begin
       rd_valid_reg <= rd_valid_next;
       rd_ready_reg <= rd_ready_next;
       rd_fwd_reg   <= rd_fwd_next;
       rd_wait_reg  <= rd_wait_next;
+      rd_fill_wait_reg <= rd_fill_wait_next;
     end
     rd_hit_reg <= rd_hit_next;
     for (i = 0; i < RDQ; i = i + 1) begin
       if (rd_alloc[i]) begin
-        rd_wait_slot_reg[i*WI+:WI]    <= rd_wait_slot_new;
+        rd_wait_slot_reg[i*WI+:WI]    <= rd_wait_slot_all;
+        rd_target_reg[i*WI+:WI]       <= int_target;
         rd_urgent_reg[i]              <= ins_req[`KMC_REQ_URGENT];
         rd_rank_reg[i*RANK_W+:RANK_W] <= ins_rank;
         rd_bank_reg[i*BANK_W+:BANK_W] <= ins_bank;
         rd_row_reg[i*ROW_W+:ROW_W]    <= ins_row;
         rd_lcol_reg[i*LCOL_W+:LCOL_W] <= ins_lcol;
         rd_ctag_reg[i*CTAG_W+:CTAG_W] <= ins_ctag;
+        rd_kind_reg[i*2+:2]           <= ins_kind;
+        rd_cidx_reg[i*CIDX_W+:CIDX_W] <= ins_cidx;
+      end else if (rd_extra[i]) begin
+        rd_wait_slot_reg[i*WI+:WI]    <= fill_cand_slot;
+        rd_urgent_reg[i]              <= ins_req[`KMC_REQ_URGENT];
+        rd_rank_reg[i*RANK_W+:RANK_W] <= ins_rank;
+        rd_bank_reg[i*BANK_W+:BANK_W] <= ins_bank;
+        rd_row_reg[i*ROW_W+:ROW_W]    <= ins_row;
+        rd_lcol_reg[i*LCOL_W+:LCOL_W] <= fill_lcol;
+        rd_ctag_reg[i*CTAG_W+:CTAG_W] <= {{(CTAG_W - CIDX_W) {1'b0}}, ecc_index};
+        rd_kind_reg[i*2+:2]           <= KIND_FILL;
+        rd_cidx_reg[i*CIDX_W+:CIDX_W] <= ecc_index;
       end
     end
   end
@@ -585,7 +791,13 @@ module kmc_cmdq #(
       wr_merges_reg     <= {(WRQ * MERGE_W) {1'b0}};
       wr_holds_reg      <= {(WRQ * HOLD_W) {1'b0}};
       wr_war_reg        <= {(WRQ * RDQ) {1'b0}};
+      wr_nodata_reg     <= {WRQ{1'b0}};
+      wr_rmw_reg        <= {WRQ{1'b0}};
+      wr_bsend_reg      <= {WRQ{1'b0}};
     end else begin
+      wr_nodata_reg <= wr_nodata_next;
+      wr_rmw_reg    <= wr_rmw_next;
+      wr_bsend_reg  <= wr_bsend_next;
       wr_valid_reg  <= wr_valid_next;
       wr_ready_reg  <= wr_ready_next;
       wr_issued_reg <= wr_issued_next;
@@ -615,6 +827,8 @@ module kmc_cmdq #(
         wr_bank_reg[j*BANK_W+:BANK_W] <= pm_bank_reg;
         wr_row_reg[j*ROW_W+:ROW_W]    <= pm_row_reg;
         wr_lcol_reg[j*LCOL_W+:LCOL_W] <= pm_lcol_reg;
+        wr_ecc_reg[j]                 <= ecc_on;
+        wr_cidx_reg[j*CIDX_W+:CIDX_W] <= pm_cidx_reg;
       end else if (wr_alloc[j]) begin
         wr_waw_slot_reg[j*WI+:WI]     <= cand_slot;
         wr_mask_reg[j*MASK_W+:MASK_W] <= ins_mask;
@@ -624,6 +838,14 @@ module kmc_cmdq #(
         wr_bank_reg[j*BANK_W+:BANK_W] <= ins_bank;
         wr_row_reg[j*ROW_W+:ROW_W]    <= ins_row;
         wr_lcol_reg[j*LCOL_W+:LCOL_W] <= ins_lcol;
+        wr_ecc_reg[j]                 <= ecc_on & ~ins_internal;
+        wr_cidx_reg[j*CIDX_W+:CIDX_W] <= ins_cidx;
+        wr_port_reg[j*`KMC_PORT_W+:`KMC_PORT_W] <= ins_port;
+        wr_tag_reg[j*`KMC_TAG_W+:`KMC_TAG_W] <= ins_req[`KMC_REQ_TAG];
+      end else if (wr_rmw_done[j]) begin
+        wr_mask_reg[j*MASK_W+:MASK_W] <= rmw_mask;
+        wr_full_reg[j]                <= &rmw_mask;
+        wr_bpoison_reg[j]             <= rmw_done_poison;
       end else if (pm_commit && (pm_target_reg == j[WI-1:0])) begin
         wr_mask_reg[j*MASK_W+:MASK_W] <= wr_mask_reg[j*MASK_W+:MASK_W] | pm_mask_reg;
         wr_full_reg[j]                <= &(wr_mask_reg[j*MASK_W+:MASK_W] | pm_mask_reg);
@@ -647,17 +869,25 @@ module kmc_cmdq #(
       rd_wait_wr_reg      <= 1'b0;
       wr_wait_rd_reg      <= 1'b0;
       bank_busy_reg       <= {NB{1'b0}};
+      pin_wr_valid_reg    <= 1'b0;
+      rmw_req_valid_reg   <= 1'b0;
+      iss_rd_kind_reg     <= KIND_PLAIN;
+      iss_wr_ecc_reg      <= 1'b0;
     end else begin
+      pin_wr_valid_reg <= ecc_on & ((wr_ins_alloc & ~ins_internal) | race_lost);
+      iss_rd_kind_reg <= pick_read ? rd_kind_reg[col_pick_index*2+:2] : KIND_PLAIN;
+      iss_wr_ecc_reg <= pick_write & wr_ecc_reg[col_pick_index[WI-1:0]];
       pm_valid_reg <= ins_write & wr_do_merge;
       wb_first_valid_reg <= ins_port_write;
       wb_second_valid_reg <= wb_first_valid_reg;
-      wdone_valid_reg <= ins_port_write;
+      wdone_valid_reg <= wdone_now | bsend_fire;
+      rmw_req_valid_reg <= ins_rmw;
       fwd_valid_reg <= ins_read & rd_do_fwd;
       rd_free_reg <= rd_free_next;
       wr_free_reg <= wr_free_next;
       rd_count_reg <= rd_count_next;
       wr_count_reg <= wr_count_next;
-      rd_wait_wr_reg <= (|rd_wait_kept) | (ins_read & rd_do_wait);
+      rd_wait_wr_reg <= (|rd_wait_kept) | (ins_read & rd_wait_all) | (fill_companion & |fill_cand);
       wr_wait_rd_reg      <= (|wr_war_kept) | (wr_ins_alloc & (|war_new)) | (race_lost & (|(pm_war_reg & ~rd_picked)));
       bank_busy_reg <= bank_busy_next;
     end
@@ -671,15 +901,32 @@ module kmc_cmdq #(
     pm_urgent_reg       <= ins_req[`KMC_REQ_URGENT];
     pm_hit_reg          <= ins_hit;
     pm_war_reg          <= war_new;
+    pm_cidx_reg         <= ecc_index;
     wb_first_slot_reg   <= wr_do_merge ? cand_slot : wr_open_index;
     wb_first_merge_reg  <= wr_do_merge;
     wb_second_slot_reg  <= wbuf_slot;
     wb_second_merge_reg <= wbuf_merge;
-    wdone_port_reg      <= ins_port;
-    wdone_tag_reg       <= ins_req[`KMC_REQ_TAG];
+    wdone_port_reg      <= wdone_now ? ins_port : wr_port_reg[bsend_slot*`KMC_PORT_W+:`KMC_PORT_W];
+    wdone_tag_reg       <= wdone_now ? ins_req[`KMC_REQ_TAG] : wr_tag_reg[bsend_slot*`KMC_TAG_W+:`KMC_TAG_W];
+    wdone_resp_reg      <= (~wdone_now & wr_bpoison_reg[bsend_slot]) ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY;
+    rmw_req_slot_reg    <= wr_open_index;
+    rmw_req_index_reg   <= ecc_index;
+    rmw_req_rank_reg    <= ins_rank;
+    rmw_req_bank_reg    <= ins_bank;
+    rmw_req_row_reg     <= ins_row;
+    rmw_req_lcol_reg    <= ins_lcol;
     fwd_slot_reg        <= cand_slot;
     fwd_entry_reg       <= rd_alloc_index;
     fwd_ctag_reg        <= ins_ctag;
+    pin_wr_index_reg    <= race_lost ? pm_cidx_reg : ecc_index;
+    iss_rd_index_reg    <= rd_cidx_reg[col_pick_index*CIDX_W+:CIDX_W];
+    iss_rd_rank_reg     <= rd_rank_reg[col_pick_index*RANK_W+:RANK_W];
+    iss_rd_bank_reg     <= rd_bank_reg[col_pick_index*BANK_W+:BANK_W];
+    iss_rd_row_reg      <= rd_row_reg[col_pick_index*ROW_W+:ROW_W];
+    iss_rd_lcol_reg     <= rd_lcol_reg[col_pick_index*LCOL_W+:LCOL_W];
+    iss_wr_index_reg    <= wr_cidx_reg[col_pick_index[WI-1:0]*CIDX_W+:CIDX_W];
+    iss_wr_sub_reg      <= wr_lcol_reg[col_pick_index[WI-1:0]*LCOL_W+:3];
+    iss_rd_target_reg   <= rd_target_reg[col_pick_index*WI+:WI];
   end
 
   // AGE MATRICES AND CAPS
@@ -710,6 +957,9 @@ module kmc_cmdq #(
       .rst_n        (rst_n),
       .alloc_valid  (ins_read),
       .alloc_index  (rd_alloc_index),
+      .alloc_capped (1'b0),
+      .extra_valid  (fill_companion),
+      .extra_index  (rd_res_index),
       .valid        (rd_valid_reg),
       .live_next    (rd_valid_next),
       .tick         (cap_tick),
@@ -728,6 +978,9 @@ module kmc_cmdq #(
       .rst_n        (rst_n),
       .alloc_valid  (|wr_alloc),
       .alloc_index  (wr_alloc_index),
+      .alloc_capped (ins_internal & ~race_lost & ecc_on),
+      .extra_valid  (1'b0),
+      .extra_index  ({WI{1'b0}}),
       .valid        (wr_valid_reg),
       .live_next    (wr_valid_next),
       .tick         (cap_tick),
@@ -738,12 +991,13 @@ module kmc_cmdq #(
   );
 
   // OUTPUTS
-  assign rd_free = rd_free_reg;
-  assign wr_free = wr_free_reg;
+  // A blocked check-byte cache stops the arbiter, never the counters
+  assign rd_free = ecc_block ? {(RI + 1) {1'b0}} : rd_free_reg;
+  assign wr_free = ecc_block ? {(WI + 1) {1'b0}} : wr_free_reg;
   assign wdone_valid = wdone_valid_reg;
   assign wdone_port = wdone_port_reg;
   assign wdone_tag = wdone_tag_reg;
-  assign wdone_resp = `KMC_RESP_OKAY;
+  assign wdone_resp = wdone_resp_reg;
 
   assign rdq_valid = rd_valid_reg;
   assign rdq_ready = rd_ready_reg;
@@ -777,5 +1031,32 @@ module kmc_cmdq #(
   assign fwd_slot = fwd_slot_reg;
   assign fwd_entry = fwd_entry_reg;
   assign fwd_ctag = fwd_ctag_reg;
+
+  // ECC SIDE INFORMATION
+  assign int_slot = wr_res_index;
+  assign ecc_fill_taken = fill_companion;
+  assign fill_pick_valid = fill_pick_now;
+  assign fill_pick_index = fill_pick_cidx;
+  assign pin_wr_valid = pin_wr_valid_reg;
+  assign pin_wr_index = pin_wr_index_reg;
+  assign unpin_fwd_valid = rd_fwd_free & (rd_kind_reg[fwd_done_entry*2+:2] == KIND_DATA);
+  assign unpin_fwd_index = rd_cidx_reg[fwd_done_entry*CIDX_W+:CIDX_W];
+  assign rd_issue_kind = iss_rd_kind_reg;
+  assign rd_issue_index = iss_rd_index_reg;
+  assign rd_issue_rank = iss_rd_rank_reg;
+  assign rd_issue_bank = iss_rd_bank_reg;
+  assign rd_issue_row = iss_rd_row_reg;
+  assign rd_issue_lcol = iss_rd_lcol_reg;
+  assign wr_issue_ecc = iss_wr_ecc_reg;
+  assign wr_issue_index = iss_wr_index_reg;
+  assign wr_issue_sub = iss_wr_sub_reg;
+  assign rd_issue_target = iss_rd_target_reg;
+  assign rmw_req_valid = rmw_req_valid_reg;
+  assign rmw_req_slot = rmw_req_slot_reg;
+  assign rmw_req_index = rmw_req_index_reg;
+  assign rmw_req_rank = rmw_req_rank_reg;
+  assign rmw_req_bank = rmw_req_bank_reg;
+  assign rmw_req_row = rmw_req_row_reg;
+  assign rmw_req_lcol = rmw_req_lcol_reg;
 
 endmodule

@@ -24,6 +24,7 @@ module kmc_csr #(
     // CONFIGURATION
     output wire [          `KMC_MAPCFG_W-1:0] map_cfg,
     output wire                               ecc_enable,
+    output wire [          `KMC_ECCCFG_W-1:0] ecc_cfg,
     output wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_cfg,
     output wire [        `KMC_SCHEDCFG_W-1:0] sched_cfg,
     output wire [          `KMC_REFCFG_W-1:0] ref_cfg,
@@ -50,7 +51,17 @@ module kmc_csr #(
     input wire [NUM_CHANNELS-1:0] ev_rd,
     input wire [NUM_CHANNELS-1:0] ev_wr,
     input wire [NUM_CHANNELS-1:0] ev_ref,
-    input wire [   NUM_PORTS-1:0] ev_decerr
+    input wire [   NUM_PORTS-1:0] ev_decerr,
+    input wire [              NUM_CHANNELS*3-1:0] ev_ecc_corr,
+    input wire [              NUM_CHANNELS*3-1:0] ev_ecc_uncorr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Poison and scrub events have no counter in this register map yet
+    input wire [                NUM_CHANNELS-1:0] ev_ecc_poison,
+    input wire [                NUM_CHANNELS-1:0] ev_scrub_corr,
+    input wire [                NUM_CHANNELS-1:0] ev_scrub_drop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [                NUM_CHANNELS-1:0] ecc_log_valid,
+    input wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log
 );
 
   localparam NP = NUM_PORTS;
@@ -91,6 +102,8 @@ module kmc_csr #(
   // WRITABLE BITS
   localparam [WORD_W-1:0] UC_ENTRY_MASK = 32'h3F3F_3F3F;
   localparam [WORD_W-1:0] ECC_CTRL_MASK = 32'hFFFF_FF01;
+  localparam [WORD_W-1:0] ECC_SCRUB_MASK = 32'h0003_FFFF;
+  localparam ECC_EVENT_W = 4;
   localparam [`KMC_MAPCFG_W-1:0] MAP_MASK = {
     {5{32'hFFFF_FFFF}}, 32'h0000_3F1F, 32'h3F3F_3F3F, 32'h3F3F_3F3F
   };
@@ -176,6 +189,12 @@ module kmc_csr #(
   reg [`KMC_REFCFG_W-1:0] ref_active_reg;
   reg [2*WORD_W-1:0] pwr_shadow_reg;
   reg [WORD_W-1:0] ecc_ctrl_shadow_reg;
+  reg [2*WORD_W-1:0] ecc_scrub_shadow_reg;
+  reg [2*WORD_W-1:0] ecc_scrub_active_reg;
+  reg [WORD_W-1:0] cnt_ecc_corr_reg;
+  reg [WORD_W-1:0] cnt_ecc_uncorr_reg;
+  reg [WORD_W-1:0] ecc_err_addr_reg;
+  reg [WORD_W-1:0] ecc_err_info_reg;
   reg [`KMC_TSET_W-1:0] tset0_reg;
   reg [`KMC_TSET_W-1:0] tset1_reg;
   reg [WORD_W-1:0] cnt_rd_reg;
@@ -189,8 +208,8 @@ module kmc_csr #(
   // kmc_ecc are connected, but COMMIT must still apply them.
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *) reg [2*WORD_W-1:0] pwr_active_reg;
-  (* maybe_unused *) reg [WORD_W-1:0] ecc_ctrl_active_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [WORD_W-1:0] ecc_ctrl_active_reg;
 
   // DECODE
   wire [2:0] map_index = addr_reg[4:2];
@@ -250,8 +269,8 @@ module kmc_csr #(
         CNT_RD:         read_value = cnt_rd_reg;
         CNT_WR:         read_value = cnt_wr_reg;
         CNT_REF:        read_value = cnt_ref_reg;
-        CNT_ECC_CORR:   read_value = {WORD_W{1'b0}};
-        CNT_ECC_UNCORR: read_value = {WORD_W{1'b0}};
+        CNT_ECC_CORR:   read_value = cnt_ecc_corr_reg;
+        CNT_ECC_UNCORR: read_value = cnt_ecc_uncorr_reg;
         CNT_DECERR:     read_value = cnt_decerr_reg;
         default:        reg_listed = 1'b0;
       endcase
@@ -326,10 +345,18 @@ module kmc_csr #(
           read_value = ecc_ctrl_shadow_reg;
         end
         `KMC_REG_ECC_ERR_ADDR: begin
+          read_value = ecc_err_addr_reg;
           reg_read_only = 1'b1;
         end
         `KMC_REG_ECC_ERR_INFO: begin
+          read_value = ecc_err_info_reg;
           reg_read_only = 1'b1;
+        end
+        `KMC_REG_ECC_SCRUB0: begin
+          read_value = ecc_scrub_shadow_reg[0+:WORD_W];
+        end
+        `KMC_REG_ECC_SCRUB1: begin
+          read_value = ecc_scrub_shadow_reg[WORD_W+:WORD_W];
         end
         default: begin
           reg_listed = 1'b0;
@@ -366,6 +393,8 @@ module kmc_csr #(
   wire write_pwr1 = write_ok & (addr_reg == `KMC_REG_PWR1);
   wire write_switch_ctrl = write_ok & (addr_reg == `KMC_REG_SWITCH_CTRL);
   wire write_ecc_ctrl = write_ok & (addr_reg == `KMC_REG_ECC_CTRL);
+  wire write_ecc_scrub0 = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB0);
+  wire write_ecc_scrub1 = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB1);
   wire write_map = write_ok & in_map_block;
   wire write_qos = write_ok & in_qos_block;
   wire write_tset = write_ok & in_tset_block;
@@ -417,8 +446,8 @@ module kmc_csr #(
 
   assign irq_set[IRQ_INIT_DONE] = init_done & ~init_done_seen_reg;
   assign irq_set[IRQ_TRAIN_TIMEOUT] = ev_train_timeout;
-  assign irq_set[IRQ_ECC_CORR] = 1'b0;
-  assign irq_set[IRQ_ECC_UNCORR] = 1'b0;
+  assign irq_set[IRQ_ECC_CORR] = |ev_ecc_corr;
+  assign irq_set[IRQ_ECC_UNCORR] = |ecc_log_valid;
   assign irq_set[IRQ_SWITCH_DONE] = 1'b0;
   assign irq_set[IRQ_SWITCH_ERROR] = switch_request;
 
@@ -509,7 +538,17 @@ module kmc_csr #(
       ref_active_reg      <= {`KMC_REFCFG_W{1'b0}};
       pwr_active_reg      <= {2 * WORD_W{1'b0}};
       ecc_ctrl_active_reg <= {WORD_W{1'b0}};
+      ecc_scrub_shadow_reg <= {2 * WORD_W{1'b0}};
+      ecc_scrub_active_reg <= {2 * WORD_W{1'b0}};
     end else begin
+      if (write_ecc_scrub0) begin
+        ecc_scrub_shadow_reg[0+:WORD_W] <=
+            merge_word(ecc_scrub_shadow_reg[0+:WORD_W], wdata_reg, byte_mask) & ECC_SCRUB_MASK;
+      end
+      if (write_ecc_scrub1) begin
+        ecc_scrub_shadow_reg[WORD_W+:WORD_W] <=
+            merge_word(ecc_scrub_shadow_reg[WORD_W+:WORD_W], wdata_reg, byte_mask) & ECC_SCRUB_MASK;
+      end
       if (write_sched0) begin
         sched_shadow_reg[0+:WORD_W] <=
             merge_word(sched_shadow_reg[0+:WORD_W], wdata_reg, byte_mask) & SCHED_MASK[0+:WORD_W];
@@ -544,6 +583,7 @@ module kmc_csr #(
         ref_active_reg      <= ref_shadow_reg;
         pwr_active_reg      <= pwr_shadow_reg;
         ecc_ctrl_active_reg <= ecc_ctrl_shadow_reg;
+        ecc_scrub_active_reg <= ecc_scrub_shadow_reg;
       end
     end
   end
@@ -599,7 +639,55 @@ module kmc_csr #(
     end
   end
 
+  // ECC COUNTERS AND ERROR LOG
+  // The log keeps the entry of the lowest channel when two log together
+  reg [ECC_EVENT_W-1:0] ecc_corr_events;
+  reg [ECC_EVENT_W-1:0] ecc_uncorr_events;
+  reg [ECC_EVENT_W-1:0] ecc_corr_events_reg;
+  reg [ECC_EVENT_W-1:0] ecc_uncorr_events_reg;
+  reg [`KMC_ECC_LOG_W-1:0] log_pick;
+  reg [1:0] log_channel;
+
+  always @(*) begin
+    ecc_corr_events = {ECC_EVENT_W{1'b0}};
+    ecc_uncorr_events = {ECC_EVENT_W{1'b0}};
+    log_pick = {`KMC_ECC_LOG_W{1'b0}};
+    log_channel = 2'd0;
+    for (i = NC - 1; i >= 0; i = i - 1) begin
+      ecc_corr_events = ecc_corr_events + {1'b0, ev_ecc_corr[i*3+:3]};
+      ecc_uncorr_events = ecc_uncorr_events + {1'b0, ev_ecc_uncorr[i*3+:3]};
+      if (ecc_log_valid[i]) begin
+        log_pick = ecc_log[i*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W];
+        log_channel = i[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corr_events_reg   <= {ECC_EVENT_W{1'b0}};
+      ecc_uncorr_events_reg <= {ECC_EVENT_W{1'b0}};
+      cnt_ecc_corr_reg      <= {WORD_W{1'b0}};
+      cnt_ecc_uncorr_reg    <= {WORD_W{1'b0}};
+      ecc_err_addr_reg      <= {WORD_W{1'b0}};
+      ecc_err_info_reg      <= {WORD_W{1'b0}};
+    end else begin
+      ecc_corr_events_reg   <= ecc_corr_events;
+      ecc_uncorr_events_reg <= ecc_uncorr_events;
+      cnt_ecc_corr_reg <= cnt_ecc_corr_reg + {{(WORD_W - ECC_EVENT_W) {1'b0}}, ecc_corr_events_reg};
+      cnt_ecc_uncorr_reg <= cnt_ecc_uncorr_reg + {{(WORD_W - ECC_EVENT_W) {1'b0}}, ecc_uncorr_events_reg};
+      if (|ecc_log_valid) begin
+        ecc_err_addr_reg <= {4'd0, log_pick[`KMC_ECC_LOG_RANK:0]};
+        ecc_err_info_reg <= {1'b1, 21'd0, log_pick[`KMC_ECC_LOG_KIND], 1'b0,
+                             log_pick[`KMC_ECC_LOG_WORD], 2'b00, log_channel};
+      end
+    end
+  end
+
   // OUTPUTS
+  assign ecc_cfg = {
+    ecc_scrub_active_reg[WORD_W+:WORD_W], ecc_scrub_active_reg[0+:WORD_W], ecc_ctrl_active_reg
+  };
   assign apb_pready     = pready_reg & rst_n;
   assign apb_pslverr    = pslverr_reg;
   assign apb_prdata     = prdata_reg;

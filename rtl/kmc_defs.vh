@@ -175,6 +175,33 @@
 `define KMC_REF_MR4_EN    12
 `define KMC_REF_POLL      63:32
 
+// Power configuration, PWR0 and PWR1
+`define KMC_PWRCFG_W      64
+`define KMC_PWR_PD_IDLE   15:0
+`define KMC_PWR_SR_IDLE   31:16
+`define KMC_PWR_PD_EN     32
+`define KMC_PWR_SR_EN     33
+`define KMC_PWR_SW_SR     34
+
+// ECC configuration, ECC_CTRL, ECC_SCRUB0 and ECC_SCRUB1
+`define KMC_ECCCFG_W      96
+`define KMC_ECC_SCRUB_EN  0
+`define KMC_ECC_SCRUB_INT 31:8
+`define KMC_ECC_ROW_FIRST 49:32
+`define KMC_ECC_ROW_LAST  81:64
+
+// ECC error log entry: DRAM coordinates of the line, word and source
+`define KMC_ECC_LOG_W     33
+`define KMC_ECC_LOG_LCOL  4:0
+`define KMC_ECC_LOG_ROW   22:5
+`define KMC_ECC_LOG_BANK  26:23
+`define KMC_ECC_LOG_RANK  27
+`define KMC_ECC_LOG_WORD  30:28
+`define KMC_ECC_LOG_KIND  32:31
+`define KMC_ECC_KIND_READ  2'd0
+`define KMC_ECC_KIND_RMW   2'd1
+`define KMC_ECC_KIND_SCRUB 2'd2
+
 // Microcode
 `define KMC_UC_DEPTH      64
 `define KMC_UC_ADDR_W     6
@@ -231,6 +258,8 @@
 `define KMC_REG_ECC_CTRL  12'h0A0
 `define KMC_REG_ECC_ERR_ADDR 12'h0A4
 `define KMC_REG_ECC_ERR_INFO 12'h0A8
+`define KMC_REG_ECC_SCRUB0 12'h0AC
+`define KMC_REG_ECC_SCRUB1 12'h0B0
 `define KMC_REG_CNT0      12'h0C0
 `define KMC_REG_TSET0     12'h100
 `define KMC_REG_TSET1     12'h140

@@ -3,6 +3,8 @@
 
 module kmc_dp #(
     parameter NUM_PORTS = 4,
+    parameter ECC_PRESENT = 1,
+    parameter CIDX_W = 5,
     parameter LAT_W = 8  // width of the WL field of a timing set
 ) (
     input wire clk,
@@ -53,7 +55,53 @@ module kmc_dp #(
     output wire [`KMC_DATA_W-1:0] phy_wr_data,
     output wire [`KMC_STRB_W-1:0] phy_wr_mask,
     input  wire                   phy_rd_valid,
-    input  wire [`KMC_DATA_W-1:0] phy_rd_data
+    input  wire [`KMC_DATA_W-1:0] phy_rd_data,
+
+    // INLINE ECC
+    // Read only by the ECC side, which a build without ECC leaves out
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                      ecc_on,
+    input  wire [               1:0] rd_issue_kind,
+    input  wire [        CIDX_W-1:0] rd_issue_index,
+    input  wire [   `KMC_RANK_W-1:0] rd_issue_rank,
+    input  wire [   `KMC_BANK_W-1:0] rd_issue_bank,
+    input  wire [    `KMC_ROW_W-1:0] rd_issue_row,
+    input  wire [   `KMC_LCOL_W-1:0] rd_issue_lcol,
+    input  wire [`KMC_WRQ_IDX_W-1:0] rd_issue_target,
+    input  wire                      wr_issue_ecc,
+    input  wire [        CIDX_W-1:0] wr_issue_index,
+    input  wire [               2:0] wr_issue_sub,
+    input  wire                      ib_valid,
+    input  wire                      ib_half,
+    input  wire [`KMC_WRQ_IDX_W-1:0] ib_slot,
+    input  wire [   `KMC_DATA_W-1:0] ib_data,
+    input  wire [   `KMC_STRB_W-1:0] ib_mask,
+    output wire                      ib_ready,
+    output wire                      int_done_valid,
+    output wire [`KMC_WRQ_IDX_W-1:0] int_done_slot,
+    output wire                      look_valid,
+    output wire [        CIDX_W-1:0] look_index,
+    output wire [               2:0] look_sub,
+    input  wire [              63:0] look_check,
+    output wire                      fill_valid,
+    output wire [        CIDX_W-1:0] fill_index,
+    output wire                      fill_half,
+    output wire [   `KMC_DATA_W-1:0] fill_data,
+    output wire                      upd_valid,
+    output wire [        CIDX_W-1:0] upd_index,
+    output wire [               2:0] upd_sub,
+    output wire [              63:0] upd_check,
+    output wire [               7:0] upd_words,
+    input  wire                      upd_ready,
+    output wire [               2:0] ev_ecc_corr,
+    output wire [               2:0] ev_ecc_uncorr,
+    output wire                      ev_ecc_poison,
+    output wire                      rmw_done_valid,
+    output wire [`KMC_WRQ_IDX_W-1:0] rmw_done_slot,
+    output wire                      rmw_done_poison,
+    output wire                      ecc_log_valid,
+    output wire [`KMC_ECC_LOG_W-1:0] ecc_log
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam BEAT_W = `KMC_DATA_W;
@@ -94,6 +142,26 @@ module kmc_dp #(
   wire [HALVES*BEAT_BYTES-1:0] wo_mask;
   wire [HALVES-1:0] merge_write;
   wire [SLOT_W-1:0] fwd_head_slot;
+  wire [HALVES-1:0] ib_write;
+  wire [HALVES-1:0] port_write;
+  wire [HALVES-1:0] rmw_read;
+  wire [HALVES-1:0] rmw_write;
+  wire [SLOT_W-1:0] rmw_slot;
+  wire [BEAT_W-1:0] rmw_data;
+  wire [BEAT_BYTES-1:0] rmw_mask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HALVES*BEAT_BYTES-1:0] slot_mask_of_rmw;
+  wire [HALVES*SLOT_W-1:0] port_slot;
+  wire [HALVES-1:0] port_merge;
+  wire [HALVES*BEAT_BYTES-1:0] port_strb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fwd_poison;
+  wire ret_fwd_second;
+  wire [FWDQ_W-1:0] ret_fwd_info;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HALVES*BEAT_BYTES-1:0] slot_mask_of_upd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W-1:0] upd_slot;
 
   // =====================================================================
   // WRITE-OUT SCHEDULE
@@ -190,8 +258,10 @@ module kmc_dp #(
   assign phy_wr_valid  = phy_wr_valid_reg;
   assign phy_wr_data   = phy_wr_data_reg;
   assign phy_wr_mask   = phy_wr_mask_reg;
-  assign wr_done_valid = wr_done_valid_reg;
-  assign wr_done_slot  = wr_done_slot_reg;
+  wire ecc_wr_done_valid;
+  wire [SLOT_W-1:0] ecc_wr_done_slot;
+  assign wr_done_valid = ecc_on ? ecc_wr_done_valid : wr_done_valid_reg;
+  assign wr_done_slot  = ecc_on ? ecc_wr_done_slot : wr_done_slot_reg;
 
   // =====================================================================
   // WRITE-IN AND MERGE
@@ -255,13 +325,22 @@ module kmc_dp #(
       assign merge_write[half] = write & beat_merge_reg;
 
       // Read port, write-out first
-      assign ram_rd_en[half] = wo_read[half] | merge_read[half] | fwd_read[half];
+      assign ram_rd_en[half] = wo_read[half] | merge_read[half] | rmw_read[half] | fwd_read[half];
       assign ram_rd_addr[half*SLOT_W+:SLOT_W] = wo_read[half] ?
-                wo_read_slot[half*SLOT_W+:SLOT_W] : merge_read[half] ? merge_slot : fwd_head_slot;
+                wo_read_slot[half*SLOT_W+:SLOT_W] : merge_read[half] ? merge_slot :
+                rmw_read[half] ? rmw_slot : fwd_head_slot;
 
-      assign ram_wr_en[half] = write;
-      assign ram_wr_addr[half*SLOT_W+:SLOT_W] = beat_slot_reg;
-      assign ram_wr_data[half*BEAT_W+:BEAT_W] = beat_merge_reg ? merged : beat_data_reg;
+      // Write-back beats of the ECC unit take the write port when beats of
+      // the ports leave it free
+      assign port_write[half] = write;
+      assign port_slot[half*SLOT_W+:SLOT_W] = beat_slot_reg;
+      assign port_merge[half] = beat_merge_reg;
+      assign port_strb[half*BEAT_BYTES+:BEAT_BYTES] = beat_strb_reg;
+      assign ib_write[half] = ib_valid & (ib_half == half) & ~write & ~rmw_write[half];
+      assign ram_wr_en[half] = write | rmw_write[half] | ib_write[half];
+      assign ram_wr_addr[half*SLOT_W+:SLOT_W] = write ? beat_slot_reg : rmw_write[half] ? rmw_slot : ib_slot;
+      assign ram_wr_data[half*BEAT_W+:BEAT_W] = write ? (beat_merge_reg ? merged : beat_data_reg) :
+                rmw_write[half] ? rmw_data : ib_data;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -286,10 +365,16 @@ module kmc_dp #(
         if (write) begin
           slot_mask_reg[beat_slot_reg] <= beat_merge_reg ?
                         (slot_mask_reg[beat_slot_reg] | beat_strb_reg) : beat_strb_reg;
+        end else if (rmw_write[half]) begin
+          slot_mask_reg[rmw_slot] <= rmw_mask;
+        end else if (ib_write[half]) begin
+          slot_mask_reg[ib_slot] <= ib_mask;
         end
       end
 
       assign wo_mask[half*BEAT_BYTES+:BEAT_BYTES] = slot_mask_reg[wo_out_slot_reg];
+      assign slot_mask_of_upd[half*BEAT_BYTES+:BEAT_BYTES] = slot_mask_reg[upd_slot];
+      assign slot_mask_of_rmw[half*BEAT_BYTES+:BEAT_BYTES] = slot_mask_reg[rmw_slot];
 
       kmc_ram_1r1w #(
           .DEPTH (SLOTS),
@@ -319,6 +404,23 @@ module kmc_dp #(
 
   assign merge_done_valid = merge_done_valid_reg;
   assign merge_done_slot  = merge_done_slot_reg;
+
+  // Internal write data is in its slot once the second half is written
+  reg int_done_valid_reg;
+  reg [SLOT_W-1:0] int_done_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      int_done_valid_reg <= 1'b0;
+    end else begin
+      int_done_valid_reg <= ib_write[HALVES-1];
+    end
+    int_done_slot_reg <= ib_slot;
+  end
+
+  assign ib_ready = ~port_write[ib_half] & ~rmw_write[ib_half];
+  assign int_done_valid = int_done_valid_reg;
+  assign int_done_slot = int_done_slot_reg;
 
   // =====================================================================
   // READ TAG FIFO
@@ -380,7 +482,173 @@ module kmc_dp #(
     phy_beat_data_reg   <= phy_rd_data;
   end
 
-  wire phy_takes_ret = phy_beat_valid_reg & ~phy_beat_mrr_reg;
+  // =====================================================================
+  // ECC DECODE
+  // =====================================================================
+
+  // With ECC on, PHY beats reach the return register through two more
+  // stages, and check-byte fills never do
+  wire dec_valid;
+  wire dec_second;
+  wire [CTAG_W-1:0] dec_ctag;
+  wire [BEAT_W-1:0] dec_data;
+  wire [`KMC_RESP_W-1:0] dec_resp;
+
+  generate
+    if (ECC_PRESENT != 0) begin : g_ecc
+      wire rmw_beat_valid;
+      wire [SLOT_W-1:0] rmw_beat_slot;
+      wire rmw_beat_half;
+      wire [BEAT_W-1:0] rmw_beat_data;
+      wire [3:0] rmw_beat_bad;
+      wire [7:0] upd_poison;
+
+      kmc_dp_ecc #(
+          .CIDX_W(CIDX_W)
+      ) u_ecc (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ecc_on        (ecc_on),
+          .rd_issue_valid(rd_issue_valid),
+          .rd_issue_mrr  (rd_issue_mrr),
+          .rd_issue_kind (rd_issue_kind),
+          .rd_issue_index(rd_issue_index),
+          .rd_issue_rank (rd_issue_rank),
+          .rd_issue_bank (rd_issue_bank),
+          .rd_issue_row  (rd_issue_row),
+          .rd_issue_lcol (rd_issue_lcol),
+          .rd_issue_target(rd_issue_target),
+          .tag_push      (tagq_push),
+          .tag_pop       (tagq_pop),
+          .rd_beat       (rd_beat),
+          .beat_valid    (phy_beat_valid_reg),
+          .beat_second   (phy_beat_second_reg),
+          .beat_mrr      (phy_beat_mrr_reg),
+          .beat_ctag     (phy_beat_ctag_reg),
+          .beat_data     (phy_beat_data_reg),
+          .dec_valid     (dec_valid),
+          .dec_second    (dec_second),
+          .dec_ctag      (dec_ctag),
+          .dec_data      (dec_data),
+          .dec_resp      (dec_resp),
+          .rmw_valid     (rmw_beat_valid),
+          .rmw_slot      (rmw_beat_slot),
+          .rmw_half      (rmw_beat_half),
+          .rmw_data      (rmw_beat_data),
+          .rmw_bad       (rmw_beat_bad),
+          .buf_wr_en     (ram_wr_en),
+          .buf_wr_addr   (ram_wr_addr),
+          .buf_wr_data   (ram_wr_data),
+          .wr_issue_valid(wr_issue_valid),
+          .wr_issue_slot (wr_issue_slot),
+          .wr_issue_ecc  (wr_issue_ecc),
+          .wr_issue_index(wr_issue_index),
+          .wr_issue_sub  (wr_issue_sub),
+          .wr_out_valid  (wr_done_valid_reg),
+          .wr_out_slot   (wr_done_slot_reg),
+          .wr_done_valid (ecc_wr_done_valid),
+          .wr_done_slot  (ecc_wr_done_slot),
+          .upd_slot      (upd_slot),
+          .upd_mask      (slot_mask_of_upd),
+          .upd_poison    (upd_poison),
+          .look_valid    (look_valid),
+          .look_index    (look_index),
+          .look_sub      (look_sub),
+          .look_check    (look_check),
+          .fill_valid    (fill_valid),
+          .fill_index    (fill_index),
+          .fill_half     (fill_half),
+          .fill_data     (fill_data),
+          .upd_valid     (upd_valid),
+          .upd_index     (upd_index),
+          .upd_sub       (upd_sub),
+          .upd_check     (upd_check),
+          .upd_words     (upd_words),
+          .upd_ready     (upd_ready),
+          .ev_corr       (ev_ecc_corr),
+          .ev_uncorr     (ev_ecc_uncorr),
+          .log_valid     (ecc_log_valid),
+          .log_entry     (ecc_log)
+      );
+
+      kmc_dp_rmw u_rmw (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .beat_valid     (rmw_beat_valid),
+          .beat_slot      (rmw_beat_slot),
+          .beat_half      (rmw_beat_half),
+          .beat_data      (rmw_beat_data),
+          .beat_bad       (rmw_beat_bad),
+          .read_busy      (wo_read | merge_read),
+          .write_busy     (port_write),
+          .ram_rd_data    (ram_rd_data),
+          .slot_mask      (slot_mask_of_rmw),
+          .rmw_read       (rmw_read),
+          .rmw_write      (rmw_write),
+          .rmw_slot       (rmw_slot),
+          .rmw_data       (rmw_data),
+          .rmw_mask       (rmw_mask),
+          .rmw_done_valid (rmw_done_valid),
+          .rmw_done_slot  (rmw_done_slot),
+          .rmw_done_poison(rmw_done_poison),
+          .port_write     (port_write),
+          .port_slot      (port_slot),
+          .port_merge     (port_merge),
+          .port_strb      (port_strb),
+          .ib_write       (ib_write),
+          .ib_slot        (ib_slot),
+          .upd_slot       (upd_slot),
+          .upd_poison     (upd_poison),
+          .fwd_slot       (ret_fwd_info[FWDQ_W-1-:SLOT_W]),
+          .fwd_half       (ret_fwd_second),
+          .fwd_poison     (fwd_poison)
+      );
+
+      assign ev_ecc_poison = rmw_done_valid & rmw_done_poison;
+    end else begin : g_no_ecc
+      assign dec_valid = 1'b0;
+      assign dec_second = 1'b0;
+      assign dec_ctag = {CTAG_W{1'b0}};
+      assign dec_data = {BEAT_W{1'b0}};
+      assign dec_resp = `KMC_RESP_OKAY;
+      assign ecc_wr_done_valid = 1'b0;
+      assign ecc_wr_done_slot = {SLOT_W{1'b0}};
+      assign upd_slot = {SLOT_W{1'b0}};
+      assign look_valid = 1'b0;
+      assign look_index = {CIDX_W{1'b0}};
+      assign look_sub = 3'd0;
+      assign fill_valid = 1'b0;
+      assign fill_index = {CIDX_W{1'b0}};
+      assign fill_half = 1'b0;
+      assign fill_data = {BEAT_W{1'b0}};
+      assign upd_valid = 1'b0;
+      assign upd_index = {CIDX_W{1'b0}};
+      assign upd_sub = 3'd0;
+      assign upd_check = 64'd0;
+      assign upd_words = 8'd0;
+      assign ev_ecc_corr = 3'd0;
+      assign ev_ecc_uncorr = 3'd0;
+      assign ecc_log_valid = 1'b0;
+      assign ecc_log = {`KMC_ECC_LOG_W{1'b0}};
+      assign rmw_read = {HALVES{1'b0}};
+      assign rmw_write = {HALVES{1'b0}};
+      assign rmw_slot = {SLOT_W{1'b0}};
+      assign rmw_data = {BEAT_W{1'b0}};
+      assign rmw_mask = {BEAT_BYTES{1'b0}};
+      assign rmw_done_valid = 1'b0;
+      assign rmw_done_slot = {SLOT_W{1'b0}};
+      assign rmw_done_poison = 1'b0;
+      assign ev_ecc_poison = 1'b0;
+      assign fwd_poison = 1'b0;
+    end
+  endgenerate
+
+  // Beat that takes the return register from the PHY side
+  wire phy_takes_ret = ecc_on ? dec_valid : phy_beat_valid_reg & ~phy_beat_mrr_reg;
+  wire ret_phy_second = ecc_on ? dec_second : phy_beat_second_reg;
+  wire [CTAG_W-1:0] ret_phy_ctag = ecc_on ? dec_ctag : phy_beat_ctag_reg;
+  wire [BEAT_W-1:0] ret_phy_data = ecc_on ? dec_data : phy_beat_data_reg;
+  wire [`KMC_RESP_W-1:0] ret_phy_resp = ecc_on ? dec_resp : `KMC_RESP_OKAY;
 
   // =====================================================================
   // FORWARDED READS
@@ -411,7 +679,7 @@ module kmc_dp #(
   // data takes the return register in each of the next cycles
   wire fwd_room = (~fwd_hold_valid_reg & ~fwd_flight_valid_reg) |
         (~phy_takes_ret & ~(fwd_hold_valid_reg & fwd_flight_valid_reg));
-  wire [HALVES-1:0] port_busy = wo_read | merge_read;
+  wire [HALVES-1:0] port_busy = wo_read | merge_read | rmw_read;
   wire fwd_issue = ~fwdq_empty & fwd_room & ~port_busy[fwd_head_second_reg];
   wire fwdq_pop = fwd_issue & fwd_head_second_reg;
 
@@ -459,6 +727,7 @@ module kmc_dp #(
   // forward is done in the cycle after its second beat was returned.
   reg ret_valid_reg;
   reg ret_beat_reg;
+  reg [`KMC_RESP_W-1:0] ret_resp_reg;
   reg [CTAG_W-1:0] ret_ctag_reg;
   reg [BEAT_W-1:0] ret_data_reg;
   reg ret_fwd_last_reg;
@@ -473,8 +742,8 @@ module kmc_dp #(
 
   wire ret_from_hold = ~phy_takes_ret & fwd_hold_valid_reg;
   wire ret_from_flight = ~phy_takes_ret & ~fwd_hold_valid_reg & fwd_flight_valid_reg;
-  wire ret_fwd_second = fwd_hold_valid_reg ? fwd_hold_second_reg : fwd_flight_second_reg;
-  wire [FWDQ_W-1:0] ret_fwd_info = fwd_hold_valid_reg ? fwd_hold_info_reg : fwd_flight_info_reg;
+  assign ret_fwd_second = fwd_hold_valid_reg ? fwd_hold_second_reg : fwd_flight_second_reg;
+  assign ret_fwd_info = fwd_hold_valid_reg ? fwd_hold_info_reg : fwd_flight_info_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -489,10 +758,12 @@ module kmc_dp #(
       mrr_valid_reg      <= phy_beat_valid_reg & phy_beat_mrr_reg & ~phy_beat_second_reg;
     end
     if (phy_takes_ret) begin
-      ret_beat_reg <= phy_beat_second_reg;
-      ret_ctag_reg <= phy_beat_ctag_reg;
-      ret_data_reg <= phy_beat_data_reg;
+      ret_beat_reg <= ret_phy_second;
+      ret_ctag_reg <= ret_phy_ctag;
+      ret_data_reg <= ret_phy_data;
+      ret_resp_reg <= ret_phy_resp;
     end else begin
+      ret_resp_reg <= fwd_poison ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY;
       ret_beat_reg <= ret_fwd_second;
       ret_ctag_reg <= ret_fwd_info[CTAG_W-1:0];
       ret_data_reg <= fwd_hold_valid_reg ? fwd_hold_data_reg : fwd_flight_data;
@@ -510,7 +781,7 @@ module kmc_dp #(
   assign ret_port = NUM_PORTS > 1 ? ret_ctag_reg[CTAG_W-1-:`KMC_PORT_W] : {`KMC_PORT_W{1'b0}};
   assign ret_tag = ret_ctag_reg[`KMC_TAG_W-1:0];
   assign ret_beat = ret_beat_reg;
-  assign ret_resp = `KMC_RESP_OKAY;
+  assign ret_resp = ret_resp_reg;
   assign ret_data = ret_data_reg;
   assign fwd_done_valid = fwd_done_valid_reg;
   assign fwd_done_slot = fwd_done_slot_reg;

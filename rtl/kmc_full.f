@@ -13,7 +13,12 @@ rtl/kmc_cmdq.v
 rtl/kmc_sched.v
 rtl/kmc_bank_timer.v
 rtl/kmc_bank.v
+rtl/kmc_ecc_enc.v
+rtl/kmc_ecc_dec.v
+rtl/kmc_dp_ecc.v
+rtl/kmc_dp_rmw.v
 rtl/kmc_dp.v
+rtl/kmc_ecc.v
 rtl/kmc_ref.v
 rtl/kmc_channel.v
 rtl/kmc_init.v

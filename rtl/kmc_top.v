@@ -101,6 +101,9 @@ module kmc_top #(
     // CONFIGURATION FROM CSR
     wire [`KMC_MAPCFG_W-1:0]        map_cfg;
     wire                            ecc_enable;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`KMC_ECCCFG_W-1:0]        ecc_cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [NP*`KMC_QOSCFG_W-1:0]     qos_cfg;
     wire [`KMC_SCHEDCFG_W-1:0]      sched_cfg;
     wire [`KMC_REFCFG_W-1:0]        ref_cfg;
@@ -184,6 +187,11 @@ module kmc_top #(
     wire [NC-1:0]                   ev_rd;
     wire [NC-1:0]                   ev_wr;
     wire [NC-1:0]                   ev_ref;
+    wire [NC*3-1:0]                 ev_ecc_corr;
+    wire [NC*3-1:0]                 ev_ecc_uncorr;
+    wire [NC-1:0]                   ev_ecc_poison;
+    wire [NC-1:0]                   ecc_log_valid;
+    wire [NC*`KMC_ECC_LOG_W-1:0]    ecc_log;
     wire [NC-1:0]                   train_req;
     wire [3:0]                      train_step;
     wire                            dram_reset_n;
@@ -350,6 +358,7 @@ module kmc_top #(
                 .timing_set1  (timing_set1),
                 .sched_cfg    (sched_cfg),
                 .ref_cfg      (ref_cfg_run),
+                .ecc_enable   (ecc_enable),
                 .maint_valid  (maint_valid[c]),
                 .maint_type   (maint_type),
                 .maint_rank   (maint_rank),
@@ -368,6 +377,11 @@ module kmc_top #(
                 .ev_rd        (ev_rd[c]),
                 .ev_wr        (ev_wr[c]),
                 .ev_ref       (ev_ref[c]),
+                .ev_ecc_corr  (ev_ecc_corr[c*3 +: 3]),
+                .ev_ecc_uncorr(ev_ecc_uncorr[c*3 +: 3]),
+                .ev_ecc_poison(ev_ecc_poison[c]),
+                .ecc_log_valid(ecc_log_valid[c]),
+                .ecc_log      (ecc_log[c*`KMC_ECC_LOG_W +: `KMC_ECC_LOG_W]),
                 .phy_cmd_valid(phy_cmd_valid[c*`KMC_SLOTS +: `KMC_SLOTS]),
                 .phy_cmd_type (phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W +: `KMC_SLOTS*`KMC_CMD_W]),
                 .phy_cmd_rank (phy_cmd_rank[c*`KMC_SLOTS*`KMC_RANK_W +: `KMC_SLOTS*`KMC_RANK_W]),
@@ -450,6 +464,7 @@ module kmc_top #(
         .irq             (irq),
         .map_cfg         (map_cfg),
         .ecc_enable      (ecc_enable),
+        .ecc_cfg         (ecc_cfg),
         .qos_cfg         (qos_cfg),
         .sched_cfg       (sched_cfg),
         .ref_cfg         (ref_cfg),
@@ -472,7 +487,14 @@ module kmc_top #(
         .ev_rd           (ev_rd),
         .ev_wr           (ev_wr),
         .ev_ref          (ev_ref),
-        .ev_decerr       (ev_decerr)
+        .ev_decerr       (ev_decerr),
+        .ev_ecc_corr     (ev_ecc_corr),
+        .ev_ecc_uncorr   (ev_ecc_uncorr),
+        .ev_ecc_poison   (ev_ecc_poison),
+        .ev_scrub_corr   ({NC{1'b0}}),
+        .ev_scrub_drop   ({NC{1'b0}}),
+        .ecc_log_valid   (ecc_log_valid),
+        .ecc_log         (ecc_log)
     );
 
 endmodule

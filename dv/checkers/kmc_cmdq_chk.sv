@@ -58,7 +58,11 @@ module kmc_cmdq_chk #(
     input logic [`KMC_RDQ_IDX_W:0] rd_free_reg,
     input logic [`KMC_WRQ_IDX_W:0] wr_free_reg,
     input logic [`KMC_RDQ_IDX_W:0] rd_count_reg,
-    input logic [`KMC_WRQ_IDX_W:0] wr_count_reg
+    input logic [`KMC_WRQ_IDX_W:0] wr_count_reg,
+    input logic ecc_on,
+    input logic fill_companion,
+    input logic [`KMC_RDQ_IDX_W-1:0] rd_res_index,
+    input logic [`KMC_RDQ_DEPTH*2-1:0] rd_kind_reg
 );
 
   localparam RDQ = `KMC_RDQ_DEPTH;
@@ -113,6 +117,8 @@ module kmc_cmdq_chk #(
   logic grant_credit;
   logic writes_spaced;
   logic internal_handshake;
+  logic companion_reserved;
+  logic last_entry_fills;
 
   always_comb begin
     int open_rd_free;
@@ -122,6 +128,11 @@ module kmc_cmdq_chk #(
             !((|wr_alloc) && !ins_internal && !race_lost && int'(wr_alloc_index) >= WR_OPEN) &&
             !(ins_valid && ins_internal && ((ins_read && int'(rd_alloc_index) < RD_OPEN) ||
                                              (ins_write && int'(wr_alloc_index) < WR_OPEN)));
+    // A fill beside its read takes a free reserved entry, and the last
+    // reserved read entry only ever holds check-byte fills
+    companion_reserved = !fill_companion ||
+        (int'(rd_res_index) >= RD_OPEN && !rd_valid_reg[rd_res_index] && ins_read && !ins_internal);
+    last_entry_fills = RESERVED == 0 || !ecc_on || !rd_valid_reg[RDQ-1] || rd_kind_reg[2*RDQ-1-:2] == 2'd2;
     open_rd_free = RD_OPEN - $countones(rd_valid_reg[RD_OPEN-1:0]);
     open_wr_free = WR_OPEN - $countones(wr_valid_reg[WR_OPEN-1:0]);
     counts_consistent = rd_count_reg == $countones(rd_valid_reg) &&
@@ -220,6 +231,10 @@ module kmc_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) writes_spaced);
   a_internal_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) internal_handshake);
+  a_companion_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) companion_reserved);
+  a_last_entry_fills :
+  assert property (@(posedge clk) disable iff (!rst_n) last_entry_fills);
   a_int_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !int_ready);
 
@@ -242,6 +257,8 @@ module kmc_cmdq_chk #(
       f_grant_credit : assert (grant_credit);
       f_writes_spaced : assert (writes_spaced);
       f_internal_handshake : assert (internal_handshake);
+      f_companion_reserved : assert (companion_reserved);
+      f_last_entry_fills : assert (last_entry_fills);
     end else begin
       f_int_ready_reset : assert (!int_ready);
     end

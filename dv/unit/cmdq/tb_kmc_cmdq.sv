@@ -75,6 +75,46 @@ module tb_kmc_cmdq #(
   logic [RI-1:0] fwd_entry, fwd_done_entry;
   logic [`KMC_CTAG_W-1:0] fwd_ctag;
 
+  // Inline ECC hooks, held idle here
+  logic ecc_on = 1'b0;
+  logic ecc_block = 1'b0;
+  logic ecc_wait = 1'b0;
+  logic [4:0] ecc_index = '0;
+  logic ecc_fill_now = 1'b0;
+  logic ecc_fill_taken;
+  logic [1:0] int_kind = '0;
+  logic int_wait = 1'b0;
+  logic [WI-1:0] int_target = '0;
+  logic rmw_req_valid;
+  logic [WI-1:0] rmw_req_slot;
+  logic [4:0] rmw_req_index;
+  logic [`KMC_RANK_W-1:0] rmw_req_rank;
+  logic [`KMC_BANK_W-1:0] rmw_req_bank;
+  logic [ROW_W-1:0] rmw_req_row;
+  logic [`KMC_LCOL_W-1:0] rmw_req_lcol;
+  logic rmw_done_valid = 1'b0;
+  logic [WI-1:0] rmw_done_slot = '0;
+  logic rmw_done_poison = 1'b0;
+  logic [WI-1:0] rd_issue_target;
+  logic [WI-1:0] int_slot;
+  logic int_done_valid = 1'b0;
+  logic [WI-1:0] int_done_slot = '0;
+  logic fill_pick_valid;
+  logic [4:0] fill_pick_index;
+  logic pin_wr_valid;
+  logic [4:0] pin_wr_index;
+  logic unpin_fwd_valid;
+  logic [4:0] unpin_fwd_index;
+  logic [1:0] rd_issue_kind;
+  logic [4:0] rd_issue_index;
+  logic [`KMC_RANK_W-1:0] rd_issue_rank;
+  logic [`KMC_BANK_W-1:0] rd_issue_bank;
+  logic [ROW_W-1:0] rd_issue_row;
+  logic [`KMC_LCOL_W-1:0] rd_issue_lcol;
+  logic wr_issue_ecc;
+  logic [4:0] wr_issue_index;
+  logic [2:0] wr_issue_sub;
+
   kmc_cmdq #(
       .NUM_PORTS  (4),
       .ECC_PRESENT(ECC_PRESENT)

@@ -1,6 +1,6 @@
 UNIT_TESTS += unit_dp
 
-DP_SOURCES := rtl/kmc_dp.v rtl/kmc_ram_1r1w.v dv/checkers/kmc_dp_chk.sv dv/unit/dp/tb_kmc_dp.sv
+DP_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v dv/checkers/kmc_dp_chk.sv dv/unit/dp/tb_kmc_dp.sv
 
 unit_dp:
 	@mkdir -p $(BUILD)/dp

@@ -10,3 +10,16 @@ unit_ecc_code: dv/model/kmc_secded.c dv/model/kmc_secded.h
 	  -o tb_kmc_ecc_code $(ECC_CODE_SOURCES) $(CURDIR)/dv/model/kmc_secded.c \
 	  > $(BUILD)/ecc_code/build.log 2>&1
 	$(call run_test,unit_ecc_code,$(BUILD)/ecc_code/tb_kmc_ecc_code +verilator+rand+reset+2 +verilator+seed+31 +seed=31)
+
+UNIT_TESTS += unit_ecc_cache
+.PHONY: unit_ecc_cache
+
+ECC_CACHE_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_ecc.v dv/checkers/kmc_ecc_chk.sv dv/unit/ecc/tb_kmc_ecc_cache.sv
+
+unit_ecc_cache: dv/model/kmc_secded.c dv/model/kmc_secded.h
+	@mkdir -p $(BUILD)/ecc_cache
+	@rm -f $(BUILD)/ecc_cache/tb_kmc_ecc_cache
+	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_ecc_cache -Mdir $(BUILD)/ecc_cache \
+	  -o tb_kmc_ecc_cache $(ECC_CACHE_SOURCES) $(CURDIR)/dv/model/kmc_secded.c \
+	  > $(BUILD)/ecc_cache/build.log 2>&1
+	$(call run_test,unit_ecc_cache,$(BUILD)/ecc_cache/tb_kmc_ecc_cache +verilator+rand+reset+2 +verilator+seed+32 +seed=32)

@@ -1,0 +1,133 @@
+`include "kmc_defs.vh"
+
+// Check-byte cache invariants
+module kmc_ecc_chk #(
+    parameter CIDX_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc,
+    input logic [CIDX_W-1:0] victim_reg,
+    input logic [(1<<CIDX_W)-1:0] tag_valid_reg,
+    input logic [(1<<CIDX_W)*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+2)-1:0] tag_reg,
+    input logic [(1<<CIDX_W)*64-1:0] valid_reg,
+    input logic [(1<<CIDX_W)*64-1:0] dirty_reg,
+    input logic [(1<<CIDX_W)*7-1:0] pin_reg,
+    input logic [(1<<CIDX_W)-1:0] fill_queued_reg,
+    input logic [(1<<CIDX_W)-1:0] fill_flight_reg,
+    input logic [(1<<CIDX_W)*7-1:0] pin_next,
+    input logic fill_valid,
+    input logic [CIDX_W-1:0] fill_index,
+    input logic fill_half,
+    input logic [31:0] wr_lanes,
+    input logic fill_pick_valid,
+    input logic [CIDX_W-1:0] fill_pick_index,
+    input logic look_valid,
+    input logic [CIDX_W-1:0] look_index,
+    input logic [2:0] look_sub,
+    input logic [2:0] clean_state_reg
+);
+
+  localparam ENTRIES = 1 << CIDX_W;
+  localparam TAG_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + 2;
+  localparam PIN_W = 7;
+
+  // PROPERTIES
+  logic unique_tags;
+  logic dirty_valid;
+  logic pin_sane;
+  always_comb begin
+    unique_tags = 1'b1;
+    dirty_valid = 1'b1;
+    pin_sane = 1'b1;
+    for (int a = 0; a < ENTRIES; a++) begin
+      if ((dirty_reg[a*64+:64] & ~valid_reg[a*64+:64]) != '0) dirty_valid = 1'b0;
+      // A pin that wraps below zero shows as a count above every possible user
+      if (pin_next[a*PIN_W+:PIN_W] > 7'd96) pin_sane = 1'b0;
+      for (int b = a + 1; b < ENTRIES; b++) begin
+        if (tag_valid_reg[a] && tag_valid_reg[b] && tag_reg[a*TAG_W+:TAG_W] == tag_reg[b*TAG_W+:TAG_W])
+          unique_tags = 1'b0;
+      end
+    end
+  end
+
+  wire victim_free = !alloc || !tag_valid_reg[victim_reg] ||
+        (pin_reg[victim_reg*PIN_W+:PIN_W] == '0 && !fill_queued_reg[victim_reg] &&
+         !fill_flight_reg[victim_reg] && dirty_reg[victim_reg*64+:64] == '0);
+  wire fill_only_invalid = !fill_valid ||
+        ((wr_lanes & valid_reg[fill_index*64+fill_half*32+:32]) == '0);
+  wire fill_expected = !fill_valid || fill_flight_reg[fill_index];
+  wire fill_pick_expected = !fill_pick_valid || fill_queued_reg[fill_pick_index];
+  wire look_pinned = !look_valid || pin_reg[look_index*PIN_W+:PIN_W] != '0;
+  wire look_filled = !look_valid || (&valid_reg[look_index*64+look_sub*8+:8]) || fill_flight_reg[look_index];
+
+  a_unique_tags : assert property (@(posedge clk) disable iff (!rst_n) unique_tags);
+  a_dirty_valid : assert property (@(posedge clk) disable iff (!rst_n) dirty_valid);
+  a_pin_sane : assert property (@(posedge clk) disable iff (!rst_n) pin_sane);
+  a_victim_free : assert property (@(posedge clk) disable iff (!rst_n) victim_free);
+  a_fill_only_invalid : assert property (@(posedge clk) disable iff (!rst_n) fill_only_invalid);
+  a_fill_expected : assert property (@(posedge clk) disable iff (!rst_n) fill_expected);
+  a_fill_pick_expected : assert property (@(posedge clk) disable iff (!rst_n) fill_pick_expected);
+  a_look_pinned : assert property (@(posedge clk) disable iff (!rst_n) look_pinned);
+  a_look_filled : assert property (@(posedge clk) disable iff (!rst_n) (look_filled));
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_unique_tags : assert (unique_tags);
+      f_dirty_valid : assert (dirty_valid);
+      f_pin_sane : assert (pin_sane);
+      f_victim_free : assert (victim_free);
+      f_fill_only_invalid : assert (fill_only_invalid);
+      f_fill_expected : assert (fill_expected);
+      f_fill_pick_expected : assert (fill_pick_expected);
+      f_look_pinned : assert (look_pinned);
+      f_look_filled : assert (look_filled);
+    end
+  end
+
+endmodule
+
+// Deferred check-byte updates of the datapath
+module kmc_dp_ecc_chk #(
+    parameter CIDX_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic look_valid,
+    input logic upd_valid,
+    input logic upd_ready,
+    input logic [5:0] updq_wr_ptr_reg,
+    input logic [5:0] updq_rd_ptr_reg,
+    input logic [7:0] updq_after_reg[0:31],
+    input logic [7:0] look_seq_reg,
+    input logic [7:0] rd_seq_reg
+);
+
+  // A lookup may meet at most one update of a write issued before its read,
+  // the head, which enters the cache in the same cycle. A second one would
+  // be late, because the PHY returned the reads closer than they issued.
+  wire [5:0] pending = updq_wr_ptr_reg - updq_rd_ptr_reg;
+  wire [7:0] second_lag = look_seq_reg - updq_after_reg[updq_rd_ptr_reg[4:0]+5'd1];
+  wire head_late = look_valid && upd_valid && !upd_ready;
+  wire second_late = look_valid && pending >= 6'd2 && !second_lag[7];
+  wire reads_sane = (rd_seq_reg - look_seq_reg) <= 8'd64;
+  wire updq_sane = pending <= 6'd32;
+
+  a_head_in_time : assert property (@(posedge clk) disable iff (!rst_n) !head_late);
+  a_second_in_time : assert property (@(posedge clk) disable iff (!rst_n) !second_late);
+  a_reads_sane : assert property (@(posedge clk) disable iff (!rst_n) reads_sane);
+  a_updq_sane : assert property (@(posedge clk) disable iff (!rst_n) updq_sane);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_head_in_time : assert (!head_late);
+      f_second_in_time : assert (!second_late);
+      f_reads_sane : assert (reads_sane);
+      f_updq_sane : assert (updq_sane);
+    end
+  end
+
+endmodule
+
+bind kmc_ecc kmc_ecc_chk #(.CIDX_W(CIDX_W)) u_kmc_ecc_chk (.*);
+bind kmc_dp_ecc kmc_dp_ecc_chk #(.CIDX_W(CIDX_W)) u_kmc_dp_ecc_chk (.*);

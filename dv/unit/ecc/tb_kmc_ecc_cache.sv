@@ -1,0 +1,327 @@
+`include "kmc_defs.vh"
+
+module tb_kmc_ecc_cache;
+
+  localparam CIDX_W = 5;
+  localparam WI = `KMC_WRQ_IDX_W;
+
+  import "DPI-C" function byte unsigned kmc_secded_encode(input longint unsigned data);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic ecc_on = 1'b1;
+  logic grant_valid = 1'b0;
+  logic [`KMC_REQ_W-1:0] grant_req = '0;
+  logic ecc_wait;
+  logic [CIDX_W-1:0] ecc_index;
+  logic ecc_block;
+  logic ecc_fill_now;
+  logic ecc_fill_taken = 1'b0;
+  logic pin_wr_valid = 1'b0;
+  logic [CIDX_W-1:0] pin_wr_index = '0;
+  logic unpin_fwd_valid = 1'b0;
+  logic [CIDX_W-1:0] unpin_fwd_index = '0;
+  logic fill_pick_valid = 1'b0;
+  logic [CIDX_W-1:0] fill_pick_index = '0;
+  logic int_valid;
+  logic [`KMC_REQ_W-1:0] int_req;
+  logic [1:0] int_kind;
+  logic int_wait;
+  logic [WI-1:0] int_target;
+  logic int_ready = 1'b0;
+  logic [WI-1:0] int_slot = WI'(31);
+  logic rmw_req_valid = 1'b0;
+  logic [WI-1:0] rmw_req_slot = '0;
+  logic [CIDX_W-1:0] rmw_req_index = '0;
+  logic [`KMC_RANK_W-1:0] rmw_req_rank = '0;
+  logic [`KMC_BANK_W-1:0] rmw_req_bank = '0;
+  logic [`KMC_ROW_W-1:0] rmw_req_row = '0;
+  logic [`KMC_LCOL_W-1:0] rmw_req_lcol = '0;
+  logic rmw_done_valid = 1'b0;
+  logic ib_valid;
+  logic ib_half;
+  logic [WI-1:0] ib_slot;
+  logic [`KMC_DATA_W-1:0] ib_data;
+  logic [`KMC_STRB_W-1:0] ib_mask;
+  logic ib_ready = 1'b1;
+  logic look_valid = 1'b0;
+  logic [CIDX_W-1:0] look_index = '0;
+  logic [2:0] look_sub = '0;
+  logic [63:0] look_check;
+  logic fill_valid = 1'b0;
+  logic [CIDX_W-1:0] fill_index = '0;
+  logic fill_half = 1'b0;
+  logic [`KMC_DATA_W-1:0] fill_data = '0;
+  logic upd_valid = 1'b0;
+  logic [CIDX_W-1:0] upd_index = '0;
+  logic [2:0] upd_sub = '0;
+  logic [63:0] upd_check = '0;
+  logic [7:0] upd_words = '0;
+  logic upd_ready;
+
+  kmc_ecc #(
+      .CIDX_W(CIDX_W)
+  ) dut (
+      .*
+  );
+
+  int errors = 0;
+  int checks = 0;
+  int write_backs = 0;
+
+  `define CHECK(cond, what) \
+    begin \
+      checks++; \
+      if (!(cond)) begin \
+        errors++; \
+        $display("ERROR %0t: %s", $time, what); \
+      end \
+    end
+
+  // REFERENCE OF EVERY CHECK-BYTE LINE
+  // The DRAM image of a line, and the bytes the cache must hold newer than it
+  typedef struct {
+    logic [511:0] dram;
+    logic [511:0] cached;
+    logic [63:0] dirty;
+  } ref_line_t;
+  ref_line_t lines[longint];
+
+  function automatic longint key(int rank, int bank, int row, int ecol);
+    return (longint'(rank) << 40) | (longint'(bank) << 32) | (longint'(row) << 8) | ecol;
+  endfunction
+
+  function automatic logic [`KMC_REQ_W-1:0] make_req(bit write, int rank, int bank, int row, int lcol);
+    logic [`KMC_REQ_W-1:0] req = '0;
+    req[`KMC_REQ_WRITE] = write;
+    req[`KMC_REQ_RANK] = rank[0];
+    req[`KMC_REQ_BANK] = bank[3:0];
+    req[`KMC_REQ_ROW] = row[`KMC_ROW_W-1:0];
+    req[`KMC_REQ_LCOL] = lcol[4:0];
+    req[`KMC_REQ_MASK] = write ? '1 : '0;
+    return req;
+  endfunction
+
+  function automatic void touch(longint k);
+    if (!lines.exists(k)) begin
+      lines[k].dram = {16{$urandom()}};
+      lines[k].cached = lines[k].dram;
+      lines[k].dirty = '0;
+    end
+  endfunction
+
+  // Grant one request and return the cache entry and the wait it got
+  task automatic grant(input bit write, input int rank, input int bank, input int row, input int lcol,
+                       input bit take_fill, output int index, output bit waits, output bit fill_now);
+    @(negedge clk);
+    grant_valid = 1'b1;
+    grant_req = make_req(write, rank, bank, row, lcol);
+    ecc_fill_taken = 1'b0;
+    #1;
+    index = int'(ecc_index);
+    waits = ecc_wait;
+    fill_now = ecc_fill_now;
+    ecc_fill_taken = take_fill & ecc_fill_now;
+    @(posedge clk);
+    #1;
+    grant_valid = 1'b0;
+    ecc_fill_taken = 1'b0;
+    touch(key(rank, bank, row, lcol / 8));
+  endtask
+
+  task automatic pick_fill(input int index);
+    @(negedge clk);
+    fill_pick_valid = 1'b1;
+    fill_pick_index = CIDX_W'(index);
+    @(posedge clk);
+    #1;
+    fill_pick_valid = 1'b0;
+  endtask
+
+  // Fill beats carry the DRAM image of the line
+  task automatic fill(input int index, input longint k);
+    for (int half = 0; half < 2; half++) begin
+      @(negedge clk);
+      fill_valid = 1'b1;
+      fill_index = CIDX_W'(index);
+      fill_half = half[0];
+      fill_data = lines[k].dram[half*256+:256];
+      @(posedge clk);
+      #1;
+      fill_valid = 1'b0;
+    end
+  endtask
+
+  task automatic update(input int index, input longint k, input int sub, input logic [7:0] words);
+    logic [63:0] check;
+    for (int w = 0; w < 8; w++) check[w*8+:8] = kmc_secded_encode({$urandom(), $urandom()});
+    @(negedge clk);
+    pin_wr_valid = 1'b1;
+    pin_wr_index = CIDX_W'(index);
+    @(posedge clk);
+    #1;
+    pin_wr_valid = 1'b0;
+    @(negedge clk);
+    upd_valid = 1'b1;
+    upd_index = CIDX_W'(index);
+    upd_sub = sub[2:0];
+    upd_check = check;
+    upd_words = words;
+    #1;
+    `CHECK(upd_ready, "update refused without a fill")
+    @(posedge clk);
+    #1;
+    upd_valid = 1'b0;
+    for (int w = 0; w < 8; w++) begin
+      if (words[w]) begin
+        lines[k].cached[(sub*8+w)*8+:8] = check[w*8+:8];
+        lines[k].dirty[sub*8+w] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic lookup(input int index, input longint k, input int sub, input string what);
+    @(negedge clk);
+    look_valid = 1'b1;
+    look_index = CIDX_W'(index);
+    look_sub = sub[2:0];
+    @(posedge clk);
+    #1;
+    look_valid = 1'b0;
+    `CHECK(look_check == lines[k].cached[sub*64+:64],
+           $sformatf("%s: lookup of entry %0d sub %0d gave %016h, expected %016h", what, index, sub,
+                     look_check, lines[k].cached[sub*64+:64]))
+  endtask
+
+  // A read of a sub whose check bytes are valid, then its lookup
+  task automatic read_valid(input int rank, input int bank, input int row, input int lcol, input string what);
+    int index;
+    bit waits;
+    bit fill_now;
+    grant(0, rank, bank, row, lcol, 1, index, waits, fill_now);
+    `CHECK(!waits && !fill_now, $sformatf("%s: read of a valid sub waits", what))
+    lookup(index, key(rank, bank, row, lcol / 8), lcol % 8, what);
+  endtask
+
+  // THE QUEUE SIDE OF THE INTERNAL PORT
+  // Every internal request is taken at once. A write-back is checked against
+  // the reference and its line becomes clean in DRAM.
+  logic [`KMC_REQ_W-1:0] wb_req;
+  bit wb_open = 0;
+  logic [511:0] wb_data;
+  logic [63:0] wb_mask;
+  int wb_halves;
+
+  always @(posedge clk) begin
+    if (rst_n && int_valid && int_ready && int_req[`KMC_REQ_WRITE]) begin
+      wb_req <= int_req;
+      wb_open <= 1;
+      wb_halves <= 0;
+    end
+    if (rst_n && ib_valid && ib_ready) begin
+      `CHECK(ib_slot == int_slot, "write-back beat to another slot")
+      wb_data[ib_half*256+:256] <= ib_data;
+      wb_mask[ib_half*32+:32] <= ib_mask;
+      wb_halves <= wb_halves + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (wb_open && wb_halves == 2) begin
+      longint k;
+      logic [63:0] mask;
+      k = key(wb_req[`KMC_REQ_RANK], wb_req[`KMC_REQ_BANK], wb_req[`KMC_REQ_ROW], wb_req[`KMC_REQ_LCOL] - 28);
+      mask = wb_req[`KMC_REQ_MASK];
+      write_backs++;
+      `CHECK(lines.exists(k), "write-back of a line never used")
+      `CHECK(wb_req[`KMC_REQ_LCOL] >= 28, "write-back outside the check-byte columns")
+      `CHECK(mask == wb_mask && mask == lines[k].dirty,
+             $sformatf("write-back mask %016h, beats %016h, dirty %016h", mask, wb_mask, lines[k].dirty))
+      for (int b = 0; b < 64; b++) begin
+        if (mask[b]) begin
+          `CHECK(wb_data[b*8+:8] == lines[k].cached[b*8+:8], $sformatf("write-back byte %0d", b))
+          lines[k].dram[b*8+:8] = wb_data[b*8+:8];
+        end
+      end
+      lines[k].dirty = '0;
+      wb_open = 0;
+      wb_halves = 0;
+    end
+  end
+
+  initial begin
+    int index;
+    int other;
+    bit waits;
+    bit fill_now;
+    longint k;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    int_ready = 1'b1;
+
+    // MISS, FILL AND LOOKUP
+    grant(0, 0, 1, 5, 10, 1, index, waits, fill_now);
+    k = key(0, 1, 5, 1);
+    `CHECK(waits && fill_now, "cold read does not wait for a fill")
+    pick_fill(index);
+    fill(index, k);
+    lines[k].cached = lines[k].dram;
+    lookup(index, k, 2, "filled line");
+
+    // WRITE HIT AND UPDATE OF HALF THE WORDS
+    grant(1, 0, 1, 5, 11, 0, other, waits, fill_now);
+    `CHECK(other == index && !waits && !fill_now, "write to a cached line")
+    update(index, k, 3, 8'h0F);
+    read_valid(0, 1, 5, 11, "updated words");
+
+    // A FILL NEVER OVERWRITES NEWER CHECK BYTES
+    k = key(1, 2, 7, 0);
+    grant(1, 1, 2, 7, 0, 0, index, waits, fill_now);
+    `CHECK(!waits && !fill_now, "write miss waits or fills")
+    update(index, k, 0, 8'hFF);
+    update(index, k, 4, 8'h3C);
+    grant(0, 1, 2, 7, 1, 1, other, waits, fill_now);
+    `CHECK(other == index && waits && fill_now, "read of an invalid sub does not fill")
+    pick_fill(index);
+    fill(index, k);
+    for (int b = 0; b < 64; b++) if (!lines[k].dirty[b]) lines[k].cached[b*8+:8] = lines[k].dram[b*8+:8];
+    lookup(index, k, 1, "filled sub");
+    read_valid(1, 2, 7, 0, "written sub after fill");
+    read_valid(1, 2, 7, 4, "partly written sub after fill");
+
+    // MANY DIRTY LINES FORCE WRITE-BACKS AND EVICTIONS
+    for (int n = 0; n < 40; n++) begin
+      k = key(n % 2, n % 16, 100 + n, 0);
+      grant(1, n % 2, n % 16, 100 + n, 0, 0, index, waits, fill_now);
+      `CHECK(!waits, "write miss waits")
+      update(index, k, n % 8, 8'(1 << (n % 8)) | 8'h01);
+      repeat (6) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    `CHECK(!ecc_block, "grants still blocked after the write-backs")
+    `CHECK(write_backs >= 8, $sformatf("only %0d write-backs", write_backs))
+
+    // EVICTED LINES COME BACK FROM DRAM
+    k = key(0, 0, 100, 0);
+    grant(0, 0, 0, 100, 0, 1, index, waits, fill_now);
+    `CHECK(waits == fill_now, "a wait without its fill")
+    if (waits) begin
+      pick_fill(index);
+      fill(index, k);
+      for (int b = 0; b < 64; b++) if (!lines[k].dirty[b]) lines[k].cached[b*8+:8] = lines[k].dram[b*8+:8];
+    end
+    lookup(index, k, 0, "line read back after its write-back");
+
+    $display("checks %0d, write-backs %0d, errors %0d", checks, write_backs, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,470 @@
+// Check-byte cache of one channel, with its fills and write-backs.
+`include "kmc_defs.vh"
+
+module kmc_ecc #(
+    parameter CIDX_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ecc_on,
+
+    // GRANT LOOKUP
+    input  wire                  grant_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the kind and the line take part in the lookup
+    input  wire [`KMC_REQ_W-1:0] grant_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  ecc_wait,
+    output wire [    CIDX_W-1:0] ecc_index,
+    output wire                  ecc_block,
+    output wire                  ecc_fill_now,
+    input  wire                  ecc_fill_taken,
+
+    // QUEUE EVENTS
+    input wire              pin_wr_valid,
+    input wire [CIDX_W-1:0] pin_wr_index,
+    input wire              unpin_fwd_valid,
+    input wire [CIDX_W-1:0] unpin_fwd_index,
+    input wire              fill_pick_valid,
+    input wire [CIDX_W-1:0] fill_pick_index,
+
+    // INTERNAL REQUESTS
+    output wire                      int_valid,
+    output wire [    `KMC_REQ_W-1:0] int_req,
+    output wire [               1:0] int_kind,
+    output wire                      int_wait,
+    output wire [`KMC_WRQ_IDX_W-1:0] int_target,
+    input  wire                      int_ready,
+    input  wire [`KMC_WRQ_IDX_W-1:0] int_slot,
+
+    // READ-MODIFY-WRITE REQUESTS
+    input wire                      rmw_req_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] rmw_req_slot,
+    input wire [        CIDX_W-1:0] rmw_req_index,
+    input wire [   `KMC_RANK_W-1:0] rmw_req_rank,
+    input wire [   `KMC_BANK_W-1:0] rmw_req_bank,
+    input wire [    `KMC_ROW_W-1:0] rmw_req_row,
+    input wire [   `KMC_LCOL_W-1:0] rmw_req_lcol,
+    input wire                      rmw_done_valid,
+
+    // WRITE-BACK BEATS INTO THE WRITE BUFFER
+    output wire                      ib_valid,
+    output wire                      ib_half,
+    output wire [`KMC_WRQ_IDX_W-1:0] ib_slot,
+    output wire [   `KMC_DATA_W-1:0] ib_data,
+    output wire [   `KMC_STRB_W-1:0] ib_mask,
+    input  wire                      ib_ready,
+
+    // RETURN PATH
+    input  wire                   look_valid,
+    input  wire [     CIDX_W-1:0] look_index,
+    input  wire [            2:0] look_sub,
+    output wire [           63:0] look_check,
+    input  wire                   fill_valid,
+    input  wire [     CIDX_W-1:0] fill_index,
+    input  wire                   fill_half,
+    input  wire [`KMC_DATA_W-1:0] fill_data,
+    input  wire                   upd_valid,
+    input  wire [     CIDX_W-1:0] upd_index,
+    input  wire [            2:0] upd_sub,
+    input  wire [           63:0] upd_check,
+    input  wire [            7:0] upd_words,
+    output wire                   upd_ready
+);
+
+  localparam ENTRIES = 1 << CIDX_W;
+  localparam LINE_BYTES = `KMC_LINE_BYTES;
+  localparam HALF_BYTES = `KMC_STRB_W;
+  localparam TAG_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + 2;
+  localparam PIN_W = 7;  // 64 reads and 32 writes at most
+  localparam ROW_ADDR_W = CIDX_W + 1;
+  localparam INTQ_DEPTH = 8;
+  localparam INTQ_PTR_W = 3;
+  localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
+  localparam SLOT_W = `KMC_WRQ_IDX_W;
+  localparam INTQ_W = 2 + LINE_W + CIDX_W + SLOT_W;
+  localparam RMWQ_DEPTH = 4;
+  localparam RMWQ_PTR_W = 2;
+  localparam RMWQ_W = SLOT_W + CIDX_W + LINE_W;
+  localparam RMW_LIMIT = 4;  // read-modify-writes between queue and merge
+  localparam [1:0] KIND_WRITE_BACK = 2'd0;
+  localparam [1:0] KIND_FILL = 2'd2;
+  localparam [1:0] KIND_RMW = 2'd3;
+
+  // Grants stop while fewer entries than this are free to allocate, which
+  // covers the grant in the register and the one being decided
+  localparam BLOCK_FREE = 4;
+  localparam CLEAN_LOW = 16;
+
+  localparam [2:0] CLEAN_IDLE = 3'd0;
+  localparam [2:0] CLEAN_SNAP0 = 3'd1;
+  localparam [2:0] CLEAN_SNAP1 = 3'd2;
+  localparam [2:0] CLEAN_PUSH = 3'd3;
+  localparam [2:0] CLEAN_QUEUED = 3'd4;
+  localparam [2:0] CLEAN_BEAT0 = 3'd5;
+  localparam [2:0] CLEAN_BEAT1 = 3'd6;
+
+  integer k;
+
+  // ENTRY STATE
+  reg [       ENTRIES-1:0] tag_valid_reg;
+  reg [ ENTRIES*TAG_W-1:0] tag_reg;
+  reg [ENTRIES*LINE_BYTES-1:0] valid_reg;  // one bit per check byte
+  reg [ENTRIES*LINE_BYTES-1:0] dirty_reg;
+  reg [ ENTRIES*PIN_W-1:0] pin_reg;
+  reg [       ENTRIES-1:0] fill_queued_reg;
+  reg [       ENTRIES-1:0] fill_flight_reg;
+  reg [       ENTRIES-1:0] touched_reg;  // hit or allocated in the last two cycles
+  reg [       ENTRIES-1:0] touched_old_reg;
+  reg [        CIDX_W-1:0] victim_reg;
+  reg [         CIDX_W:0] free_count_reg;
+  reg                      block_reg;
+
+  // GRANT LOOKUP
+  wire req_write = grant_req[`KMC_REQ_WRITE];
+  wire [`KMC_LCOL_W-1:0] req_lcol = grant_req[`KMC_REQ_LCOL];
+  wire [TAG_W-1:0] req_tag = {
+    grant_req[`KMC_REQ_RANK], grant_req[`KMC_REQ_BANK], grant_req[`KMC_REQ_ROW], req_lcol[4:3]
+  };
+  wire [2:0] req_sub = req_lcol[2:0];
+  wire lookup = ecc_on & grant_valid;
+
+  reg [ENTRIES-1:0] hit_vec;
+  reg [CIDX_W-1:0] hit_index;
+  always @(*) begin
+    hit_index = {CIDX_W{1'b0}};
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      hit_vec[k] = tag_valid_reg[k] & (tag_reg[k*TAG_W+:TAG_W] == req_tag);
+      if (hit_vec[k]) hit_index = hit_index | k[CIDX_W-1:0];
+    end
+  end
+
+  wire hit = |hit_vec;
+  wire [LINE_BYTES-1:0] hit_valid = valid_reg[hit_index*LINE_BYTES+:LINE_BYTES];
+  wire sub_valid = &hit_valid[req_sub*8+:8];
+  wire hit_queued = fill_queued_reg[hit_index];
+  wire hit_flight = fill_flight_reg[hit_index];
+
+  // A fill already picked reaches the cache before this read's data, and
+  // fills every byte still invalid when it arrives
+  wire fill_new = lookup & ~req_write & (~hit | (~sub_valid & ~hit_queued & ~hit_flight));
+  wire wait_fill = ~req_write & (~hit | hit_queued | (~sub_valid & ~hit_flight));
+  wire alloc = lookup & ~hit;
+  wire [CIDX_W-1:0] use_index = hit ? hit_index : victim_reg;
+  wire [ENTRIES-1:0] use_vec = lookup ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << use_index) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] alloc_vec = alloc ? use_vec : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] fill_new_vec = fill_new ? use_vec : {ENTRIES{1'b0}};
+
+  assign ecc_wait  = wait_fill;
+  assign ecc_index = use_index;
+  assign ecc_block = block_reg;
+  assign ecc_fill_now = fill_new;
+
+  // A fill the queue did not take beside its read goes through the queue
+  wire fill_push = fill_new & ~ecc_fill_taken;
+
+  // INTERNAL REQUEST QUEUE
+  // Fills and write-backs leave in the order they were made, so a fill of
+  // a line never passes the write-back of the same line.
+  reg [INTQ_W-1:0] intq_reg[0:INTQ_DEPTH-1];
+  reg [INTQ_PTR_W:0] intq_wr_ptr_reg;
+  reg [INTQ_PTR_W:0] intq_rd_ptr_reg;
+  wire [INTQ_PTR_W:0] intq_count = intq_wr_ptr_reg - intq_rd_ptr_reg;
+  wire intq_empty = intq_count == {(INTQ_PTR_W + 1) {1'b0}};
+  wire [INTQ_W-1:0] intq_head = intq_reg[intq_rd_ptr_reg[INTQ_PTR_W-1:0]];
+  wire [1:0] head_kind = intq_head[INTQ_W-1-:2];
+  wire head_write = head_kind == KIND_WRITE_BACK;
+  wire [LINE_W-1:0] head_line = intq_head[CIDX_W+SLOT_W+:LINE_W];
+  wire [CIDX_W-1:0] head_cidx = intq_head[SLOT_W+:CIDX_W];
+  wire [SLOT_W-1:0] head_slot = intq_head[SLOT_W-1:0];
+  wire intq_pop = int_valid & int_ready;
+
+  // READ-MODIFY-WRITE QUEUE
+  // The write holds its cache entry, so the line is there. A fill goes
+  // first when its check bytes are neither valid nor on their way.
+  reg [RMWQ_W-1:0] rmwq_reg[0:RMWQ_DEPTH-1];
+  reg [RMWQ_PTR_W:0] rmwq_wr_ptr_reg;
+  reg [RMWQ_PTR_W:0] rmwq_rd_ptr_reg;
+  reg [2:0] rmw_flight_reg;
+  wire [RMWQ_PTR_W:0] rmwq_count = rmwq_wr_ptr_reg - rmwq_rd_ptr_reg;
+  wire [RMWQ_W-1:0] rmwq_head = rmwq_reg[rmwq_rd_ptr_reg[RMWQ_PTR_W-1:0]];
+  wire [SLOT_W-1:0] rmw_slot = rmwq_head[RMWQ_W-1-:SLOT_W];
+  wire [CIDX_W-1:0] rmw_cidx = rmwq_head[LINE_W+:CIDX_W];
+  wire [LINE_W-1:0] rmw_line = rmwq_head[LINE_W-1:0];
+  wire [2:0] rmw_sub = rmw_line[2:0];
+  wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
+  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*8+:8] & ~fill_queued_reg[rmw_cidx] &
+        ~fill_flight_reg[rmw_cidx];
+  wire rmw_ready = (rmwq_count != {(RMWQ_PTR_W + 1) {1'b0}}) & (rmw_flight_reg < RMW_LIMIT[2:0]);
+
+  // CLEANER
+  reg [2:0] clean_state_reg;
+  reg [CIDX_W-1:0] clean_index_reg;
+  reg [TAG_W-1:0] clean_tag_reg;
+  reg [LINE_BYTES-1:0] wb_mask_reg;
+  reg [2*`KMC_DATA_W-1:0] wb_data_reg;
+  reg [`KMC_WRQ_IDX_W-1:0] wb_slot_reg;
+  reg snap_done_reg;
+  reg snap_half_reg;
+  reg [CIDX_W-1:0] clean_cand_reg;
+  reg clean_cand_valid_reg;
+
+  wire snap_read = ~look_valid & ((clean_state_reg == CLEAN_SNAP0) | (clean_state_reg == CLEAN_SNAP1));
+  wire snap_half = clean_state_reg == CLEAN_SNAP1;
+  wire intq_room = intq_count < INTQ_DEPTH[INTQ_PTR_W:0];
+  wire clean_push = (clean_state_reg == CLEAN_PUSH) & ~snap_done_reg & ~fill_push & intq_room;
+  wire rmw_fill_push = rmw_ready & rmw_need_fill & ~fill_push & ~clean_push & intq_room;
+  wire rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & ~clean_push & intq_room;
+  wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
+        {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
+        {ENTRIES{1'b0}};
+  wire clean_start = ecc_on & (clean_state_reg == CLEAN_IDLE) & clean_cand_valid_reg &
+        (free_count_reg < CLEAN_LOW[CIDX_W:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      intq_wr_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
+      intq_rd_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
+    end else begin
+      if (fill_push || clean_push || rmw_fill_push || rmw_push) intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
+      if (intq_pop) intq_rd_ptr_reg <= intq_rd_ptr_reg + 1'b1;
+    end
+    if (fill_push) begin
+      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
+        KIND_FILL, req_tag[TAG_W-1:2], 3'b111, req_tag[1:0], use_index, {SLOT_W{1'b0}}
+      };
+    end else if (clean_push) begin
+      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
+        KIND_WRITE_BACK, clean_tag_reg[TAG_W-1:2], 3'b111, clean_tag_reg[1:0], clean_index_reg,
+        {SLOT_W{1'b0}}
+      };
+    end else if (rmw_fill_push) begin
+      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
+        KIND_FILL, rmw_line[LINE_W-1:`KMC_LCOL_W], 3'b111, rmw_line[4:3], rmw_cidx, {SLOT_W{1'b0}}
+      };
+    end else if (rmw_push) begin
+      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rmwq_wr_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
+      rmwq_rd_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
+      rmw_flight_reg  <= 3'd0;
+    end else begin
+      if (rmw_req_valid) rmwq_wr_ptr_reg <= rmwq_wr_ptr_reg + 1'b1;
+      if (rmw_push) rmwq_rd_ptr_reg <= rmwq_rd_ptr_reg + 1'b1;
+      rmw_flight_reg <= rmw_flight_reg + {2'b00, rmw_push} - {2'b00, rmw_done_valid};
+    end
+    if (rmw_req_valid) begin
+      rmwq_reg[rmwq_wr_ptr_reg[RMWQ_PTR_W-1:0]] <= {
+        rmw_req_slot, rmw_req_index, rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol
+      };
+    end
+  end
+
+  assign int_valid = ~intq_empty;
+  assign int_kind = head_kind;
+  assign int_wait = (head_kind == KIND_RMW) & fill_queued_reg[head_cidx];
+  assign int_target = head_slot;
+  assign int_req[`KMC_REQ_WRITE] = head_write;
+  assign int_req[`KMC_REQ_RANK] = head_line[LINE_W-1];
+  assign int_req[`KMC_REQ_BANK] = head_line[`KMC_LCOL_W+`KMC_ROW_W+:`KMC_BANK_W];
+  assign int_req[`KMC_REQ_ROW] = head_line[`KMC_LCOL_W+:`KMC_ROW_W];
+  assign int_req[`KMC_REQ_LCOL] = head_line[`KMC_LCOL_W-1:0];
+  assign int_req[`KMC_REQ_TAG] = head_cidx;
+  assign int_req[`KMC_REQ_QOS] = {`KMC_QOS_W{1'b0}};
+  assign int_req[`KMC_REQ_URGENT] = 1'b0;
+  assign int_req[`KMC_REQ_MASK] = head_write ? wb_mask_reg : {`KMC_LINE_MASK_W{1'b0}};
+
+  // CACHE RAM
+  // One byte lane per byte of a half line gives the byte write enables the
+  // RAM macros lack. Row {entry, half} holds 32 check bytes.
+  wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[2]} : {clean_index_reg, snap_half};
+  wire rd_enable = look_valid | snap_read;
+  wire [ROW_ADDR_W-1:0] wr_addr = fill_valid ? {fill_index, fill_half} : {upd_index, upd_sub[2]};
+  wire [LINE_BYTES-1:0] fill_valid_bytes = valid_reg[fill_index*LINE_BYTES+:LINE_BYTES];
+  wire [HALF_BYTES-1:0] fill_lanes = ~fill_valid_bytes[fill_half*HALF_BYTES+:HALF_BYTES];
+  wire [HALF_BYTES-1:0] upd_lanes = {{(HALF_BYTES - 8) {1'b0}}, upd_words} << (upd_sub[1:0] * 8);
+  wire upd_apply = upd_valid & ~fill_valid;
+  wire [HALF_BYTES-1:0] wr_lanes = fill_valid ? fill_lanes : upd_apply ? upd_lanes : {HALF_BYTES{1'b0}};
+  wire [`KMC_DATA_W-1:0] wr_data = fill_valid ? fill_data : {4{upd_check}};
+  wire [`KMC_DATA_W-1:0] ram_out;
+
+  assign upd_ready = ~fill_valid;
+
+  // Bypass of a write to the row being read in the same cycle
+  reg [HALF_BYTES-1:0] bypass_lanes_reg;
+  reg [`KMC_DATA_W-1:0] bypass_data_reg;
+  reg [1:0] look_sub_reg;
+
+  always @(posedge clk) begin
+    bypass_lanes_reg <= (rd_enable && rd_addr == wr_addr) ? wr_lanes : {HALF_BYTES{1'b0}};
+    bypass_data_reg  <= wr_data;
+    look_sub_reg     <= look_sub[1:0];
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < HALF_BYTES; lane = lane + 1) begin : g_lane
+      wire [7:0] lane_out;
+
+      kmc_ram_1r1w #(
+          .DEPTH (2 * ENTRIES),
+          .WIDTH (8),
+          .ADDR_W(ROW_ADDR_W)
+      ) u_ram (
+          .clk      (clk),
+          .wr_enable(wr_lanes[lane]),
+          .wr_addr  (wr_addr),
+          .wr_data  (wr_data[lane*8+:8]),
+          .rd_enable(rd_enable),
+          .rd_addr  (rd_addr),
+          .rd_data  (lane_out)
+      );
+
+      assign ram_out[lane*8+:8] = bypass_lanes_reg[lane] ? bypass_data_reg[lane*8+:8] : lane_out;
+    end
+  endgenerate
+
+  assign look_check = ram_out[look_sub_reg*64+:64];
+
+  // VALID, DIRTY AND PINS
+  wire [ENTRIES-1:0] fill_vec = fill_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] upd_vec = upd_apply ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << upd_index) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] snap_vec = snap_read ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_index_reg) : {ENTRIES{1'b0}};
+  wire [LINE_BYTES-1:0] fill_bytes = {{HALF_BYTES{fill_half}}, {HALF_BYTES{~fill_half}}};
+  wire [LINE_BYTES-1:0] upd_bytes = {{(LINE_BYTES - 8) {1'b0}}, upd_words} << (upd_sub * 8);
+  wire [LINE_BYTES-1:0] snap_bytes = {{HALF_BYTES{snap_half}}, {HALF_BYTES{~snap_half}}};
+
+  reg [ENTRIES*LINE_BYTES-1:0] valid_next;
+  reg [ENTRIES*LINE_BYTES-1:0] dirty_next;
+  reg [ENTRIES*PIN_W-1:0] pin_next;
+  reg [ENTRIES-1:0] evictable;
+  reg [ENTRIES-1:0] cleanable;
+  always @(*) begin
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      valid_next[k*LINE_BYTES+:LINE_BYTES] = alloc_vec[k] ? {LINE_BYTES{1'b0}} :
+          valid_reg[k*LINE_BYTES+:LINE_BYTES] | ({LINE_BYTES{fill_vec[k]}} & fill_bytes) |
+          ({LINE_BYTES{upd_vec[k]}} & upd_bytes);
+      dirty_next[k*LINE_BYTES+:LINE_BYTES] = alloc_vec[k] ? {LINE_BYTES{1'b0}} :
+          (dirty_reg[k*LINE_BYTES+:LINE_BYTES] & ~({LINE_BYTES{snap_vec[k]}} & snap_bytes)) |
+          ({LINE_BYTES{upd_vec[k]}} & upd_bytes);
+      pin_next[k*PIN_W+:PIN_W] = pin_reg[k*PIN_W+:PIN_W] +
+          {{(PIN_W - 1) {1'b0}}, use_vec[k] & ~req_write} + {{(PIN_W - 1) {1'b0}}, rmw_pin_vec[k]} +
+          {{(PIN_W - 1) {1'b0}}, pin_wr_valid && pin_wr_index == k[CIDX_W-1:0]} -
+          {{(PIN_W - 1) {1'b0}}, look_valid && look_index == k[CIDX_W-1:0]} -
+          {{(PIN_W - 1) {1'b0}}, unpin_fwd_valid && unpin_fwd_index == k[CIDX_W-1:0]} -
+          {{(PIN_W - 1) {1'b0}}, upd_vec[k]};
+
+      // An entry may be taken when nothing queued, in flight or dirty uses it
+      evictable[k] = ~touched_reg[k] & ~touched_old_reg[k] & ~use_vec[k] &
+          (~tag_valid_reg[k] | (~|pin_reg[k*PIN_W+:PIN_W] & ~fill_queued_reg[k] & ~fill_flight_reg[k] &
+           ~|dirty_reg[k*LINE_BYTES+:LINE_BYTES] &
+           ~((clean_state_reg != CLEAN_IDLE) && clean_index_reg == k[CIDX_W-1:0])));
+      cleanable[k] = tag_valid_reg[k] & |dirty_reg[k*LINE_BYTES+:LINE_BYTES] &
+          ~|pin_reg[k*PIN_W+:PIN_W] & ~touched_reg[k] & ~touched_old_reg[k];
+    end
+  end
+
+  // Free entries are taken first, then the lowest clean idle one
+  reg [CIDX_W-1:0] victim_next;
+  reg [CIDX_W:0] free_count_next;
+  reg [CIDX_W-1:0] clean_cand_next;
+  always @(*) begin
+    victim_next = {CIDX_W{1'b0}};
+    free_count_next = {(CIDX_W + 1) {1'b0}};
+    clean_cand_next = {CIDX_W{1'b0}};
+    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (evictable[k] && tag_valid_reg[k]) victim_next = k[CIDX_W-1:0];
+      if (cleanable[k]) clean_cand_next = k[CIDX_W-1:0];
+      free_count_next = free_count_next + {{CIDX_W{1'b0}}, evictable[k]};
+    end
+    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (evictable[k] && !tag_valid_reg[k]) victim_next = k[CIDX_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid_reg        <= {ENTRIES{1'b0}};
+      valid_reg            <= {(ENTRIES * LINE_BYTES) {1'b0}};
+      dirty_reg            <= {(ENTRIES * LINE_BYTES) {1'b0}};
+      pin_reg              <= {(ENTRIES * PIN_W) {1'b0}};
+      fill_queued_reg      <= {ENTRIES{1'b0}};
+      fill_flight_reg      <= {ENTRIES{1'b0}};
+      touched_reg          <= {ENTRIES{1'b0}};
+      touched_old_reg      <= {ENTRIES{1'b0}};
+      victim_reg           <= {CIDX_W{1'b0}};
+      free_count_reg       <= {(CIDX_W + 1) {1'b0}};
+      block_reg            <= 1'b0;
+      clean_cand_valid_reg <= 1'b0;
+    end else begin
+      tag_valid_reg <= tag_valid_reg | alloc_vec;
+      valid_reg <= valid_next;
+      dirty_reg <= dirty_next;
+      pin_reg <= pin_next;
+      fill_queued_reg <= (fill_queued_reg | fill_new_vec | rmw_fill_vec) &
+          ~(fill_pick_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_pick_index) : {ENTRIES{1'b0}});
+      fill_flight_reg <= (fill_flight_reg |
+          (fill_pick_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_pick_index) : {ENTRIES{1'b0}})) &
+          ~(fill_half ? fill_vec : {ENTRIES{1'b0}});
+      touched_reg <= use_vec;
+      touched_old_reg <= touched_reg;
+      victim_reg <= victim_next;
+      free_count_reg <= free_count_next;
+      block_reg <= ecc_on & ((free_count_next < BLOCK_FREE[CIDX_W:0]) |
+          (intq_count > INTQ_DEPTH[INTQ_PTR_W:0] - BLOCK_FREE[INTQ_PTR_W:0]) |
+          (rmwq_count >= (RMWQ_DEPTH[RMWQ_PTR_W:0] >> 1)));
+      clean_cand_valid_reg <= |cleanable;
+    end
+    clean_cand_reg <= clean_cand_next;
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      if (alloc_vec[k]) tag_reg[k*TAG_W+:TAG_W] <= req_tag;
+    end
+  end
+
+  // CLEANER STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clean_state_reg <= CLEAN_IDLE;
+      snap_done_reg   <= 1'b0;
+    end else begin
+      snap_done_reg <= snap_read;
+      case (clean_state_reg)
+        CLEAN_IDLE:   if (clean_start) clean_state_reg <= CLEAN_SNAP0;
+        CLEAN_SNAP0:  if (snap_read) clean_state_reg <= CLEAN_SNAP1;
+        CLEAN_SNAP1:  if (snap_read) clean_state_reg <= CLEAN_PUSH;
+        CLEAN_PUSH:   if (clean_push) clean_state_reg <= CLEAN_QUEUED;
+        CLEAN_QUEUED: if (intq_pop && head_write) clean_state_reg <= CLEAN_BEAT0;
+        CLEAN_BEAT0:  if (ib_ready) clean_state_reg <= CLEAN_BEAT1;
+        CLEAN_BEAT1:  if (ib_ready) clean_state_reg <= CLEAN_IDLE;
+        default:      clean_state_reg <= CLEAN_IDLE;
+      endcase
+    end
+    if (clean_start) begin
+      clean_index_reg <= clean_cand_reg;
+      clean_tag_reg   <= tag_reg[clean_cand_reg*TAG_W+:TAG_W];
+    end
+    if (snap_read) begin
+      wb_mask_reg[snap_half*HALF_BYTES+:HALF_BYTES] <=
+          dirty_reg[clean_index_reg*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES];
+    end
+    snap_half_reg <= snap_half;
+    if (snap_done_reg) begin
+      wb_data_reg[snap_half_reg*`KMC_DATA_W+:`KMC_DATA_W] <= ram_out;
+    end
+    if (intq_pop && head_write) begin
+      wb_slot_reg <= int_slot;
+    end
+  end
+
+  assign ib_valid = (clean_state_reg == CLEAN_BEAT0) | (clean_state_reg == CLEAN_BEAT1);
+  assign ib_half = clean_state_reg == CLEAN_BEAT1;
+  assign ib_slot = wb_slot_reg;
+  assign ib_data = wb_data_reg[ib_half*`KMC_DATA_W+:`KMC_DATA_W];
+  assign ib_mask = wb_mask_reg[ib_half*HALF_BYTES+:HALF_BYTES];
+
+endmodule
