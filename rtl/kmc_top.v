@@ -238,14 +238,9 @@ module kmc_top #(
     wire [NC-1:0]                   ev_ref_postponed;
     wire [NC-1:0]                   ev_ref_pullin;
 
-    // Tied off until the ECC unit is connected
-    assign ev_ecc_corr      = {NC*3{1'b0}};
-    assign ev_ecc_uncorr    = {NC*3{1'b0}};
-    assign ev_ecc_poison    = {NC{1'b0}};
+    // Tied off until the scrubber is connected
     assign ev_scrub_corr    = {NC{1'b0}};
     assign ev_scrub_drop    = {NC{1'b0}};
-    assign ecc_log_valid    = {NC{1'b0}};
-    assign ecc_log          = {NC*`KMC_ECC_LOG_W{1'b0}};
 
     genvar p;
     genvar c;
@@ -409,6 +404,7 @@ module kmc_top #(
                 .timing_set1  (timing_set1),
                 .sched_cfg    (sched_cfg),
                 .ref_cfg      (ref_cfg_run),
+                .ecc_enable   (ecc_enable),
                 .maint_valid  (maint_valid[c]),
                 .maint_type   (maint_type[c*`KMC_CMD_W +: `KMC_CMD_W]),
                 .maint_rank   (maint_rank[c*`KMC_RANK_W +: `KMC_RANK_W]),
@@ -440,6 +436,11 @@ module kmc_top #(
                 .ev_rd        (ev_rd[c]),
                 .ev_wr        (ev_wr[c]),
                 .ev_ref       (ev_ref[c]),
+                .ev_ecc_corr  (ev_ecc_corr[c*3 +: 3]),
+                .ev_ecc_uncorr(ev_ecc_uncorr[c*3 +: 3]),
+                .ev_ecc_poison(ev_ecc_poison[c]),
+                .ecc_log_valid(ecc_log_valid[c]),
+                .ecc_log      (ecc_log[c*`KMC_ECC_LOG_W +: `KMC_ECC_LOG_W]),
                 .phy_cmd_valid(phy_cmd_valid[c*`KMC_SLOTS +: `KMC_SLOTS]),
                 .phy_cmd_type (phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W +: `KMC_SLOTS*`KMC_CMD_W]),
                 .phy_cmd_rank (phy_cmd_rank[c*`KMC_SLOTS*`KMC_RANK_W +: `KMC_SLOTS*`KMC_RANK_W]),
