@@ -18,8 +18,9 @@ if ! grep -q "== corner BC hold" "$corners"; then
 fi
 
 echo "design $design"
-grep -E "^ +[0-9]+ +[0-9.]+ +cells$" "$stat" | tail -1 | awk '{print "cells", $1}'
+# The last block of the statistics is the whole hierarchy
+grep -E "^ +[0-9]+ +[0-9.Ee+-]+ +cells$" "$stat" | tail -1 | awk '{print "cells", $1}'
 grep "Chip area for" "$stat" | tail -1 | awk '{print "area", $NF, "um2"}'
-grep -E "^ +[0-9]+ +[0-9.]+ +fake" "$stat" | awk '{print "macro", $3, $1}' | sort -u
+grep -E "^ +[0-9]+ +[0-9.Ee+-]+ +fake" "$stat" | awk '{count[$3] = $1} END {for (m in count) print "macro", m, count[m]}' 
 awk '/^== corner/ {name = $3 " " $4} /^clk / {print name, $2, "ps"}' "$corners"
 sed -n '/^== worst setup endpoints/,$p' "$corners" | grep -E "\((MET|VIOLATED)\)" | head -5
