@@ -121,16 +121,16 @@ therefore reported unit by unit below until a full run completes.
 |---|---|---|---|---|---|
 | kmc_arb | 6,309 | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
 | kmc_axi_port_rob | 17,615 (12 macros) | -301.7 ps | +37.0 ps | +455.4 ps | +37.0 ps |
-| kmc_sched | 56,297 | -633 ps | not reached | not reached | not reached |
+| kmc_sched | 56,297 | -625 ps | not reached | not reached | not reached |
 
 The three rows are slack at the unit's own boundary. For kmc_sched the
-setup figure is the worst slack after the floorplan repair step, because
-its run had not reached the final floorplan report when these figures were
-taken. The worst endpoints of kmc_axi_port_rob are the queue count, burst
-count and head registers and the read enable of the reorder RAM macros, all
-at -301.7 ps. The earlier runs of kmc_bank (+498 ps), kmc_init (+184 ps)
-and kmc_ref (+258 ps), slow corner only, used the previous SDC and have not
-been repeated.
+setup figure is the worst slack reached by the floorplan repair step, which
+was still running when these figures were taken, so its final report and
+corners are missing. The worst endpoints of kmc_axi_port_rob are the queue
+count, burst count and head registers and the read enable of the reorder
+RAM macros, all at -301.7 ps. The earlier runs of kmc_bank (+498 ps),
+kmc_init (+184 ps) and kmc_ref (+258 ps), slow corner only, used the
+previous SDC and have not been repeated.
 
 Mutants (`make mutants`): 24 of the 30 deliberate test bugs are drawn, for
 the ten units that exist. Each is applied to a copy of the RTL and run
