@@ -83,6 +83,8 @@ module kmc_firmware #(
   localparam int CNT_SCRUB_DROP = 18;
   localparam int CNT_PORT_RD = 24;  // plus 2 x port
   localparam int CNT_PORT_WR = 25;
+  localparam bit [11:0] REG_ECC_SCRUB0 = 12'h0AC;
+  localparam bit [11:0] REG_ECC_SCRUB1 = 12'h0B0;
 
   localparam int UC_INIT = 0;
   localparam int UC_SWITCH_PRE = 16;
@@ -624,6 +626,15 @@ module kmc_firmware #(
     busy = value[0];
     error = value[1];
     cost = int'(value[31:16]);
+  endtask
+
+  // Scrub rate and row range are shadowed like the other live settings.
+  task automatic set_scrub(bit enable, int interval, int first_row, int last_row, bit apply = 1'b1);
+    ecc_ctrl = 32'((interval << 8) | int'(enable));
+    write_reg(`KMC_REG_ECC_CTRL, ecc_ctrl);
+    write_reg(REG_ECC_SCRUB0, 32'(first_row));
+    write_reg(REG_ECC_SCRUB1, 32'(last_row));
+    if (apply) commit();
   endtask
 
   task automatic forget();
