@@ -32,7 +32,7 @@ if grep -q -P "^[0-9]+\t$unit\t" "$table"; then
     echo "mutants of $unit were drawn already" >&2
     exit 1
 fi
-next=$(( $(grep -c -P '^[0-9]+\t' "$table" || true) + 1 ))
+next=$(( $(grep -P '^[0-9]+\t' "$table" | cut -f1 | sort -n | tail -n 1) + 1 ))
 
 # Candidate lines: statements with an operator, outside comments and declarations
 candidates=$(mktemp)
