@@ -226,7 +226,10 @@ module kmc_ref (
       mrr_req_reg    <= 1'b0;
       mrr_rank_reg   <= 1'b0;
     end else begin
-      if (!mr4_enable || poll_due) begin
+      // The first poll falls due in the cycle polling is enabled
+      if (!mr4_enable) begin
+        poll_count_reg <= {POLL_W{1'b0}};
+      end else if (poll_due) begin
         poll_count_reg <= poll_reload;
       end else begin
         poll_count_reg <= poll_count_reg - 1'b1;

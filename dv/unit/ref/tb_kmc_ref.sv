@@ -346,7 +346,9 @@ module tb_kmc_ref;
       end else if (due && !expect_mrr_req) begin
         expect_mrr_rank = 1 - expect_mrr_rank;
       end
-      if (!m_mr4_enable || due) poll_count = m_poll_interval == 0 ? 0 : m_poll_interval - 1;
+      // The first poll falls due in the cycle polling is enabled
+      if (!m_mr4_enable) poll_count = 0;
+      else if (due) poll_count = m_poll_interval == 0 ? 0 : m_poll_interval - 1;
       else poll_count--;
     end
     since_reset++;
