@@ -10,16 +10,16 @@ one RD or WR command and two cycles (four ticks) of data bus.
 
 Two builds come from one RTL:
 
-=====================  ==========  ======================
-parameter              full build  single-channel build
-=====================  ==========  ======================
-``NUM_PORTS``          4           1
-``NUM_CHANNELS``       2           1
-``NUM_RANKS``          2           2
-``ECC_PRESENT``        1           0
-wrapper module         kmc_full    kmc_single
+=====================  ==============  ======================
+parameter              full build      single-channel build
+=====================  ==============  ======================
+``NUM_PORTS``          4               1
+``NUM_CHANNELS``       2               1
+``NUM_RANKS``          2               2
+``ECC_PRESENT``        1               0
+wrapper module         kmc_full        kmc_single
 file list              rtl/kmc_full.f  rtl/kmc_single.f
-=====================  ==========  ======================
+=====================  ==============  ======================
 
 Shared widths and encodings are in ``rtl/kmc_defs.vh``. The software view of
 the registers is ``sw/kmc_regs.h``.
