@@ -94,8 +94,9 @@
 
   // PHY COLUMN MONITOR
   // Counts data-line and check-byte-line transfers, and with ecc_track set
-  // keeps per line the last RD and WR and the AW of the last AXI write, for
-  // the scrub race of SR-1.
+  // keeps per line the last RD and WR and the last AW and AR, for the scrub
+  // race of SR-1. The first WR of a line and the RDs after it are kept until
+  // the test deletes them.
   longint last_column_cycle;
   longint data_columns[NUM_CHANNELS];
   longint check_columns[NUM_CHANNELS];
@@ -104,6 +105,9 @@
   longint track_last_rd[longint];
   longint track_last_wr[longint];
   longint track_aw[longint];
+  longint track_ar[longint];
+  longint track_first_wr[longint];
+  int     track_late_reads[longint];
   int     scrub_races;
   int     watch_row = -1;
   int     watch_row_reads;
@@ -142,7 +146,9 @@
                 key = track_key(c, rank, bank, open_rows[c][rank][bank], col);
                 if (kind == int'(`KMC_CMD_WR)) begin
                   track_last_wr[key] = cycle;
+                  if (!track_first_wr.exists(key)) track_first_wr[key] = cycle;
                 end else begin
+                  if (track_first_wr.exists(key)) track_late_reads[key]++;
                   // A read that finds an AXI write to its line accepted well
                   // before and not yet issued was queued ahead of that write.
                   if (track_aw.exists(key) && track_aw[key] + 8 < cycle &&
@@ -163,6 +169,8 @@
     always @(posedge clk) begin
       if (rst_n && ecc_track && s_axi_awvalid[p] && s_axi_awready[p])
         track_aw[key_of(longint'(s_axi_awaddr[p*40+:40]) & ~longint'(63))] = cycle;
+      if (rst_n && ecc_track && s_axi_arvalid[p] && s_axi_arready[p])
+        track_ar[key_of(longint'(s_axi_araddr[p*40+:40]) & ~longint'(63))] = cycle;
     end
   end
 
@@ -426,26 +434,40 @@
   endtask
 
   // TOP_ECC_RMW_DOUBLE: PARTIAL WRITE OVER A DOUBLE-BIT ERROR (DR-12)
-  // Reads of other rows keep the column direction on reads, so the partial
-  // write stays queued while the forwarded read and the merges arrive.
+  // Reads of other rows keep the column direction on reads, so the poisoned
+  // write stays queued while a read of its line and a partial write over the
+  // poisoned word arrive. Neither can be served from the queued entry. An
+  // entry with a read-modify-write is never forwarded from, a write that
+  // writes part of a word never merges, and nothing merges into an entry
+  // whose read-modify-write is outstanding (Ordering and hazards, sections
+  // Inline ECC and Decisions). Both therefore wait for the poisoned write to
+  // reach the DRAM, and the read and the second read-modify-write find the
+  // poison there.
+  localparam longint INSERT_MARGIN = 16;
+
   task automatic test_ecc_rmw_double();
     traffic_t background;
-    int forwarded;
-    int merged;
+    int read_waits;
+    int write_waits;
     bit [31:0] err_info;
     bit [31:0] uncorr_before, uncorr_after, corr_before;
     ecc_boot();
     u_fw.set_sched(28, 20, 0, 400, 0);
     ecc_track = 1'b1;
-    forwarded = 0;
-    merged = 0;
+    read_waits = 0;
+    write_waits = 0;
     /* verilator unroll_disable */
     for (int i = 0; i < 12; i++) begin
       longint line;
       longint key;
-      longint first_aw;
+      longint poison_wr;
+      longint read_ar;
+      longint partial_aw;
+      int late_reads;
       int h;
       bit done;
+      bit read_queued;
+      bit write_queued;
       int c;
       c = i % NUM_CHANNELS;
       line = line_at(c, i % 2, (7 * i) % 16, ROW_COLD + 100 + i, (5 * i) % 28);
@@ -462,26 +484,44 @@
       idle(200);
 
       // Bytes 4 to 15: word 0 in part and word 1 in full, so word 0 is poisoned
+      track_first_wr.delete(key);
+      track_late_reads.delete(key);
       h = queue_write(0, 1, line + 4, 3, 2, BURST_INCR, STRB_FULL);
       wait_write(h, "partial write over a double-bit error");
-      first_aw = track_aw[key];
 
-      // Read of the line, forwarded while the write is queued
+      // Read of the line and partial write over the poisoned word, both
+      // queued behind the poisoned write
       queue_read(0, 2, line, 2, 5, BURST_INCR);
-      while (pending(0) != 0) @(posedge clk);
-      if (!track_last_wr.exists(key) || track_last_wr[key] < first_aw) forwarded++;
-
-      // Partial merge into the poisoned word, then a full overwrite of it
       h = queue_write(0, 3, line + 2, 1, 1, BURST_INCR, STRB_FULL);
-      wait_write(h, "partial merge into a poisoned word");
-      if (!track_last_wr.exists(key) || track_last_wr[key] < first_aw) merged++;
+      wait_write(h, "partial write over a poisoned word");
+      while (pending(0) != 0) @(posedge clk);
+      read_ar = track_ar.exists(key) ? track_ar[key] : -1;
+      partial_aw = track_aw.exists(key) ? track_aw[key] : -1;
+      late_reads = track_late_reads.exists(key) ? track_late_reads[key] : 0;
+
+      // Full overwrite of the poisoned word, then a read that may be forwarded
       h = queue_write(0, 4, line, 1, 3, BURST_INCR, STRB_FULL);
       wait_write(h, "full overwrite of a poisoned word");
       queue_read(0, 5, line, 2, 5, BURST_INCR);
       stop_traffic();
       drain();
 
-      // From the DRAM after the write has issued
+      // A request queued behind the poisoned write must read the DRAM after
+      // its WR, because neither may take data from the queued entry.
+      if (!track_first_wr.exists(key)) begin
+        tb_error($sformatf("no WR of line 0x%010x reached the PHY", line));
+      end else begin
+        poison_wr = track_first_wr[key];
+        read_queued = read_ar >= 0 && read_ar + INSERT_MARGIN < poison_wr;
+        write_queued = partial_aw >= 0 && partial_aw + INSERT_MARGIN < poison_wr;
+        if (read_queued) read_waits++;
+        if (write_queued) write_waits++;
+        if (read_queued && write_queued && late_reads < 2)
+          tb_error($sformatf("line 0x%010x: %0d RD after the poisoned WR at cycle %0d, expected the read and the read-modify-write",
+                             line, late_reads, poison_wr));
+      end
+
+      // From the DRAM after the overwrite has issued
       queue_read(1 % NUM_PORTS, 6, line, 2, 5, BURST_INCR);
       drain();
       idle(10);
@@ -491,10 +531,10 @@
       u_fw.read_reg(`KMC_REG_ECC_ERR_INFO, err_info);
       if (!err_info[31]) tb_error($sformatf("ECC_ERR_INFO 0x%08x holds no valid entry", err_info));
     end
-    $display("[%0d] DR-12: %0d of 12 reads forwarded from the poisoned entry, %0d merges into it",
-             cycle, forwarded, merged);
-    if (forwarded == 0) tb_error("no read was forwarded from a poisoned write entry");
-    if (merged == 0) tb_error("no partial write merged into a poisoned write entry");
+    $display("[%0d] DR-12: of 12 poisoned writes, %0d had a read and %0d a partial write queued behind them",
+             cycle, read_waits, write_waits);
+    if (read_waits == 0) tb_error("no read was queued behind a poisoned write");
+    if (write_waits == 0) tb_error("no partial write over a poisoned word was queued behind its write");
   endtask
 
   // TOP_DR9: COLD CACHE WITH FULL QUEUES
