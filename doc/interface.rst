@@ -649,9 +649,57 @@ read-modify-write.
 Scrubber
 ~~~~~~~~
 
-ECC_CTRL, ECC_SCRUB0 and ECC_SCRUB1 are written and committed like other
-shadowed settings, but the scrubber is not part of this release, so no
-scrub reads are made.
+With ECC enabled and ECC_CTRL.scrub_enable set, each channel reads every
+data line of the rows ECC_SCRUB0 to ECC_SCRUB1 in turn and writes corrected
+data back. All three registers are shadowed and take effect on COMMIT.
+
+We visit the lines in this order:
+
+* line column 0 to 27 (check-byte columns are never scrubbed),
+* then bank 0 to 15,
+* then rank 0 and 1,
+* then row ECC_SCRUB0 to ECC_SCRUB1, after which the scrubber starts again
+  at ECC_SCRUB0.
+
+A last row below the first row scrubs the first row alone. If the line
+pointer is outside the row range when a scrub starts (after reset, or
+after a COMMIT that moved the range), it restarts at rank 0, bank 0,
+column 0 of the first row.
+
+One scrub is in flight per channel. A scrub starts once ECC_CTRL 31:8
+cycles have passed since the previous one started and the previous one has
+finished, so the interval is the least number of cycles between two scrub
+reads of a channel (0 gives back-to-back scrubs). Clearing scrub_enable
+stops new scrubs, and a scrub already started runs to its end.
+
+Each scrub costs one RD and one WR on the data bus, plus a check-byte fill
+when its check bytes are not in the cache. Scrub requests use the entries
+reserved for kmc_ecc and are never counted by the arbiter, so they only
+compete with port traffic for the scheduler.
+
+The outcome of a scrub depends on what its read found:
+
+=================================  ==============================  ==================
+read of the line                   write-back                      event
+=================================  ==============================  ==================
+every word clean                   none (the WR has no byte        none
+                                   enabled)
+corrected words, no uncorrectable  the whole corrected line with   ``ev_scrub_corr``
+word, no later write of the line   new check bytes
+corrected words, and a write of    dropped                         ``ev_scrub_drop``
+the line inserted after the
+scrub read
+an uncorrectable word              dropped                         ``ev_scrub_drop``
+=================================  ==============================  ==================
+
+The two scrub events reach the register file, which has no counter for
+them in this register map. Corrected and uncorrectable words of scrub
+reads count in CNT_ECC_CORR and CNT_ECC_UNCORR like those of port reads.
+Each beat with an uncorrectable word logs its first one in ECC_ERR_ADDR and
+ECC_ERR_INFO with kind 2 and sets IRQ_STATUS.ecc_uncorrected. A dropped or
+clean write-back leaves the line and its check bytes as they are, so an
+uncorrectable word stays uncorrectable and is found again on the next
+pass.
 
 Resets
 ------

@@ -146,13 +146,26 @@ Scrub
 The scrubber reads a line as an internal request and writes the corrected data
 back.
 
-- A scrub read is never forwarded. It waits for an unissued write to its line
-  to issue, like a partial hit.
+- The write-back entry is inserted first, not pickable, and is ordered
+  behind an unissued write of the line like any other write. No write ever
+  merges into it.
+- The scrub read then goes under that entry. It is never forwarded, and it
+  waits for the unissued write its write-back is ordered behind to issue,
+  like a partial hit. The corrected line is merged into the write-back
+  entry.
 - The write-back is dropped if any write to the line was inserted after the
   scrub read entered the read CAM. It is also dropped if the line had an
-  uncorrectable word, which is only logged.
+  uncorrectable word, which is only logged. The decision is taken at the
+  merge. A write inserted after the merge is ordered behind the write-back
+  and is never lost.
+- A write inserted between the write-back entry and the scrub read is
+  ordered behind the write-back as well, so it also wins.
 - A write-back that is kept is not a commit. It writes the data the line
-  already holds, so a read forwarded from it returns that data.
+  already holds, so a read forwarded from it returns that data. A read that
+  meets a write-back not yet merged, or a dropped one, waits for it to
+  issue.
+- A dropped write-back still issues, with every byte masked, so the reads
+  and writes ordered behind it are released as usual.
 
 Reserved entries
 ~~~~~~~~~~~~~~~~

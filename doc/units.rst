@@ -175,6 +175,33 @@ of kmc_cmdq, and answers in the same cycle:
   not ready until ``int_done`` reports that kmc_ecc has written both halves
   of its data into the slot through ``ib_*``.
 
+The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
+
+* It looks up its line in a cycle with ``grant_valid`` and ``ecc_block``
+  low. The lookup counts as a write, so it brings no fill, and it pins the
+  entry until the check-byte update of the write-back.
+* Its write-back is an internal write of ``int_kind`` 1 with an empty
+  mask. kmc_cmdq places it on a reserved write entry other than the last,
+  with ``wr_ecc`` set and the read-modify-write flag instead of the no-data
+  flag, and sends no B for it. ``int_slot`` in the pop cycle names the
+  slot.
+* The scrub read joins the read-modify-write queue of kmc_ecc when that
+  queue is empty, and is inserted as kind 3 with ``int_target`` naming the
+  write-back slot.
+* While ``scrub_valid`` is high, kmc_dp treats kind 3 beats for
+  ``scrub_slot`` as scrub beats. The merge engine ignores the stale slot
+  mask and writes the whole corrected line with a full mask. Their
+  uncorrectable words are logged with kind 2.
+* ``scrub_keep`` is valid with ``rmw_done`` of the scrub slot, and
+  kmc_channel passes its inverse to kmc_cmdq as ``rmw_done_poison`` of
+  that slot. For an internal entry kmc_cmdq reads poison as a drop. A kept
+  write-back gets a full mask. A dropped one gets an empty mask and the
+  no-data flag, and kmc_ecc writes both halves of the slot with an empty
+  mask through ``ib_*`` (after any check-byte write-back beats) before
+  ``int_done`` makes the entry pickable.
+* A write grant in any cycle after the scrub read was popped from the
+  internal queue, to the same line, drops the write-back.
+
 kmc_cmdq registers ``rd_issue_kind``, ``rd_issue_index``, the line and
 ``rd_issue_target`` with the pick, so they are valid with ``rd_issue_valid``.
 Kind 0 is a plain read or MRR, 1 a port read with ECC, 2 a fill and 3 a

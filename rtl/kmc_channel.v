@@ -41,6 +41,10 @@ module kmc_channel #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`KMC_REFCFG_W-1:0]          ref_cfg,
     input  wire                              ecc_enable,
+    // Only the scrub fields of the ECC settings are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`KMC_ECCCFG_W-1:0]          ecc_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // MAINTENANCE COMMANDS
     input  wire                              maint_valid,
@@ -70,6 +74,8 @@ module kmc_channel #(
     output wire                              ev_ecc_poison,
     output wire                              ecc_log_valid,
     output wire [`KMC_ECC_LOG_W-1:0]         ecc_log,
+    output wire                              ev_scrub_corr,
+    output wire                              ev_scrub_drop,
 
     // PHY
     output wire [`KMC_SLOTS-1:0]             phy_cmd_valid,
@@ -210,6 +216,16 @@ module kmc_channel #(
     wire                           rmw_done_valid;
     wire [`KMC_WRQ_IDX_W-1:0]      rmw_done_slot;
     wire                           rmw_done_poison;
+    wire                           scrub_valid;
+    wire [`KMC_WRQ_IDX_W-1:0]      scrub_slot;
+    wire                           scrub_keep;
+    wire                           scrub_beat_valid;
+    wire                           scrub_beat_bad;
+    wire                           scrub_beat_fixed;
+
+    // The merge of a scrub write-back reports a drop as poison
+    wire                           scrub_merge = scrub_valid & (rmw_done_slot == scrub_slot);
+    wire                           cmdq_rmw_poison = scrub_merge ? ~scrub_keep : rmw_done_poison;
     wire [`KMC_WRQ_IDX_W-1:0]      rd_issue_target;
     wire                           int_ready;
     wire [`KMC_WRQ_IDX_W-1:0]      int_slot;
@@ -345,7 +361,7 @@ module kmc_channel #(
         .rmw_req_lcol    (rmw_req_lcol),
         .rmw_done_valid  (rmw_done_valid),
         .rmw_done_slot   (rmw_done_slot),
-        .rmw_done_poison (rmw_done_poison),
+        .rmw_done_poison (cmdq_rmw_poison),
         .int_slot        (int_slot),
         .int_done_valid  (int_done_valid),
         .int_done_slot   (int_done_slot),
@@ -583,6 +599,11 @@ module kmc_channel #(
         .rmw_done_slot   (rmw_done_slot),
         .rmw_done_poison (rmw_done_poison),
         .ecc_log_valid   (ecc_log_valid),
+        .scrub_valid     (scrub_valid),
+        .scrub_slot      (scrub_slot),
+        .scrub_beat_valid(scrub_beat_valid),
+        .scrub_beat_bad  (scrub_beat_bad),
+        .scrub_beat_fixed(scrub_beat_fixed),
         .ecc_log         (ecc_log)
     );
 
@@ -595,6 +616,12 @@ module kmc_channel #(
                 .clk            (clk),
                 .rst_n          (rst_n),
                 .ecc_on         (ecc_on),
+                .scrub_enable   (ecc_cfg[`KMC_ECC_SCRUB_EN]),
+                .scrub_interval (ecc_cfg[`KMC_ECC_SCRUB_INT]),
+                .scrub_first_row(ecc_cfg[`KMC_ECC_ROW_FIRST]),
+                .scrub_last_row (ecc_cfg[`KMC_ECC_ROW_LAST]),
+                .ev_scrub_corr  (ev_scrub_corr),
+                .ev_scrub_drop  (ev_scrub_drop),
                 .grant_valid    (grant_valid),
                 .grant_req      (grant_req),
                 .ecc_wait       (ecc_wait),
@@ -623,6 +650,13 @@ module kmc_channel #(
                 .rmw_req_row    (rmw_req_row),
                 .rmw_req_lcol   (rmw_req_lcol),
                 .rmw_done_valid (rmw_done_valid),
+                .rmw_done_slot  (rmw_done_slot),
+                .scrub_valid    (scrub_valid),
+                .scrub_slot     (scrub_slot),
+                .scrub_keep     (scrub_keep),
+                .scrub_beat_valid(scrub_beat_valid),
+                .scrub_beat_bad (scrub_beat_bad),
+                .scrub_beat_fixed(scrub_beat_fixed),
                 .ib_valid       (ib_valid),
                 .ib_half        (ib_half),
                 .ib_slot        (ib_slot),
@@ -661,6 +695,11 @@ module kmc_channel #(
             assign ib_mask    = {`KMC_STRB_W{1'b0}};
             assign look_check = 64'd0;
             assign upd_ready  = 1'b1;
+            assign scrub_valid = 1'b0;
+            assign scrub_slot = {`KMC_WRQ_IDX_W{1'b0}};
+            assign scrub_keep = 1'b0;
+            assign ev_scrub_corr = 1'b0;
+            assign ev_scrub_drop = 1'b0;
         end
     endgenerate
 

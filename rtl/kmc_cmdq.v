@@ -151,6 +151,7 @@ module kmc_cmdq #(
   localparam [1:0] KIND_DATA = 2'd1;  // port read decoded with ECC
   localparam [1:0] KIND_FILL = 2'd2;  // check-byte line read
   localparam [1:0] KIND_RMW = 2'd3;  // data read merged under its own write entry
+  localparam [1:0] KIND_SCRUB_WB = 2'd1;  // internal write filled by a scrub read
 
   // ROW-HIT UPDATE BY ONE ROW PICK
   function row_hit_update;
@@ -301,10 +302,13 @@ module kmc_cmdq #(
   wire                      rd_res_avail;
   wire                      wr_res_avail;
   wire                      int_is_write = int_req[`KMC_REQ_WRITE];
-  // The last reserved read entry is kept for check-byte fills
+  // The last reserved read entry is kept for check-byte fills, and the last
+  // reserved write entry for check-byte write-backs
   wire rd_res_shared;
+  wire wr_res_shared;
+  wire int_scrub_wb = int_is_write & (int_kind == KIND_SCRUB_WB);
   assign int_ready = rst_n & ~grant_valid &
-        (int_is_write ? (wr_res_avail & ~pm_valid_reg) :
+        (int_is_write ? ((int_scrub_wb ? wr_res_shared : wr_res_avail) & ~pm_valid_reg) :
          (int_kind == KIND_FILL) ? rd_res_avail : rd_res_shared);
 
   wire int_fire = int_valid & int_ready;
@@ -319,6 +323,7 @@ module kmc_cmdq #(
   wire ins_read = ins_valid & ~ins_req[`KMC_REQ_WRITE];
   wire ins_write = ins_valid & ins_req[`KMC_REQ_WRITE];
   wire ins_port_write = ins_write & ~ins_internal;
+  wire ins_scrub_wb = ins_write & ins_internal & int_scrub_wb;
   wire [RANK_W-1:0] ins_rank = ins_req[`KMC_REQ_RANK];
   wire [BANK_W-1:0] ins_bank = ins_req[`KMC_REQ_BANK];
   wire [ROW_W-1:0] ins_row = ins_req[`KMC_REQ_ROW];
@@ -514,6 +519,7 @@ module kmc_cmdq #(
   endgenerate
 
   assign rd_res_shared = rd_res_avail & (rd_res_index != RDQ[RI-1:0] - 1'b1);
+  assign wr_res_shared = wr_res_avail & (wr_res_index != WRQ[WI-1:0] - 1'b1);
   wire [RI-1:0] rd_alloc_index = ins_internal ? rd_res_index : rd_open_index;
 
   // FILL BESIDE ITS READ
@@ -660,13 +666,17 @@ module kmc_cmdq #(
         wr_hit_next[j] = race_lost ? pm_hit_now : ins_hit;
         wr_holds_next[j*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
         wr_merges_next[j*MERGE_W+:MERGE_W] = {MERGE_W{1'b0}};
-        wr_nodata_next[j] = ~race_lost & ins_internal & ecc_on;
-        wr_rmw_next[j] = ~race_lost & ins_rmw;
+        wr_nodata_next[j] = ~race_lost & ins_internal & ecc_on & ~ins_scrub_wb;
+        wr_rmw_next[j] = ~race_lost & (ins_rmw | ins_scrub_wb);
         wr_bsend_next[j] = 1'b0;
       end else begin
-        wr_nodata_next[j] = wr_nodata_reg[j] & ~wr_int_done[j];
+        // On a scrub write-back, poison means drop, and the entry waits for
+        // its emptied mask
+        wr_nodata_next[j] = (wr_nodata_reg[j] & ~wr_int_done[j]) |
+            (wr_rmw_done[j] & wr_internal_reg[j] & rmw_done_poison);
         wr_rmw_next[j] = wr_rmw_reg[j] & ~wr_rmw_done[j];
-        wr_bsend_next[j] = (wr_bsend_reg[j] & ~(bsend_fire && bsend_slot == j[WI-1:0])) | wr_rmw_done[j];
+        wr_bsend_next[j] = (wr_bsend_reg[j] & ~(bsend_fire && bsend_slot == j[WI-1:0])) |
+            (wr_rmw_done[j] & ~wr_internal_reg[j]);
         wr_valid_next[j] = wr_valid_reg[j] & ~wr_release[j];
         wr_issued_next[j] = wr_issued_reg[j] | wr_picked[j];
         wr_waw_next[j] = wr_waw_reg[j] &
@@ -838,10 +848,14 @@ module kmc_cmdq #(
         wr_bank_reg[j*BANK_W+:BANK_W] <= ins_bank;
         wr_row_reg[j*ROW_W+:ROW_W]    <= ins_row;
         wr_lcol_reg[j*LCOL_W+:LCOL_W] <= ins_lcol;
-        wr_ecc_reg[j]                 <= ecc_on & ~ins_internal;
+        wr_ecc_reg[j]                 <= ecc_on & (~ins_internal | ins_scrub_wb);
         wr_cidx_reg[j*CIDX_W+:CIDX_W] <= ins_cidx;
         wr_port_reg[j*`KMC_PORT_W+:`KMC_PORT_W] <= ins_port;
         wr_tag_reg[j*`KMC_TAG_W+:`KMC_TAG_W] <= ins_req[`KMC_REQ_TAG];
+      end else if (wr_rmw_done[j] && wr_internal_reg[j]) begin
+        wr_mask_reg[j*MASK_W+:MASK_W] <= {MASK_W{~rmw_done_poison}};
+        wr_full_reg[j]                <= ~rmw_done_poison;
+        wr_bpoison_reg[j]             <= 1'b0;
       end else if (wr_rmw_done[j]) begin
         wr_mask_reg[j*MASK_W+:MASK_W] <= rmw_mask;
         wr_full_reg[j]                <= &rmw_mask;

@@ -100,6 +100,11 @@ module kmc_dp #(
     output wire [`KMC_WRQ_IDX_W-1:0] rmw_done_slot,
     output wire                      rmw_done_poison,
     output wire                      ecc_log_valid,
+    input  wire                      scrub_valid,
+    input  wire [`KMC_WRQ_IDX_W-1:0] scrub_slot,
+    output wire                      scrub_beat_valid,
+    output wire                      scrub_beat_bad,
+    output wire                      scrub_beat_fixed,
     output wire [`KMC_ECC_LOG_W-1:0] ecc_log
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -536,6 +541,11 @@ module kmc_dp #(
           .rmw_half      (rmw_beat_half),
           .rmw_data      (rmw_beat_data),
           .rmw_bad       (rmw_beat_bad),
+          .scrub_valid   (scrub_valid),
+          .scrub_slot    (scrub_slot),
+          .scrub_beat_valid(scrub_beat_valid),
+          .scrub_beat_bad(scrub_beat_bad),
+          .scrub_beat_fixed(scrub_beat_fixed),
           .buf_wr_en     (ram_wr_en),
           .buf_wr_addr   (ram_wr_addr),
           .buf_wr_data   (ram_wr_data),
@@ -579,6 +589,8 @@ module kmc_dp #(
           .beat_half      (rmw_beat_half),
           .beat_data      (rmw_beat_data),
           .beat_bad       (rmw_beat_bad),
+          .scrub_valid    (scrub_valid),
+          .scrub_slot     (scrub_slot),
           .read_busy      (wo_read | merge_read),
           .write_busy     (port_write),
           .ram_rd_data    (ram_rd_data),
@@ -638,6 +650,9 @@ module kmc_dp #(
       assign rmw_done_valid = 1'b0;
       assign rmw_done_slot = {SLOT_W{1'b0}};
       assign rmw_done_poison = 1'b0;
+      assign scrub_beat_valid = 1'b0;
+      assign scrub_beat_bad = 1'b0;
+      assign scrub_beat_fixed = 1'b0;
       assign ev_ecc_poison = 1'b0;
       assign fwd_poison = 1'b0;
     end

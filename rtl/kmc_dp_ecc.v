@@ -43,6 +43,13 @@ module kmc_dp_ecc #(
     output wire [   `KMC_DATA_W-1:0] rmw_data,
     output wire [               3:0] rmw_bad,
 
+    // SCRUB READ BEATS
+    input  wire                      scrub_valid,
+    input  wire [`KMC_WRQ_IDX_W-1:0] scrub_slot,
+    output wire                      scrub_beat_valid,
+    output wire                      scrub_beat_bad,
+    output wire                      scrub_beat_fixed,
+
     // WRITE SLOTS
     input  wire [                                 1:0] buf_wr_en,
     input  wire [`KMC_BEATS_PER_LINE*`KMC_WRQ_IDX_W-1:0] buf_wr_addr,
@@ -225,6 +232,12 @@ module kmc_dp_ecc #(
   assign rmw_half = s3_second_reg;
   assign rmw_data = dec_data;
   assign rmw_bad = uncorrectable;
+
+  // A read-modify-write read into the scrub slot is the scrub read
+  wire s3_scrub = s3_rmw_reg & scrub_valid & (s3_target_reg == scrub_slot);
+  assign scrub_beat_valid = s3_valid_reg & s3_scrub;
+  assign scrub_beat_bad = |uncorrectable;
+  assign scrub_beat_fixed = |corrected;
   assign dec_second = s3_second_reg;
   assign dec_ctag = s3_ctag_reg;
   assign dec_resp = |uncorrectable ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY;
@@ -264,7 +277,8 @@ module kmc_dp_ecc #(
     log_entry_reg[`KMC_ECC_LOG_BANK] <= s3_line_reg[`KMC_LCOL_W+`KMC_ROW_W+:`KMC_BANK_W];
     log_entry_reg[`KMC_ECC_LOG_RANK] <= s3_line_reg[LINE_W-1];
     log_entry_reg[`KMC_ECC_LOG_WORD] <= {s3_second_reg, first_bad};
-    log_entry_reg[`KMC_ECC_LOG_KIND] <= s3_rmw_reg ? `KMC_ECC_KIND_RMW : `KMC_ECC_KIND_READ;
+    log_entry_reg[`KMC_ECC_LOG_KIND] <= s3_scrub ? `KMC_ECC_KIND_SCRUB :
+        s3_rmw_reg ? `KMC_ECC_KIND_RMW : `KMC_ECC_KIND_READ;
   end
 
   assign ev_corr = ev_corr_reg;

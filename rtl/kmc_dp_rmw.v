@@ -11,6 +11,8 @@ module kmc_dp_rmw (
     input wire                      beat_half,
     input wire [   `KMC_DATA_W-1:0] beat_data,
     input wire [               3:0] beat_bad,
+    input wire                      scrub_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] scrub_slot,
 
     // WRITE BUFFER PORTS
     input  wire [                                   1:0] read_busy,
@@ -83,16 +85,18 @@ module kmc_dp_rmw (
 
   // Only words the write touched are completed. Untouched words keep their
   // mask bits clear, so the PHY leaves them and their check bytes alone.
+  // The scrub slot ignores its stale mask and takes the whole corrected line.
+  wire head_scrub = scrub_valid & (head_slot == scrub_slot);
   reg [BEAT_W-1:0] merged;
   reg [WORDS-1:0] kept_bad;
   reg [BEAT_BYTES-1:0] touched_mask;
   always @(*) begin
     for (i = 0; i < BEAT_BYTES; i = i + 1) begin
-      merged[i*8+:8] = head_mask[i] ? old_data[i*8+:8] : head_data[i*8+:8];
+      merged[i*8+:8] = (head_mask[i] & ~head_scrub) ? old_data[i*8+:8] : head_data[i*8+:8];
     end
     for (i = 0; i < WORDS; i = i + 1) begin
-      kept_bad[i] = head_bad[i] & |head_mask[i*8+:8] & ~&head_mask[i*8+:8];
-      touched_mask[i*8+:8] = {8{|head_mask[i*8+:8]}};
+      kept_bad[i] = head_bad[i] & |head_mask[i*8+:8] & ~&head_mask[i*8+:8] & ~head_scrub;
+      touched_mask[i*8+:8] = {8{|head_mask[i*8+:8] | head_scrub}};
     end
   end
 

@@ -8,6 +8,14 @@ module kmc_ecc #(
     input wire rst_n,
     input wire ecc_on,
 
+    // SCRUB SETTINGS AND EVENTS
+    input  wire                  scrub_enable,
+    input  wire [          23:0] scrub_interval,
+    input  wire [`KMC_ROW_W-1:0] scrub_first_row,
+    input  wire [`KMC_ROW_W-1:0] scrub_last_row,
+    output wire                  ev_scrub_corr,
+    output wire                  ev_scrub_drop,
+
     // GRANT LOOKUP
     input  wire                  grant_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -46,6 +54,15 @@ module kmc_ecc #(
     input wire [    `KMC_ROW_W-1:0] rmw_req_row,
     input wire [   `KMC_LCOL_W-1:0] rmw_req_lcol,
     input wire                      rmw_done_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] rmw_done_slot,
+
+    // SCRUB MERGE
+    output wire                      scrub_valid,
+    output wire [`KMC_WRQ_IDX_W-1:0] scrub_slot,
+    output wire                      scrub_keep,
+    input  wire                      scrub_beat_valid,
+    input  wire                      scrub_beat_bad,
+    input  wire                      scrub_beat_fixed,
 
     // WRITE-BACK BEATS INTO THE WRITE BUFFER
     output wire                      ib_valid,
@@ -88,6 +105,7 @@ module kmc_ecc #(
   localparam RMWQ_W = SLOT_W + CIDX_W + LINE_W;
   localparam RMW_LIMIT = 4;  // read-modify-writes between queue and merge
   localparam [1:0] KIND_WRITE_BACK = 2'd0;
+  localparam [1:0] KIND_SCRUB_WB = 2'd1;  // write entry filled by a scrub read
   localparam [1:0] KIND_FILL = 2'd2;
   localparam [1:0] KIND_RMW = 2'd3;
 
@@ -121,13 +139,20 @@ module kmc_ecc #(
   reg                      block_reg;
 
   // GRANT LOOKUP
-  wire req_write = grant_req[`KMC_REQ_WRITE];
-  wire [`KMC_LCOL_W-1:0] req_lcol = grant_req[`KMC_REQ_LCOL];
-  wire [TAG_W-1:0] req_tag = {
-    grant_req[`KMC_REQ_RANK], grant_req[`KMC_REQ_BANK], grant_req[`KMC_REQ_ROW], req_lcol[4:3]
+  // The scrubber takes the lookup in a cycle without a grant. It looks up
+  // as a write, so it brings no fill and pins the entry for its write-back.
+  wire scrub_look_req;
+  wire [LINE_W-1:0] scrub_look_line;
+  wire scrub_look = ecc_on & scrub_look_req & ~grant_valid & ~block_reg;
+  wire [LINE_W-1:0] grant_line = {
+    grant_req[`KMC_REQ_RANK], grant_req[`KMC_REQ_BANK], grant_req[`KMC_REQ_ROW], grant_req[`KMC_REQ_LCOL]
   };
+  wire [LINE_W-1:0] req_line = grant_valid ? grant_line : scrub_look_line;
+  wire req_write = grant_valid ? grant_req[`KMC_REQ_WRITE] : 1'b1;
+  wire [`KMC_LCOL_W-1:0] req_lcol = req_line[`KMC_LCOL_W-1:0];
+  wire [TAG_W-1:0] req_tag = {req_line[LINE_W-1:`KMC_LCOL_W], req_lcol[4:3]};
   wire [2:0] req_sub = req_lcol[2:0];
-  wire lookup = ecc_on & grant_valid;
+  wire lookup = ecc_on & (grant_valid | scrub_look);
 
   reg [ENTRIES-1:0] hit_vec;
   reg [CIDX_W-1:0] hit_index;
@@ -173,7 +198,8 @@ module kmc_ecc #(
   wire intq_empty = intq_count == {(INTQ_PTR_W + 1) {1'b0}};
   wire [INTQ_W-1:0] intq_head = intq_reg[intq_rd_ptr_reg[INTQ_PTR_W-1:0]];
   wire [1:0] head_kind = intq_head[INTQ_W-1-:2];
-  wire head_write = head_kind == KIND_WRITE_BACK;
+  wire head_write = (head_kind == KIND_WRITE_BACK) | (head_kind == KIND_SCRUB_WB);
+  wire head_clean = head_kind == KIND_WRITE_BACK;
   wire [LINE_W-1:0] head_line = intq_head[CIDX_W+SLOT_W+:LINE_W];
   wire [CIDX_W-1:0] head_cidx = intq_head[SLOT_W+:CIDX_W];
   wire [SLOT_W-1:0] head_slot = intq_head[SLOT_W-1:0];
@@ -197,6 +223,68 @@ module kmc_ecc #(
         ~fill_flight_reg[rmw_cidx];
   wire rmw_ready = (rmwq_count != {(RMWQ_PTR_W + 1) {1'b0}}) & (rmw_flight_reg < RMW_LIMIT[2:0]);
 
+  // SCRUBBER
+  wire scrub_wb_valid;
+  wire [LINE_W-1:0] scrub_wb_line;
+  wire [CIDX_W-1:0] scrub_wb_index;
+  wire scrub_read_valid;
+  wire [SLOT_W-1:0] scrub_read_slot;
+  wire [CIDX_W-1:0] scrub_read_index;
+  wire [LINE_W-1:0] scrub_read_line;
+  wire scrub_clear_valid;
+  wire scrub_clear_half;
+  wire scrub_wb_push;
+  wire clean_beat;
+
+  // A scrub read joins the read-modify-write queue only while it is empty,
+  // so it never takes a place the grant block counts on
+  wire scrub_read_take = scrub_read_valid & ~rmw_req_valid &
+        (rmwq_count == {(RMWQ_PTR_W + 1) {1'b0}});
+
+  kmc_ecc_scrub #(
+      .CIDX_W(CIDX_W),
+      .LINE_W(LINE_W)
+  ) u_scrub (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ecc_on          (ecc_on),
+      .scrub_enable    (scrub_enable),
+      .scrub_interval  (scrub_interval),
+      .first_row       (scrub_first_row),
+      .last_row        (scrub_last_row),
+      .look_req        (scrub_look_req),
+      .look_line       (scrub_look_line),
+      .look_taken      (scrub_look),
+      .look_index      (use_index),
+      .wb_req_valid    (scrub_wb_valid),
+      .wb_req_line     (scrub_wb_line),
+      .wb_req_index    (scrub_wb_index),
+      .wb_req_taken    (scrub_wb_push),
+      .wb_slot_valid   (intq_pop & (head_kind == KIND_SCRUB_WB)),
+      .wb_slot         (int_slot),
+      .read_req_valid  (scrub_read_valid),
+      .read_req_slot   (scrub_read_slot),
+      .read_req_index  (scrub_read_index),
+      .read_req_line   (scrub_read_line),
+      .read_req_taken  (scrub_read_take),
+      .read_inserted   (intq_pop & (head_kind == KIND_RMW) & scrub_valid & (head_slot == scrub_slot)),
+      .write_ins_valid (grant_valid & grant_req[`KMC_REQ_WRITE]),
+      .write_ins_line  (grant_line),
+      .beat_valid      (scrub_beat_valid),
+      .beat_bad        (scrub_beat_bad),
+      .beat_fixed      (scrub_beat_fixed),
+      .merge_done_valid(rmw_done_valid),
+      .merge_done_slot (rmw_done_slot),
+      .scrub_slot_valid(scrub_valid),
+      .scrub_slot      (scrub_slot),
+      .scrub_keep      (scrub_keep),
+      .clear_valid     (scrub_clear_valid),
+      .clear_half      (scrub_clear_half),
+      .clear_ready     (ib_ready & ~clean_beat),
+      .ev_scrub_corr   (ev_scrub_corr),
+      .ev_scrub_drop   (ev_scrub_drop)
+  );
+
   // CLEANER
   reg [2:0] clean_state_reg;
   reg [CIDX_W-1:0] clean_index_reg;
@@ -217,6 +305,7 @@ module kmc_ecc #(
   wire rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & ~clean_push & intq_room;
   wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
         {ENTRIES{1'b0}};
+  assign scrub_wb_push = scrub_wb_valid & ~fill_push & ~clean_push & ~rmw_fill_push & ~rmw_push & intq_room;
   wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
         {ENTRIES{1'b0}};
   wire clean_start = ecc_on & (clean_state_reg == CLEAN_IDLE) & clean_cand_valid_reg &
@@ -227,7 +316,7 @@ module kmc_ecc #(
       intq_wr_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
       intq_rd_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
     end else begin
-      if (fill_push || clean_push || rmw_fill_push || rmw_push) intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
+      if (fill_push || clean_push || rmw_fill_push || rmw_push || scrub_wb_push) intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
       if (intq_pop) intq_rd_ptr_reg <= intq_rd_ptr_reg + 1'b1;
     end
     if (fill_push) begin
@@ -245,6 +334,8 @@ module kmc_ecc #(
       };
     end else if (rmw_push) begin
       intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
+    end else if (scrub_wb_push) begin
+      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}};
     end
   end
 
@@ -254,7 +345,7 @@ module kmc_ecc #(
       rmwq_rd_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
       rmw_flight_reg  <= 3'd0;
     end else begin
-      if (rmw_req_valid) rmwq_wr_ptr_reg <= rmwq_wr_ptr_reg + 1'b1;
+      if (rmw_req_valid || scrub_read_take) rmwq_wr_ptr_reg <= rmwq_wr_ptr_reg + 1'b1;
       if (rmw_push) rmwq_rd_ptr_reg <= rmwq_rd_ptr_reg + 1'b1;
       rmw_flight_reg <= rmw_flight_reg + {2'b00, rmw_push} - {2'b00, rmw_done_valid};
     end
@@ -262,6 +353,8 @@ module kmc_ecc #(
       rmwq_reg[rmwq_wr_ptr_reg[RMWQ_PTR_W-1:0]] <= {
         rmw_req_slot, rmw_req_index, rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol
       };
+    end else if (scrub_read_take) begin
+      rmwq_reg[rmwq_wr_ptr_reg[RMWQ_PTR_W-1:0]] <= {scrub_read_slot, scrub_read_index, scrub_read_line};
     end
   end
 
@@ -277,7 +370,7 @@ module kmc_ecc #(
   assign int_req[`KMC_REQ_TAG] = head_cidx;
   assign int_req[`KMC_REQ_QOS] = {`KMC_QOS_W{1'b0}};
   assign int_req[`KMC_REQ_URGENT] = 1'b0;
-  assign int_req[`KMC_REQ_MASK] = head_write ? wb_mask_reg : {`KMC_LINE_MASK_W{1'b0}};
+  assign int_req[`KMC_REQ_MASK] = head_clean ? wb_mask_reg : {`KMC_LINE_MASK_W{1'b0}};
 
   // CACHE RAM
   // One byte lane per byte of a half line gives the byte write enables the
@@ -353,7 +446,8 @@ module kmc_ecc #(
           (dirty_reg[k*LINE_BYTES+:LINE_BYTES] & ~({LINE_BYTES{snap_vec[k]}} & snap_bytes)) |
           ({LINE_BYTES{upd_vec[k]}} & upd_bytes);
       pin_next[k*PIN_W+:PIN_W] = pin_reg[k*PIN_W+:PIN_W] +
-          {{(PIN_W - 1) {1'b0}}, use_vec[k] & ~req_write} + {{(PIN_W - 1) {1'b0}}, rmw_pin_vec[k]} +
+          {{(PIN_W - 1) {1'b0}}, use_vec[k] & (~req_write | scrub_look)} +
+          {{(PIN_W - 1) {1'b0}}, rmw_pin_vec[k]} +
           {{(PIN_W - 1) {1'b0}}, pin_wr_valid && pin_wr_index == k[CIDX_W-1:0]} -
           {{(PIN_W - 1) {1'b0}}, look_valid && look_index == k[CIDX_W-1:0]} -
           {{(PIN_W - 1) {1'b0}}, unpin_fwd_valid && unpin_fwd_index == k[CIDX_W-1:0]} -
@@ -438,7 +532,7 @@ module kmc_ecc #(
         CLEAN_SNAP0:  if (snap_read) clean_state_reg <= CLEAN_SNAP1;
         CLEAN_SNAP1:  if (snap_read) clean_state_reg <= CLEAN_PUSH;
         CLEAN_PUSH:   if (clean_push) clean_state_reg <= CLEAN_QUEUED;
-        CLEAN_QUEUED: if (intq_pop && head_write) clean_state_reg <= CLEAN_BEAT0;
+        CLEAN_QUEUED: if (intq_pop && head_clean) clean_state_reg <= CLEAN_BEAT0;
         CLEAN_BEAT0:  if (ib_ready) clean_state_reg <= CLEAN_BEAT1;
         CLEAN_BEAT1:  if (ib_ready) clean_state_reg <= CLEAN_IDLE;
         default:      clean_state_reg <= CLEAN_IDLE;
@@ -456,15 +550,19 @@ module kmc_ecc #(
     if (snap_done_reg) begin
       wb_data_reg[snap_half_reg*`KMC_DATA_W+:`KMC_DATA_W] <= ram_out;
     end
-    if (intq_pop && head_write) begin
+    if (intq_pop && head_clean) begin
       wb_slot_reg <= int_slot;
     end
   end
 
-  assign ib_valid = (clean_state_reg == CLEAN_BEAT0) | (clean_state_reg == CLEAN_BEAT1);
-  assign ib_half = clean_state_reg == CLEAN_BEAT1;
-  assign ib_slot = wb_slot_reg;
-  assign ib_data = wb_data_reg[ib_half*`KMC_DATA_W+:`KMC_DATA_W];
-  assign ib_mask = wb_mask_reg[ib_half*HALF_BYTES+:HALF_BYTES];
+  // A dropped scrub write-back gets an empty mask through the same port,
+  // after any check-byte write-back beats
+  assign clean_beat = (clean_state_reg == CLEAN_BEAT0) | (clean_state_reg == CLEAN_BEAT1);
+  wire clean_half = clean_state_reg == CLEAN_BEAT1;
+  assign ib_valid = clean_beat | scrub_clear_valid;
+  assign ib_half = clean_beat ? clean_half : scrub_clear_half;
+  assign ib_slot = clean_beat ? wb_slot_reg : scrub_slot;
+  assign ib_data = wb_data_reg[clean_half*`KMC_DATA_W+:`KMC_DATA_W];
+  assign ib_mask = clean_beat ? wb_mask_reg[clean_half*HALF_BYTES+:HALF_BYTES] : {HALF_BYTES{1'b0}};
 
 endmodule

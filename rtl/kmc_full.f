@@ -18,6 +18,7 @@ rtl/kmc_ecc_dec.v
 rtl/kmc_dp_ecc.v
 rtl/kmc_dp_rmw.v
 rtl/kmc_dp.v
+rtl/kmc_ecc_scrub.v
 rtl/kmc_ecc.v
 rtl/kmc_ref.v
 rtl/kmc_channel.v

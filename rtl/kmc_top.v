@@ -191,6 +191,8 @@ module kmc_top #(
     wire [NC*3-1:0]                 ev_ecc_uncorr;
     wire [NC-1:0]                   ev_ecc_poison;
     wire [NC-1:0]                   ecc_log_valid;
+    wire [NC-1:0]                   ev_scrub_corr;
+    wire [NC-1:0]                   ev_scrub_drop;
     wire [NC*`KMC_ECC_LOG_W-1:0]    ecc_log;
     wire [NC-1:0]                   train_req;
     wire [3:0]                      train_step;
@@ -359,6 +361,7 @@ module kmc_top #(
                 .sched_cfg    (sched_cfg),
                 .ref_cfg      (ref_cfg_run),
                 .ecc_enable   (ecc_enable),
+                .ecc_cfg      (ecc_cfg),
                 .maint_valid  (maint_valid[c]),
                 .maint_type   (maint_type),
                 .maint_rank   (maint_rank),
@@ -382,6 +385,8 @@ module kmc_top #(
                 .ev_ecc_poison(ev_ecc_poison[c]),
                 .ecc_log_valid(ecc_log_valid[c]),
                 .ecc_log      (ecc_log[c*`KMC_ECC_LOG_W +: `KMC_ECC_LOG_W]),
+                .ev_scrub_corr(ev_scrub_corr[c]),
+                .ev_scrub_drop(ev_scrub_drop[c]),
                 .phy_cmd_valid(phy_cmd_valid[c*`KMC_SLOTS +: `KMC_SLOTS]),
                 .phy_cmd_type (phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W +: `KMC_SLOTS*`KMC_CMD_W]),
                 .phy_cmd_rank (phy_cmd_rank[c*`KMC_SLOTS*`KMC_RANK_W +: `KMC_SLOTS*`KMC_RANK_W]),
@@ -491,8 +496,8 @@ module kmc_top #(
         .ev_ecc_corr     (ev_ecc_corr),
         .ev_ecc_uncorr   (ev_ecc_uncorr),
         .ev_ecc_poison   (ev_ecc_poison),
-        .ev_scrub_corr   ({NC{1'b0}}),
-        .ev_scrub_drop   ({NC{1'b0}}),
+        .ev_scrub_corr   (ev_scrub_corr),
+        .ev_scrub_drop   (ev_scrub_drop),
         .ecc_log_valid   (ecc_log_valid),
         .ecc_log         (ecc_log)
     );

@@ -129,5 +129,87 @@ module kmc_dp_ecc_chk #(
 
 endmodule
 
+// Scrubber
+module kmc_ecc_scrub_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] state_reg,
+    input logic [`KMC_LCOL_W-1:0] lcol_reg,
+    input logic look_req,
+    input logic wb_req_valid,
+    input logic read_req_valid,
+    input logic our_merge,
+    input logic keep,
+    input logic raced_reg,
+    input logic bad_reg,
+    input logic fixed_reg,
+    input logic clear_valid,
+    input logic ev_scrub_corr,
+    input logic ev_scrub_drop
+);
+
+  localparam [2:0] STATE_MERGE = 3'd5;
+
+  // A scrub never touches the check-byte columns
+  wire data_column = !(look_req || wb_req_valid || read_req_valid) || lcol_reg < 5'd28;
+  // Corrected data is written back only from a clean read of the line
+  // that no later write reached
+  wire keep_allowed = !(our_merge && keep) || (fixed_reg && !bad_reg && !raced_reg);
+  wire merge_in_flight = !our_merge || state_reg == STATE_MERGE;
+  wire clear_after_drop = !clear_valid || !keep || state_reg != STATE_MERGE;
+  wire one_event = !(ev_scrub_corr && ev_scrub_drop);
+
+  a_data_column : assert property (@(posedge clk) disable iff (!rst_n) data_column);
+  a_keep_allowed : assert property (@(posedge clk) disable iff (!rst_n) keep_allowed);
+  a_merge_in_flight : assert property (@(posedge clk) disable iff (!rst_n) merge_in_flight);
+  a_clear_after_drop : assert property (@(posedge clk) disable iff (!rst_n) clear_after_drop);
+  a_one_event : assert property (@(posedge clk) disable iff (!rst_n) one_event);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_data_column : assert (data_column);
+      f_keep_allowed : assert (keep_allowed);
+      f_merge_in_flight : assert (merge_in_flight);
+      f_clear_after_drop : assert (clear_after_drop);
+      f_one_event : assert (one_event);
+    end
+  end
+
+endmodule
+
+// Reserved entries of the command queue seen by the scrubber
+module kmc_cmdq_scrub_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic int_fire,
+    input logic int_scrub_wb,
+    input logic int_is_write,
+    input logic [1:0] int_kind,
+    input logic [`KMC_WRQ_IDX_W-1:0] wr_res_index,
+    input logic [`KMC_RDQ_IDX_W-1:0] rd_res_index
+);
+
+  localparam [1:0] KIND_FILL = 2'd2;
+
+  // The last reserved write entry is kept for check-byte write-backs and the
+  // last reserved read entry for fills
+  wire wr_kept = !(int_fire && int_scrub_wb) || wr_res_index != `KMC_WRQ_IDX_W'(`KMC_WRQ_DEPTH - 1);
+  wire rd_kept = !(int_fire && !int_is_write && int_kind != KIND_FILL) ||
+        rd_res_index != `KMC_RDQ_IDX_W'(`KMC_RDQ_DEPTH - 1);
+
+  a_wr_kept : assert property (@(posedge clk) disable iff (!rst_n) wr_kept);
+  a_rd_kept : assert property (@(posedge clk) disable iff (!rst_n) rd_kept);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_wr_kept : assert (wr_kept);
+      f_rd_kept : assert (rd_kept);
+    end
+  end
+
+endmodule
+
 bind kmc_ecc kmc_ecc_chk #(.CIDX_W(CIDX_W)) u_kmc_ecc_chk (.*);
+bind kmc_ecc_scrub kmc_ecc_scrub_chk u_kmc_ecc_scrub_chk (.*);
+bind kmc_cmdq kmc_cmdq_scrub_chk u_kmc_cmdq_scrub_chk (.*);
 bind kmc_dp_ecc kmc_dp_ecc_chk #(.CIDX_W(CIDX_W)) u_kmc_dp_ecc_chk (.*);

@@ -13,6 +13,12 @@ module tb_kmc_ecc_cache;
 
   // DUT PORTS
   logic ecc_on = 1'b1;
+  logic scrub_enable = 1'b0;
+  logic [23:0] scrub_interval = '0;
+  logic [`KMC_ROW_W-1:0] scrub_first_row = '0;
+  logic [`KMC_ROW_W-1:0] scrub_last_row = '0;
+  logic ev_scrub_corr;
+  logic ev_scrub_drop;
   logic grant_valid = 1'b0;
   logic [`KMC_REQ_W-1:0] grant_req = '0;
   logic ecc_wait;
@@ -41,6 +47,13 @@ module tb_kmc_ecc_cache;
   logic [`KMC_ROW_W-1:0] rmw_req_row = '0;
   logic [`KMC_LCOL_W-1:0] rmw_req_lcol = '0;
   logic rmw_done_valid = 1'b0;
+  logic [WI-1:0] rmw_done_slot = '0;
+  logic scrub_valid;
+  logic [WI-1:0] scrub_slot;
+  logic scrub_keep;
+  logic scrub_beat_valid = 1'b0;
+  logic scrub_beat_bad = 1'b0;
+  logic scrub_beat_fixed = 1'b0;
   logic ib_valid;
   logic ib_half;
   logic [WI-1:0] ib_slot;

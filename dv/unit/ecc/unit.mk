@@ -14,7 +14,7 @@ unit_ecc_code: dv/model/kmc_secded.c dv/model/kmc_secded.h
 UNIT_TESTS += unit_ecc_cache
 .PHONY: unit_ecc_cache
 
-ECC_CACHE_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_ecc.v dv/checkers/kmc_ecc_chk.sv dv/unit/ecc/tb_kmc_ecc_cache.sv
+ECC_CACHE_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_ecc_scrub.v rtl/kmc_ecc.v dv/checkers/kmc_ecc_chk.sv dv/unit/ecc/tb_kmc_ecc_cache.sv
 
 unit_ecc_cache: dv/model/kmc_secded.c dv/model/kmc_secded.h
 	@mkdir -p $(BUILD)/ecc_cache
@@ -23,3 +23,16 @@ unit_ecc_cache: dv/model/kmc_secded.c dv/model/kmc_secded.h
 	  -o tb_kmc_ecc_cache $(ECC_CACHE_SOURCES) $(CURDIR)/dv/model/kmc_secded.c \
 	  > $(BUILD)/ecc_cache/build.log 2>&1
 	$(call run_test,unit_ecc_cache,$(BUILD)/ecc_cache/tb_kmc_ecc_cache +verilator+rand+reset+2 +verilator+seed+32 +seed=32)
+
+UNIT_TESTS += unit_ecc_scrub
+.PHONY: unit_ecc_scrub
+
+ECC_SCRUB_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_ecc_scrub.v rtl/kmc_ecc.v dv/checkers/kmc_ecc_chk.sv \
+                     dv/unit/ecc/tb_kmc_ecc_scrub.sv
+
+unit_ecc_scrub:
+	@mkdir -p $(BUILD)/ecc_scrub
+	@rm -f $(BUILD)/ecc_scrub/tb_kmc_ecc_scrub
+	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_ecc_scrub -Mdir $(BUILD)/ecc_scrub \
+	  -o tb_kmc_ecc_scrub $(ECC_SCRUB_SOURCES) > $(BUILD)/ecc_scrub/build.log 2>&1
+	$(call run_test,unit_ecc_scrub,$(BUILD)/ecc_scrub/tb_kmc_ecc_scrub +verilator+rand+reset+2 +verilator+seed+33 +seed=33)
