@@ -220,10 +220,7 @@ module kmc_top #(
     // POWER, SWITCH AND ECC REGISTERS
     wire [`KMC_PWRCFG_W-1:0]        pwr_cfg;
     wire                            switch_start;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read by kmc_ecc once it is instantiated here
     wire [`KMC_ECCCFG_W-1:0]        ecc_cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
     wire                            switch_busy;
     wire                            switch_done;
     wire                            switch_refused;
@@ -238,9 +235,6 @@ module kmc_top #(
     wire [NC-1:0]                   ev_ref_postponed;
     wire [NC-1:0]                   ev_ref_pullin;
 
-    // Tied off until the scrubber is connected
-    assign ev_scrub_corr    = {NC{1'b0}};
-    assign ev_scrub_drop    = {NC{1'b0}};
 
     genvar p;
     genvar c;
@@ -405,6 +399,7 @@ module kmc_top #(
                 .sched_cfg    (sched_cfg),
                 .ref_cfg      (ref_cfg_run),
                 .ecc_enable   (ecc_enable),
+                .ecc_cfg      (ecc_cfg),
                 .maint_valid  (maint_valid[c]),
                 .maint_type   (maint_type[c*`KMC_CMD_W +: `KMC_CMD_W]),
                 .maint_rank   (maint_rank[c*`KMC_RANK_W +: `KMC_RANK_W]),
@@ -441,6 +436,8 @@ module kmc_top #(
                 .ev_ecc_poison(ev_ecc_poison[c]),
                 .ecc_log_valid(ecc_log_valid[c]),
                 .ecc_log      (ecc_log[c*`KMC_ECC_LOG_W +: `KMC_ECC_LOG_W]),
+                .ev_scrub_corr(ev_scrub_corr[c]),
+                .ev_scrub_drop(ev_scrub_drop[c]),
                 .phy_cmd_valid(phy_cmd_valid[c*`KMC_SLOTS +: `KMC_SLOTS]),
                 .phy_cmd_type (phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W +: `KMC_SLOTS*`KMC_CMD_W]),
                 .phy_cmd_rank (phy_cmd_rank[c*`KMC_SLOTS*`KMC_RANK_W +: `KMC_SLOTS*`KMC_RANK_W]),
