@@ -228,8 +228,14 @@ module tb_kmc_ecc_cache;
   logic [63:0] wb_mask;
   int wb_halves;
 
+  bit scrub_wb_seen = 0;
+
   always @(posedge clk) begin
-    if (rst_n && int_valid && int_ready && int_req[`KMC_REQ_WRITE]) begin
+    if (rst_n && int_valid && int_ready && int_kind == 2'd1) begin
+      scrub_wb_seen <= 1;
+      `CHECK(int_req[`KMC_REQ_MASK] == '0, "scrub write-back inserted with bytes enabled")
+    end
+    if (rst_n && int_valid && int_ready && int_req[`KMC_REQ_WRITE] && int_kind == 2'd0) begin
       wb_req <= int_req;
       wb_open <= 1;
       wb_halves <= 0;
@@ -277,6 +283,40 @@ module tb_kmc_ecc_cache;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     int_ready = 1'b1;
+
+    // BACK-TO-BACK WRITE MISSES TAKE TWO ENTRIES
+    @(negedge clk);
+    grant_valid = 1'b1;
+    grant_req = make_req(1, 0, 3, 200, 0);
+    #1 index = int'(ecc_index);
+    @(negedge clk);
+    grant_req = make_req(1, 0, 3, 201, 0);
+    pin_wr_valid = 1'b1;
+    pin_wr_index = CIDX_W'(index);
+    #1 other = int'(ecc_index);
+    @(negedge clk);
+    grant_valid = 1'b0;
+    pin_wr_index = CIDX_W'(other);
+    @(negedge clk);
+    pin_wr_valid = 1'b0;
+    touch(key(0, 3, 200, 0));
+    touch(key(0, 3, 201, 0));
+    `CHECK(other != index, $sformatf("two queued writes of different lines share entry %0d", index))
+
+    // Both writes issue without whole words, which only unpins their entries
+    for (int n = 0; n < 2; n++) begin
+      @(negedge clk);
+      upd_valid = 1'b1;
+      upd_index = CIDX_W'(n == 0 ? index : other);
+      upd_sub = '0;
+      upd_check = '0;
+      upd_words = '0;
+      #1;
+      `CHECK(upd_ready, "update refused without a fill")
+      @(posedge clk);
+      #1;
+      upd_valid = 1'b0;
+    end
 
     // MISS, FILL AND LOOKUP
     grant(0, 0, 1, 5, 10, 1, index, waits, fill_now);
@@ -330,6 +370,12 @@ module tb_kmc_ecc_cache;
       for (int b = 0; b < 64; b++) if (!lines[k].dirty[b]) lines[k].cached[b*8+:8] = lines[k].dram[b*8+:8];
     end
     lookup(index, k, 0, "line read back after its write-back");
+
+    // SCRUB WRITE-BACK CARRIES NO BYTES
+    scrub_enable = 1'b1;
+    for (int n = 0; n < 2000 && !scrub_wb_seen; n++) @(posedge clk);
+    scrub_enable = 1'b0;
+    `CHECK(scrub_wb_seen, "no scrub write-back")
 
     $display("checks %0d, write-backs %0d, errors %0d", checks, write_backs, errors);
     if (errors == 0) $display("TEST PASSED");

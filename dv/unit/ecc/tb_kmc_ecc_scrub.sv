@@ -419,6 +419,26 @@ module tb_kmc_ecc_scrub;
     `CHECK(drop_events == drop_count, $sformatf("%0d drop events, %0d dropped", drop_events, drop_count))
     `CHECK(clean_count > 0 && kept_count > 0 && drop_count > 0, "a mode never ran")
 
+    // WALK STARTS AT RANK 0 BANK 0 AFTER RESET WITH ROW 0 IN RANGE
+    rst_n = 1'b0;
+    scrub_first_row = '0;
+    scrub_last_row = '0;
+    repeat (4) @(posedge clk);
+    scrub_wb_q.delete();
+    read_q.delete();
+    fill_q.delete();
+    clean_open = 1'b0;
+    clean_beats = 0;
+    #1 rst_n = 1'b1;
+    expected.rank = 0;
+    expected.bank = 0;
+    expected.row = 0;
+    expected.lcol = 0;
+    last_wb_cycle = -1;
+    scrub_enable = 1'b1;
+    one_scrub(MODE_CLEAN);
+    scrub_enable = 1'b0;
+
     $display("checks %0d, scrubs kept %0d, dropped %0d, clean %0d, errors %0d", checks, kept_count, drop_count,
              clean_count, errors);
     if (errors == 0) $display("TEST PASSED");
