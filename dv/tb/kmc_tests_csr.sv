@@ -5,6 +5,7 @@
   // counter read in that cycle must return.
   localparam int CSR_KINDS = 16;
   localparam int CSR_WAIT_LIMIT = 40000;
+  localparam int CSR_STAT_SLVERR = 4;  // every SLVERR the model accepted
 
   longint csr_kind_count[CSR_KINDS];
   longint csr_kind_prev[CSR_KINDS];
@@ -309,6 +310,79 @@
     u_fw.write_reg(`KMC_REG_IRQ_ENABLE, 32'(1 << source));
   endtask
 
+  // One line with a single-bit data error and one with a double-bit data
+  // error, read back one at a time on a quiet controller
+  task automatic csr_irq_ecc();
+    longint lines[2];
+    int words[2];
+    bit done;
+    bit [31:0] value;
+    bit [31:0] corrected_before, uncorrected_before;
+    bit [31:0] corrected_after, uncorrected_after;
+    longint slverr_before;
+    longint sure_before;
+    int waited;
+
+    ecc_track = 1'b1;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 2; i++) begin
+      lines[i] = line_at(i % NUM_CHANNELS, i, 3 + 5 * i, 21000 + 7 * i, 4 + 9 * i);
+      words[i] = range(0, 7);
+      void'(queue_write(i % NUM_PORTS, i, lines[i], 2, 5, BURST_INCR, STRB_FULL));
+    end
+    drain();
+
+    // Writes are answered once queued, so the quiet window only counts once
+    // both WRs have reached the PHY
+    waited = 0;
+    while (!(track_last_wr.exists(key_of(lines[0])) && track_last_wr.exists(key_of(lines[1]))) &&
+           waited < CSR_WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == CSR_WAIT_LIMIT) tb_error("ECC lines: WR not issued within the wait limit");
+    ecc_quiet();
+    inject(lines[0], words[0], FLIP_DATA1, 1'b1, done);
+    if (!done) tb_error($sformatf("single-bit injection into line 0x%010x refused", lines[0]));
+    inject(lines[1], words[1], FLIP_DATA2, 1'b1, done);
+    if (!done) tb_error($sformatf("double-bit injection into line 0x%010x refused", lines[1]));
+    read_counters(corrected_before, uncorrected_before);
+    slverr_before = txn_lines(CSR_STAT_SLVERR);
+    sure_before = txn_lines(STAT_ECC_SLVERR_SURE);
+
+    // ecc_corrected is held while disabled and raises irq once enabled
+    csr_irq_only(u_fw.IRQ_ECC_UNCORRECTED);
+    queue_read(0, 2, lines[0], 2, 5, BURST_INCR);
+    drain();
+    idle(10);
+    if (txn_lines(CSR_STAT_SLVERR) != slverr_before)
+      tb_error("ecc_corrected: the line with a corrected word was answered with SLVERR");
+    if (irq !== 1'b0) tb_error("ecc_corrected: irq raised with only ecc_uncorrected enabled");
+    u_fw.read_reg(`KMC_REG_IRQ_STATUS, value);
+    if (!value[u_fw.IRQ_ECC_CORRECTED] || value[u_fw.IRQ_ECC_UNCORRECTED])
+      tb_error($sformatf("ecc_corrected: IRQ_STATUS 0x%02x after a corrected word", value));
+    u_fw.write_reg(`KMC_REG_IRQ_ENABLE, 32'(1 << u_fw.IRQ_ECC_CORRECTED));
+    csr_expect_irq(u_fw.IRQ_ECC_CORRECTED, 20, "ecc_corrected");
+
+    // ecc_uncorrected from the beat with the poisoned word
+    csr_irq_only(u_fw.IRQ_ECC_UNCORRECTED);
+    queue_read(1 % NUM_PORTS, 3, lines[1], 2, 5, BURST_INCR);
+    csr_expect_irq(u_fw.IRQ_ECC_UNCORRECTED, CSR_WAIT_LIMIT, "ecc_uncorrected");
+    drain();
+    idle(10);
+    u_fw.read_reg(`KMC_REG_IRQ_STATUS, value);
+    if (value[u_fw.IRQ_ECC_CORRECTED] || value[u_fw.IRQ_ECC_UNCORRECTED])
+      tb_error($sformatf("ecc_uncorrected: IRQ_STATUS 0x%02x after the W1C", value));
+
+    // One word of each kind decoded, and exactly the poisoned beat SLVERR
+    read_counters(corrected_after, uncorrected_after);
+    check_counter_delta("CNT_ECC_CORR", corrected_before, corrected_after, 1);
+    check_counter_delta("CNT_ECC_UNCORR", uncorrected_before, uncorrected_after, 1);
+    if (txn_lines(STAT_ECC_SLVERR_SURE) != sure_before + 1 || txn_lines(CSR_STAT_SLVERR) != slverr_before + 1)
+      tb_error($sformatf("%0d SLVERR beats (%0d required by the model), expected exactly the poisoned beat",
+                         txn_lines(CSR_STAT_SLVERR) - slverr_before, txn_lines(STAT_ECC_SLVERR_SURE) - sure_before));
+  endtask
+
   task automatic test_irq();
     bit [31:0] value;
     int timeouts_seen;
@@ -385,11 +459,12 @@
     u_fw.read_reg(csr_counter(u_fw.CNT_SWITCH_REFUSED), value);
     if (value != 1) tb_error($sformatf("CNT_SWITCH_REFUSED %0d, 1 refused start", value));
 
-    // ecc_corrected and ecc_uncorrected need words with injected errors,
-    // which the PHY model cannot make yet
-    u_fw.write_reg(`KMC_REG_IRQ_ENABLE, 32'((1 << u_fw.IRQ_ECC_CORRECTED) | (1 << u_fw.IRQ_ECC_UNCORRECTED)));
-    u_fw.read_reg(`KMC_REG_IRQ_STATUS, value);
-    tb_error("ecc_corrected and ecc_uncorrected: no ECC error injection in the PHY model");
+    // ECC SOURCES
+    // The ECC sources need inline ECC, which is fixed at initialization, so
+    // the controller is reset and brought up again with CTRL.ecc_enable set.
+    u_fw.defaults(1'b1);
+    pwr_boot();
+    csr_irq_ecc();
   endtask
 
   `KMC_TOP_TEST("commit_live", test_commit_live())
