@@ -30,7 +30,20 @@ module mutant13 #(
     input wire [`KMC_WRQ_IDX_W-1:0] wr_done_slot,
     input wire fwd_done_valid,
     input wire [`KMC_WRQ_IDX_W-1:0] fwd_done_slot,
-    input wire [`KMC_RDQ_IDX_W-1:0] fwd_done_entry
+    input wire [`KMC_RDQ_IDX_W-1:0] fwd_done_entry,
+    input wire ecc_on,
+    input wire ecc_block,
+    input wire ecc_wait,
+    input wire [4:0] ecc_index,
+    input wire ecc_fill_now,
+    input wire [               1:0] int_kind,
+    input wire int_wait,
+    input wire [`KMC_WRQ_IDX_W-1:0] int_target,
+    input wire rmw_done_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] rmw_done_slot,
+    input wire rmw_done_poison,
+    input wire int_done_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] int_done_slot
 );
 
   // BOTH COPIES
@@ -80,6 +93,19 @@ module mutant13 #(
       .ECC_PRESENT(ECC_PRESENT)
   ) original (
       .clk(clk),
+      .ecc_on(ecc_on),
+      .ecc_block(ecc_block),
+      .ecc_wait(ecc_wait),
+      .ecc_index(ecc_index),
+      .ecc_fill_now(ecc_fill_now),
+      .int_kind(int_kind),
+      .int_wait(int_wait),
+      .int_target(int_target),
+      .rmw_done_valid(rmw_done_valid),
+      .rmw_done_slot(rmw_done_slot),
+      .rmw_done_poison(rmw_done_poison),
+      .int_done_valid(int_done_valid),
+      .int_done_slot(int_done_slot),
       .rst_n(rst_n),
       .grant_valid(grant_valid),
       .grant_port(grant_port),
@@ -152,6 +178,19 @@ module mutant13 #(
       .ECC_PRESENT(ECC_PRESENT)
   ) mutant (
       .clk(clk),
+      .ecc_on(ecc_on),
+      .ecc_block(ecc_block),
+      .ecc_wait(ecc_wait),
+      .ecc_index(ecc_index),
+      .ecc_fill_now(ecc_fill_now),
+      .int_kind(int_kind),
+      .int_wait(int_wait),
+      .int_target(int_target),
+      .rmw_done_valid(rmw_done_valid),
+      .rmw_done_slot(rmw_done_slot),
+      .rmw_done_poison(rmw_done_poison),
+      .int_done_valid(int_done_valid),
+      .int_done_slot(int_done_slot),
       .rst_n(rst_n),
       .grant_valid(grant_valid),
       .grant_port(grant_port),

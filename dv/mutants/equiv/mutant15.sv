@@ -24,7 +24,25 @@ module mutant15 #(
     input wire [NUM_CHANNELS-1:0] ev_rd,
     input wire [NUM_CHANNELS-1:0] ev_wr,
     input wire [NUM_CHANNELS-1:0] ev_ref,
-    input wire [NUM_PORTS-1:0] ev_decerr
+    input wire [NUM_PORTS-1:0] ev_decerr,
+    input wire switch_busy,
+    input wire switch_done,
+    input wire switch_refused,
+    input wire [15:0] switch_cost,
+    input wire [NUM_CHANNELS*3-1:0] ev_ecc_corr,
+    input wire [NUM_CHANNELS*3-1:0] ev_ecc_uncorr,
+    input wire [NUM_CHANNELS-1:0] ev_ecc_poison,
+    input wire [NUM_CHANNELS-1:0] ev_scrub_corr,
+    input wire [NUM_CHANNELS-1:0] ev_scrub_drop,
+    input wire [NUM_CHANNELS-1:0] ecc_log_valid,
+    input wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
+    input wire [NUM_CHANNELS-1:0] ev_ref_postponed,
+    input wire [NUM_CHANNELS-1:0] ev_ref_pullin,
+    input wire [NUM_CHANNELS-1:0] slot0_valid,
+    input wire [NUM_CHANNELS*`KMC_CMD_W-1:0] slot0_type,
+    input wire [NUM_CHANNELS-1:0] grant_valid,
+    input wire [NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
+    input wire [NUM_CHANNELS-1:0] grant_write
 );
 
   // BOTH COPIES
@@ -88,7 +106,25 @@ module mutant15 #(
       .ev_rd(ev_rd),
       .ev_wr(ev_wr),
       .ev_ref(ev_ref),
-      .ev_decerr(ev_decerr)
+      .ev_decerr(ev_decerr),
+      .switch_busy(switch_busy),
+      .switch_done(switch_done),
+      .switch_refused(switch_refused),
+      .switch_cost(switch_cost),
+      .ev_ecc_corr(ev_ecc_corr),
+      .ev_ecc_uncorr(ev_ecc_uncorr),
+      .ev_ecc_poison(ev_ecc_poison),
+      .ev_scrub_corr(ev_scrub_corr),
+      .ev_scrub_drop(ev_scrub_drop),
+      .ecc_log_valid(ecc_log_valid),
+      .ecc_log(ecc_log),
+      .ev_ref_postponed(ev_ref_postponed),
+      .ev_ref_pullin(ev_ref_pullin),
+      .slot0_valid(slot0_valid),
+      .slot0_type(slot0_type),
+      .grant_valid(grant_valid),
+      .grant_port(grant_port),
+      .grant_write(grant_write)
   );
 
   kmc_csr_mutant #(
@@ -132,7 +168,25 @@ module mutant15 #(
       .ev_rd(ev_rd),
       .ev_wr(ev_wr),
       .ev_ref(ev_ref),
-      .ev_decerr(ev_decerr)
+      .ev_decerr(ev_decerr),
+      .switch_busy(switch_busy),
+      .switch_done(switch_done),
+      .switch_refused(switch_refused),
+      .switch_cost(switch_cost),
+      .ev_ecc_corr(ev_ecc_corr),
+      .ev_ecc_uncorr(ev_ecc_uncorr),
+      .ev_ecc_poison(ev_ecc_poison),
+      .ev_scrub_corr(ev_scrub_corr),
+      .ev_scrub_drop(ev_scrub_drop),
+      .ecc_log_valid(ecc_log_valid),
+      .ecc_log(ecc_log),
+      .ev_ref_postponed(ev_ref_postponed),
+      .ev_ref_pullin(ev_ref_pullin),
+      .slot0_valid(slot0_valid),
+      .slot0_type(slot0_type),
+      .grant_valid(grant_valid),
+      .grant_port(grant_port),
+      .grant_write(grant_write)
   );
 
   // POWER-UP AND RESET

@@ -160,10 +160,6 @@ module mutant20 #(
 `include "power_up.svh"
       for (body = 0; body < ENTRIES; body = body + 1)
         assume (original.entry_burst_reg[body] == mutant.entry_burst_reg[body]);
-      for (body = 0; body < ENTRIES; body = body + 1)
-        assume (original.entry_mask_reg[body] == mutant.entry_mask_reg[body]);
-      for (body = 0; body < ENTRIES; body = body + 1)
-        assume (original.entry_data_reg[body] == mutant.entry_data_reg[body]);
       for (body = 0; body < NUM_CHANNELS; body = body + 1)
         assume (original.first_entry_reg[body] == mutant.first_entry_reg[body]);
       for (body = 0; body < NUM_CHANNELS; body = body + 1)
@@ -184,7 +180,7 @@ module mutant20 #(
   end
 
   // STATE
-  // same memory: entry_burst_reg entry_mask_reg entry_data_reg first_entry_reg second_entry_reg
+  // same memory: entry_burst_reg first_entry_reg second_entry_reg
   // same memory: wd_data_reg wd_strb_reg burst_id_reg burst_dep_reg burst_pending_reg u_filled.body
   // own check: entry_done_reg entry_sent_reg
   // A free entry's sent and done bits are read by nothing, and a grant or
@@ -204,10 +200,6 @@ module mutant20 #(
 `include "same_state.svh"
     for (body = 0; body < ENTRIES; body = body + 1)
       assert (original.entry_burst_reg[body] == mutant.entry_burst_reg[body]);
-    for (body = 0; body < ENTRIES; body = body + 1)
-      assert (original.entry_mask_reg[body] == mutant.entry_mask_reg[body]);
-    for (body = 0; body < ENTRIES; body = body + 1)
-      assert (original.entry_data_reg[body] == mutant.entry_data_reg[body]);
     for (body = 0; body < NUM_CHANNELS; body = body + 1)
       assert (original.first_entry_reg[body] == mutant.first_entry_reg[body]);
     for (body = 0; body < NUM_CHANNELS; body = body + 1)
