@@ -133,7 +133,11 @@ and write buffers, and both kmc_bank) and the first kmc_cmdq in progress.
 That run still had the flat scheduler pick, which made kmc_sched about
 121,000 gates for ABC. kmc_sched now places the pick in four kmc_sched_pick
 instances, and its own ABC input is about 63,000 gates. The whole design is
-therefore reported unit by unit below until a full run completes.
+therefore reported unit by unit below until a full run completes. A second
+run on the merged design with kmc_pwr and kmc_ecc (split scheduler pick,
+register wrappers) was stopped after 110 minutes in ABC mapping, with 72 of
+the 73 module instances mapped and the second kmc_sched in progress, so it
+gave no timing either.
 
 | unit (`make synth UNIT=...`) | cells | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|
@@ -184,7 +188,7 @@ does not fail `make test`, and its line gives the reason.
   fits between the ACTs of its traffic). The switch itself and the
   nanosecond deadline check pass in that run.
 - The whole design is not timed. `make synth` has not finished on this
-  machine (see Synthesis), so kmc_cmdq, kmc_dp, kmc_ecc, kmc_pwr, kmc_ref,
+  machine in two runs (see Synthesis), so kmc_cmdq, kmc_dp, kmc_ecc, kmc_pwr, kmc_ref,
   kmc_init and kmc_csr have no figures in context, and `make pnr` does not
   exist.
 - kmc_sched misses at its own boundary (see Synthesis). The worst paths run
