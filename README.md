@@ -135,7 +135,7 @@ That run still had the flat scheduler pick, which made kmc_sched about
 instances, and its own ABC input is about 63,000 gates. The whole design is
 therefore reported unit by unit below until a full run completes. A second
 run on the merged design with kmc_pwr and kmc_ecc (split scheduler pick,
-register wrappers) was stopped after 110 minutes in ABC mapping, with 72 of
+register wrappers) was stopped after 95 minutes in ABC mapping, with 72 of
 the 73 module instances mapped and the second kmc_sched in progress, so it
 gave no timing either.
 
