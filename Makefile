@@ -3,22 +3,33 @@ JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
 BUILDS     := full single
 VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
+COVERAGE   ?= --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
 SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
-              --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl
+              --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl $(COVERAGE)
 
-.PHONY: all ci lint elab test model mutants equiv synth clean
+.PHONY: all ci lint elab test coverage model mutants equiv synth clean
 all: lint test elab
 
-# The test command of the README, run by continuous integration. Tests and
-# mutants run side by side, each with a bounded number of parallel compiles
-# so that the machine stays within memory.
+# The test command of the README, run by continuous integration. The stages
+# run one after the other, each with JOBS parallel jobs and each to its end,
+# so that one failure does not hide another. make formal joins CI_STAGES
+# once it exists.
+CI_STAGES   := coverage mutants
+MUTANT_JOBS ?= $(JOBS)
+
 ci:
-	$(MAKE) -j4 lint elab
 	@mkdir -p $(BUILD)
-	@( $(MAKE) -j4 JOBS=4 test; echo $$? > $(BUILD)/test.rc ) & \
-	  MUTANT_JOBS=3 $(MAKE) mutants; mutants=$$?; wait; \
-	  test=$$(cat $(BUILD)/test.rc); echo "test exit $$test, mutants exit $$mutants"; \
-	  [ "$$test" -eq 0 ] && [ "$$mutants" -eq 0 ]
+	@rm -f $(BUILD)/ci.*.rc
+	@start=$$(date +%s); \
+	  $(MAKE) -j$(JOBS) JOBS=$(JOBS) lint elab; echo $$? > $(BUILD)/ci.static.rc; \
+	  for stage in $(CI_STAGES); do \
+	    begin=$$(date +%s); \
+	    $(MAKE) -j$(JOBS) JOBS=$(JOBS) MUTANT_JOBS=$(MUTANT_JOBS) $$stage; echo $$? > $(BUILD)/ci.$$stage.rc; \
+	    echo "$$stage took $$(( $$(date +%s) - begin )) s"; \
+	  done; \
+	  echo "make ci took $$(( $$(date +%s) - start )) s"
+	@for stage in static $(CI_STAGES); do echo "$$stage exit $$(cat $(BUILD)/ci.$$stage.rc)"; done
+	@! grep -qv '^0$$' $(BUILD)/ci.*.rc
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -39,12 +50,17 @@ elab-%:
 # TESTS
 # A test passes when its binary exits 0 and prints TEST PASSED. Every test
 # leaves a result file (PASS, FAIL or NOBUILD), so one failure does not stop
-# the others.
+# the others. Simulations write their coverage counts to build/coverage, and
+# the C model tests ignore the extra argument.
 define run_test
-	@mkdir -p $(BUILD)/results $(BUILD)/logs
-	@if [ ! -x $(firstword $(2)) ]; then echo NOBUILD; \
-	  elif $(2) > $(BUILD)/logs/$(1).log 2>&1 && grep -q '^TEST PASSED' $(BUILD)/logs/$(1).log; \
-	  then echo PASS; else echo FAIL; fi > $(BUILD)/results/$(1).result
+	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/coverage
+	@rm -f $(BUILD)/coverage/$(1).dat
+	@start=$$(date +%s.%N); \
+	  if [ ! -x $(firstword $(2)) ]; then echo NOBUILD; \
+	  elif $(2) +verilator+coverage+file+$(BUILD)/coverage/$(1).dat > $(BUILD)/logs/$(1).log 2>&1 \
+	    && grep -q '^TEST PASSED' $(BUILD)/logs/$(1).log; \
+	  then echo PASS; else echo FAIL; fi > $(BUILD)/results/$(1).result; \
+	  echo "$$start $$(date +%s.%N)" | awk '{printf "%.2f s\n", $$2 - $$1}' > $(BUILD)/logs/$(1).time
 	@echo "$(1): $$(cat $(BUILD)/results/$(1).result)"
 endef
 
@@ -56,13 +72,43 @@ TOP_TESTS  :=
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
 
+# COVERAGE
+# Every test of make test runs, then the counts of each build are merged. A
+# top-level test belongs to the build of its testbench, and a unit test to
+# the build its name ends with, or to both. Only the RTL is counted, and the
+# report fails on a module below target, a cover point not hit or missing
+# data.
+COVER_DIR      := $(BUILD)/coverage
+COVER_EXCLUDE  := dv/cover/exclusions.tsv
+TOP_SINGLE     := $(filter %_single,$(TOP_TESTS))
+TOP_FULL       := $(filter-out $(TOP_SINGLE),$(TOP_TESTS))
+UNIT_SINGLE    := $(filter-out %_full,$(UNIT_TESTS))
+UNIT_FULL      := $(filter-out %_single,$(UNIT_TESTS))
+
+cover_data = $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(1)))
+
+coverage: $(UNIT_TESTS) $(TOP_TESTS)
+	@mkdir -p $(COVER_DIR)
+	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
+	@status=0; \
+	  for build in full single; do \
+	    if [ $$build = full ]; then tops="$(call cover_data,$(TOP_FULL))"; units="$(call cover_data,$(UNIT_FULL))"; \
+	    else tops="$(call cover_data,$(TOP_SINGLE))"; units="$(call cover_data,$(UNIT_SINGLE))"; fi; \
+	    for file in $$tops; do [ -f $$file ] || { echo "missing coverage data $$file"; status=1; }; done; \
+	    verilator_coverage --write $(COVER_DIR)/$$build.dat $$(ls $$tops 2>/dev/null) || status=1; \
+	    dv/coverage.py --build $$build --top $(COVER_DIR)/$$build.dat --units $$(ls $$units 2>/dev/null) \
+	      --exclusions $(COVER_EXCLUDE) --out $(COVER_DIR)/$$build.txt || status=1; \
+	  done; \
+	  test=$$(cat $(COVER_DIR)/test.rc); echo "tests exit $$test, coverage exit $$status"; \
+	  [ "$$test" -eq 0 ] && [ "$$status" -eq 0 ]
+
 # ORDERING MODELS
 model:
 	$(MAKE) -C model
 
 # DELIBERATE TEST BUGS
 mutants:
-	dv/mutants/run.sh
+	MAKEFLAGS= MUTANT_JOBS=$(MUTANT_JOBS) BUILD=$(BUILD) dv/mutants/run.sh
 
 # Equivalence proofs of the surviving mutants that the table marks as proved
 equiv:

@@ -4,7 +4,10 @@ TB_SOURCES := dv/model/txn.c dv/model/petri.c dv/model/kmc_secded.c \
               dv/tb/kmc_phy_model.sv $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb_top.sv
 TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/kmc_tests_pwr.sv \
               dv/tb/kmc_tests_csr.sv dv/tb/kmc_tests_ecc.sv dv/model/txn.h dv/model/petri.h \
-              dv/model/kmc_secded.h rtl/kmc_defs.vh
+              dv/model/kmc_secded.h rtl/kmc_defs.vh dv/cover/kmc_cover.vlt
+# The ECC datapath and its cover points exist in the full build only
+COVER_FULL   := $(sort $(wildcard dv/cover/*.sv))
+COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
 TB_FLAGS   := $(SIMFLAGS) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
@@ -12,13 +15,13 @@ TB_RUN     := +verilator+rand+reset+2 +verilator+quiet
 
 rtl_list = $(wildcard $(shell grep -v '^+' rtl/kmc_$(1).f))
 
-$(TB_FULL): $(TB_DEPENDS) $(call rtl_list,full) rtl/kmc_full.f dv/tb/kmc_dut_full.sv
+$(TB_FULL): $(TB_DEPENDS) $(COVER_FULL) $(call rtl_list,full) rtl/kmc_full.f dv/tb/kmc_dut_full.sv
 	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=4 -GNUM_CHANNELS=2 -GECC_PRESENT=1 \
-	  -Mdir $(BUILD)/tb_full -o Vtb_top -f rtl/kmc_full.f dv/tb/kmc_dut_full.sv $(TB_SOURCES)
+	  -Mdir $(BUILD)/tb_full -o Vtb_top -f rtl/kmc_full.f dv/tb/kmc_dut_full.sv $(TB_SOURCES) $(COVER_FULL)
 
-$(TB_SINGLE): $(TB_DEPENDS) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv
+$(TB_SINGLE): $(TB_DEPENDS) $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv
 	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 \
-	  -Mdir $(BUILD)/tb_single -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut_single.sv $(TB_SOURCES)
+	  -Mdir $(BUILD)/tb_single -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut_single.sv $(TB_SOURCES) $(COVER_SINGLE)
 
 # TESTS
 TOP_TESTS += top_bursts top_bursts_single top_split_id top_same_line top_same_line_single

@@ -6,9 +6,9 @@ root=$(pwd)
 table=dv/mutants/mutants.tsv
 active=dv/mutants/active.txt
 work=${BUILD:-build}/mutants
-jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 mkdir -p "$work"
-rm -f "$work"/*.status
+rm -f "$work"/*.status "$work"/*.time
 
 run_one() {
     local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -32,7 +32,12 @@ run_one() {
     indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
     awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$copy/$file" > "$copy/$file.new"
     mv "$copy/$file.new" "$copy/$file"
-    (cd "$copy" && timeout 900 make BUILD=build JOBS=2 "$test" > mutant.log 2>&1)
+    # One compile job each, because the mutants already run side by side, and
+    # no coverage instrumentation, which only slows the build
+    local start
+    start=$(date +%s)
+    (cd "$copy" && timeout 900 make BUILD=build JOBS=1 COVERAGE= "$test" > mutant.log 2>&1)
+    echo "$id $test $(( $(date +%s) - start ))" > "$work/$id.time"
     local result=$copy/build/results/$test.result
     if [ ! -f "$result" ] || [ "$(head -n 1 "$result")" = NOBUILD ]; then
         echo "$id build-error" > "$work/$id.status"
@@ -51,7 +56,9 @@ rows=$(grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line 
     echo "$units" | tr ' ' '\n' | grep -qx "$unit" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
 done)
 [ -n "$rows" ] || { echo "no mutants to run"; exit 1; }
-echo "$rows" | while IFS=$'\t' read -r id file line old new test; do
+# The mutants of the largest unit testbenches start first
+echo "$rows" | awk -F'\t' '{ print ($6 ~ /^(sched_unit|bank_unit)$/ ? 0 : 1) "\t" $0 }' | sort -s -n -k1,1 | cut -f2- |
+while IFS=$'\t' read -r id file line old new test; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 

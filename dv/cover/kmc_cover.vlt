@@ -1,0 +1,4 @@
+`verilator_config
+
+// Only the RTL is measured
+coverage_off -file "dv/*"
