@@ -35,14 +35,90 @@ register header for software is `sw/kmc_regs.h`.
 The test command, run by continuous integration through `.ci/run`:
 
 ```
-make ci
+make ci JOBS=<cores>
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
-(Yosys with slang: no latch, loop, undriven or multiply driven net),
-`make test` (unit and top-level tests) and `make mutants` (deliberate test
-bugs applied to copies of the RTL). `make model` runs the Murphi ordering
-models outside continuous integration (Debian package rumur).
+`make ci` runs its stages one after the other, each with `JOBS` parallel
+jobs (all cores by default), and runs every stage to its end so that one
+failure does not hide another. It fails if any stage fails.
+
+| stage | make target | what runs |
+|---|---|---|
+| static | `lint`, `elab` | Verilator `-Wall` and slang on both builds, and Yosys with slang (no latch, loop, undriven or multiply driven net) |
+| coverage | `coverage` | every unit and top-level test of `make test`, then the coverage report |
+| mutants | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+
+`make formal` is to join the stages as a fourth one (`CI_STAGES` in the
+Makefile). `make model` runs the Murphi ordering models outside continuous
+integration (Debian package rumur).
+
+### Coverage
+
+Every Verilator testbench, unit and top level, is built once with line,
+branch, toggle and user coverage, so `make test` and `make coverage` share
+the same binaries. The checkers and testbench are not instrumented
+(`dv/cover/kmc_cover.vlt`). Each test writes its counts to
+`build/coverage/<test>.dat`. `make coverage` runs the tests, merges the
+counts of each build with `verilator_coverage` and reports them per module
+with `dv/coverage.py` in `build/coverage/full.txt` and `single.txt`. A
+top-level test counts for the build of its testbench, and a unit test for
+the build its name ends with (`_full`, `_single`), or for both. Unit tests
+add hits only to points that the top-level testbench of the build has, so
+the points of a unit testbench built with other parameters never enter a
+build's totals.
+
+The target is 90% of the lines and 90% of the branches of every module in
+each build. Toggle coverage is reported beside them. `make coverage`
+fails on a module below target, on a cover point that is not hit and on
+missing data. The uncovered lines and branches of each build are listed in
+`build/coverage/<build>_missed.txt`. A line, branch or cover point is
+excluded only by a row of `dv/cover/exclusions.tsv` with its reason.
+
+The functional cover points are SVA `cover property` statements in one
+module per unit under `dv/cover/`, bound to that unit's ports and
+registers. The report gives the hit count of each. Verilator's
+`get_coverage()` returns 0, so the counts are read from the data files.
+
+| cover module | bound to | points |
+|---|---|---|
+| `kmc_bank_cover` | `kmc_bank` | every command under each timing set, PDE, PDX, SRE and SRX per rank |
+| `kmc_pwr_cover` | `kmc_pwr` | every switch step with traffic queued and with the queues empty, training requested while idle, in power-down and during a switch, refused switch starts |
+| `kmc_ref_cover` | `kmc_ref` | refresh granted at debt 0, P - 1 and P, and debt at the pull-in limit, per granularity |
+| `kmc_cmdq_cover` | `kmc_cmdq` | read CAM and write CAM full, no entry left for the arbiter |
+| `kmc_sched_cover` | `kmc_sched` | write queue crossing each watermark in both directions, direction changes |
+| `kmc_axi_port_cover` | `kmc_axi_port` | reorder buffer full, W buffer full, read and write decode errors, exclusive reads and writes |
+| `kmc_dp_cover` | `kmc_dp` | a forwarded beat with a poisoned word, a partial write that poisons a word |
+| `kmc_dp_ecc_cover` | `kmc_dp_ecc` | clean, corrected, uncorrectable and poisoned against read, partial write and scrub (full build only) |
+| `kmc_csr_cover` | `kmc_csr` | PSLVERR for an unlisted offset, a read-only register, the active timing set, the map after initialization and the store while busy |
+| `kmc_init_cover` | `kmc_init` | training acknowledge past TRAIN_TIMEOUT |
+| `kmc_top_cover` | `kmc_top` | reset in mid-traffic, in mid-switch and in self-refresh, each followed by an access in the first cycle after reset |
+
+The error cases of the specification map to these points: decode errors
+and exclusive accesses (`kmc_axi_port_cover`), uncorrectable and poisoned
+words (`kmc_dp_ecc_cover`, `kmc_dp_cover`), PSLVERR (`kmc_csr_cover`),
+refused switch starts (`kmc_pwr_cover`) and the training timeout
+(`kmc_init_cover`).
+
+### Mutants and parallelism
+
+`dv/mutants/run.sh` runs `MUTANT_JOBS` mutants side by side (`JOBS` by
+default), each built without coverage and with one compile job, and
+starts the mutants of the two largest unit testbenches (sched_unit,
+bank_unit) first. Each mutant writes its build and run time to
+`build/mutants/<id>.time`.
+
+### Run time
+
+CI must finish within 60 minutes on two cores (`taskset -c 0,1 make ci
+JOBS=2`) and in about 15 minutes on eight. Each test writes its run time to
+`build/logs/<test>.time`.
+
+Neither figure has been measured to its end yet, so the fit is not shown,
+and no test has been moved out of `make ci`. The largest single item seen
+so far is the C++ compilation of the instrumented full testbench, at least
+35 CPU minutes (Verilator splits it into two fast groups of about 12 and
+18 minutes and a slow group). Verilator lint of the full build takes about
+2 CPU minutes.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with boolector, Python 3, g++ and GNU make.
 
