@@ -387,3 +387,25 @@ on the PHY after RESUME, or until RESUME itself when ``rank_pending`` is low
 everywhere. ``switch_done`` and ``switch_cost`` (the count less tXSR of the
 new set, rounded up) follow one cycle later. ``switch_refused`` is a
 registered pulse one cycle after the refused ``switch_start``.
+
+Module structure
+----------------
+
+A unit that grew past about 600 lines of logic is split into submodules
+named by their job. The unit keeps its ports, and its submodules are
+connected by name inside it, so the tables below matter only to someone
+who reads or binds to internal signals.
+
+Register file (kmc_csr):
+
+=================  =====================================================
+module             contents
+=================  =====================================================
+kmc_csr_apb        APB capture, decode, read mux, access check, strobes
+kmc_csr_shadow     address map, timing sets, shadows and committed copies
+kmc_csr_irq        interrupt status and enable, ECC error log
+kmc_csr_counters   event counters
+=================  =====================================================
+
+kmc_csr itself holds CTRL, UC_ENTRY, TRAIN_TIMEOUT, the store write and the
+switch control and status.

@@ -85,98 +85,20 @@ module kmc_csr #(
   localparam NP = NUM_PORTS;
   localparam NC = NUM_CHANNELS;
   localparam WORD_W = 32;
-  localparam STRB_W = 4;
-  localparam ADDR_W = `KMC_APB_ADDR_W;
-  localparam QOS_SLOTS = 1 << `KMC_PORT_W;
-  localparam MAP_WORDS = `KMC_MAPCFG_W / WORD_W;
   localparam IRQ_W = 6;
   localparam CHANNEL_W = 2;
   localparam CNT_INDEX_W = 5;
-  localparam OLD_COUNTERS = 6;
   localparam TIMEOUT_W = 24;
 
-  // ADDRESS BLOCKS
-  localparam [ADDR_W-1:0] BLOCK32_MASK = 12'hFE0;  // MAP, QOS and counter blocks
-  localparam [ADDR_W-1:0] TSET_BLOCK_MASK = 12'hF80;
-  localparam [ADDR_W-1:0] STORE_BLOCK_MASK = 12'hE00;
-  localparam [ADDR_W-1:0] CNT_BLOCK_MASK = 12'hF80;
-  localparam [ADDR_W-1:0] CNT_BLOCK = 12'h400;
-  localparam [ADDR_W-1:0] WORD_MASK = 12'hFFC;
-
   // FIELDS
-  localparam CTRL_INIT_START = 0;
   localparam CTRL_ECC_ENABLE = 1;
-  localparam COMMIT_APPLY = 0;
-  localparam SWITCH_START = 0;
-  localparam IRQ_INIT_DONE = 0;
-  localparam IRQ_TRAIN_TIMEOUT = 1;
-  localparam IRQ_ECC_CORR = 2;
-  localparam IRQ_ECC_UNCORR = 3;
-  localparam IRQ_SWITCH_DONE = 4;
-  localparam IRQ_SWITCH_ERROR = 5;
-  localparam ERR_INFO_VALID = 31;
-  localparam ERR_INFO_OVERFLOW = 30;
 
   // WRITABLE BITS
   localparam [WORD_W-1:0] UC_ENTRY_MASK = 32'h3F3F_3F3F;
-  localparam [WORD_W-1:0] ECC_CTRL_MASK = 32'hFFFF_FF01;
-  localparam [WORD_W-1:0] ECC_SCRUB_MASK = 32'h0003_FFFF;
-  localparam [`KMC_MAPCFG_W-1:0] MAP_MASK = {
-    {5{32'hFFFF_FFFF}}, 32'h0000_3F1F, 32'h3F3F_3F3F, 32'h3F3F_3F3F
-  };
-  localparam [`KMC_QOSCFG_W-1:0] QOS_MASK = {32'h0FFF_0FFF, 32'h0013_FFFF};
-  localparam [`KMC_SCHEDCFG_W-1:0] SCHED_MASK = {32'hFFFF_FFFF, 32'hFFFF_3F3F};
-  localparam [`KMC_REFCFG_W-1:0] REF_MASK = {32'hFFFF_FFFF, 32'h0000_1FF1};
-  localparam [2*WORD_W-1:0] PWR_MASK = {32'h0000_0007, 32'hFFFF_FFFF};
-  localparam [`KMC_TSET_W-1:0] TSET_MASK = {
-    {5{32'h0000_0000}},
-    32'h0000_0003,
-    32'h0003_FFFF,
-    {2{32'hFFFF_FFFF}},
-    {2{32'h0FFF_0FFF}},
-    {5{32'hFFFF_FFFF}}
-  };
 
   // TRAIN_TIMEOUT leaves reset at its largest value because zero would
   // time out every training step in its first cycle.
   localparam [TIMEOUT_W-1:0] TRAIN_TIMEOUT_RESET = {TIMEOUT_W{1'b1}};
-
-  // APB ACCESS
-  // The setup phase registers the address, the first access cycle decodes,
-  // writes and reads, and the second answers from registers, so PREADY is
-  // low for exactly one cycle of every access.
-  reg              access_reg;
-  reg              pready_reg;
-  reg              pslverr_reg;
-  reg [WORD_W-1:0] prdata_reg;
-  reg [ADDR_W-1:0] addr_reg;
-  reg              write_reg;
-  reg [WORD_W-1:0] wdata_reg;
-  reg [STRB_W-1:0] strb_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      access_reg <= 1'b0;
-      pready_reg <= 1'b0;
-      addr_reg   <= {ADDR_W{1'b0}};
-      write_reg  <= 1'b0;
-      wdata_reg  <= {WORD_W{1'b0}};
-      strb_reg   <= {STRB_W{1'b0}};
-    end else begin
-      access_reg <= apb_psel & ~apb_penable;
-      pready_reg <= access_reg;
-      if (apb_psel & ~apb_penable) begin
-        addr_reg  <= apb_paddr & WORD_MASK;
-        write_reg <= apb_pwrite;
-        wdata_reg <= apb_pwdata;
-        strb_reg  <= apb_pstrb;
-      end
-    end
-  end
-
-  wire [WORD_W-1:0] byte_mask = {
-    {8{strb_reg[3]}}, {8{strb_reg[2]}}, {8{strb_reg[1]}}, {8{strb_reg[0]}}
-  };
 
   function [WORD_W-1:0] merge_word;
     input [WORD_W-1:0] old_value;
@@ -190,236 +112,139 @@ module kmc_csr #(
   // REGISTER STATE
   reg ecc_enable_reg;
   reg init_start_reg;
-  reg [IRQ_W-1:0] irq_status_reg;
-  reg [IRQ_W-1:0] irq_enable_reg;
-  reg irq_reg;
-  reg init_done_seen_reg;
   reg switch_error_reg;
   reg [WORD_W-1:0] uc_entry_reg;
   reg [TIMEOUT_W-1:0] train_timeout_reg;
-  reg [`KMC_MAPCFG_W-1:0] map_reg;
-  reg [NP*`KMC_QOSCFG_W-1:0] qos_shadow_reg;
-  reg [NP*`KMC_QOSCFG_W-1:0] qos_active_reg;
-  reg [`KMC_SCHEDCFG_W-1:0] sched_shadow_reg;
-  reg [`KMC_SCHEDCFG_W-1:0] sched_active_reg;
-  reg [`KMC_REFCFG_W-1:0] ref_shadow_reg;
-  reg [`KMC_REFCFG_W-1:0] ref_active_reg;
-  reg [2*WORD_W-1:0] pwr_shadow_reg;
-  reg [WORD_W-1:0] ecc_ctrl_shadow_reg;
-  reg [`KMC_TSET_W-1:0] tset0_reg;
-  reg [`KMC_TSET_W-1:0] tset1_reg;
   reg store_wr_valid_reg;
   reg [WORD_W-1:0] store_wr_data_reg;
-
-  reg [2*WORD_W-1:0] pwr_active_reg;
-  reg [WORD_W-1:0] ecc_ctrl_active_reg;
-  reg [WORD_W-1:0] ecc_scrub0_shadow_reg;
-  reg [WORD_W-1:0] ecc_scrub1_shadow_reg;
-  reg [WORD_W-1:0] ecc_scrub0_active_reg;
-  reg [WORD_W-1:0] ecc_scrub1_active_reg;
   reg switch_start_reg;
   reg [15:0] switch_cost_reg;
 
-  reg err_valid_reg;
-  reg err_overflow_reg;
-  reg [`KMC_ECC_LOG_W-1:0] err_entry_reg;
-  reg [CHANNEL_W-1:0] err_channel_reg;
-
-  // DECODE
-  wire [2:0] map_index = addr_reg[4:2];
-  wire [`KMC_PORT_W-1:0] qos_port = addr_reg[4:3];
-  wire qos_word = addr_reg[2];
-  wire in_old_cnt_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_CNT0;
-  wire in_cnt_block = (addr_reg & CNT_BLOCK_MASK) == CNT_BLOCK;
-  wire [CNT_INDEX_W-1:0] cnt_index = in_cnt_block ? addr_reg[6:2] : {2'b00, addr_reg[4:2]};
+  // APB ACCESS AND READ MUX
+  wire [WORD_W-1:0] wdata;
+  wire [2:0] map_index;
+  wire [`KMC_PORT_W-1:0] qos_port;
+  wire qos_word;
+  wire tset_index;
+  wire [3:0] tset_word;
+  wire [WORD_W-1:0] byte_mask;
+  wire write_ctrl;
+  wire write_irq_status;
+  wire write_irq_enable;
+  wire write_uc_entry;
+  wire write_train_timeout;
+  wire write_sched0;
+  wire write_sched1;
+  wire write_ref0;
+  wire write_ref1;
+  wire write_pwr0;
+  wire write_pwr1;
+  wire write_ecc_ctrl;
+  wire write_ecc_scrub0;
+  wire write_ecc_scrub1;
+  wire write_err_info;
+  wire write_map;
+  wire write_qos;
+  wire write_tset;
+  wire write_store;
+  wire commit;
+  wire start_request;
+  wire switch_request;
+  wire [CNT_INDEX_W-1:0] cnt_index;
   wire cnt_present;
   wire [WORD_W-1:0] cnt_value;
-  wire tset_index = addr_reg[6];
-  wire [3:0] tset_word = addr_reg[5:2];
+  wire [NP*`KMC_QOSCFG_W-1:0] qos_shadow;
+  wire [`KMC_SCHEDCFG_W-1:0] sched_shadow;
+  wire [`KMC_REFCFG_W-1:0] ref_shadow;
+  wire [2*WORD_W-1:0] pwr_shadow;
+  wire [WORD_W-1:0] ecc_ctrl_shadow;
+  wire [WORD_W-1:0] ecc_scrub0_shadow;
+  wire [WORD_W-1:0] ecc_scrub1_shadow;
+  wire [IRQ_W-1:0] irq_status;
+  wire [IRQ_W-1:0] irq_enable;
+  wire err_valid;
+  wire err_overflow;
+  wire [`KMC_ECC_LOG_W-1:0] err_entry;
+  wire [CHANNEL_W-1:0] err_channel;
+  wire ecc_enable_value = ecc_enable_reg & (ECC_PRESENT != 0);
 
-  wire in_map_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_MAP0;
-  wire in_qos_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_QOS0;
-  wire in_tset_block = (addr_reg & TSET_BLOCK_MASK) == `KMC_REG_TSET0;
-  wire in_store_block = (addr_reg & STORE_BLOCK_MASK) == `KMC_REG_UCODE;
-
-  // Ports beyond NUM_PORTS read as absent
-  wire [QOS_SLOTS*`KMC_QOSCFG_W-1:0] qos_shadow_slots;
-  wire [QOS_SLOTS-1:0] qos_present;
-
-  genvar p;
-  generate
-    for (p = 0; p < QOS_SLOTS; p = p + 1) begin : g_qos_slot
-      if (p < NP) begin : g_present
-        assign qos_shadow_slots[p*`KMC_QOSCFG_W +: `KMC_QOSCFG_W] =
-                    qos_shadow_reg[p*`KMC_QOSCFG_W +: `KMC_QOSCFG_W];
-        assign qos_present[p] = 1'b1;
-      end else begin : g_absent
-        assign qos_shadow_slots[p*`KMC_QOSCFG_W+:`KMC_QOSCFG_W] = {`KMC_QOSCFG_W{1'b0}};
-        assign qos_present[p] = 1'b0;
-      end
-    end
-  endgenerate
-
-  wire [`KMC_TSET_W-1:0] tset_selected = tset_index ? tset1_reg : tset0_reg;
-  wire                   ecc_enable_value = ecc_enable_reg & (ECC_PRESENT != 0);
-
-  // READ MUX AND ACCESS CHECK
-  reg                    reg_listed;
-  reg                    reg_read_only;
-  reg                    reg_locked;
-  reg  [     WORD_W-1:0] read_value;
-
-  always @(*) begin
-    reg_listed    = 1'b1;
-    reg_read_only = 1'b0;
-    reg_locked    = 1'b0;
-    read_value    = {WORD_W{1'b0}};
-    if (in_map_block) begin
-      read_value = map_reg[map_index*WORD_W+:WORD_W];
-      reg_locked = init_done;
-    end else if (in_qos_block) begin
-      read_value = qos_shadow_slots[{qos_port, qos_word}*WORD_W+:WORD_W];
-      reg_listed = qos_present[qos_port];
-    end else if (in_old_cnt_block | in_cnt_block) begin
-      read_value    = cnt_value;
-      reg_read_only = 1'b1;
-      reg_listed    = cnt_present & (in_cnt_block | (cnt_index < OLD_COUNTERS));
-    end else if (in_tset_block) begin
-      read_value = tset_selected[tset_word*WORD_W+:WORD_W];
-      reg_locked = init_done & (tset_index == timing_sel);
-    end else if (in_store_block) begin
-      read_value = store_rd_data;
-      reg_locked = init_busy;
-    end else begin
-      case (addr_reg)
-        `KMC_REG_ID: begin
-          read_value    = `KMC_ID_VALUE;
-          reg_read_only = 1'b1;
-        end
-        `KMC_REG_CTRL: begin
-          read_value[CTRL_ECC_ENABLE] = ecc_enable_value;
-        end
-        `KMC_REG_STATUS: begin
-          read_value[0] = init_done;
-          read_value[1] = init_busy;
-          read_value[2] = init_error;
-          read_value[4] = timing_sel;
-          read_value[8] = switch_busy;
-          read_value[9] = switch_error_reg;
-          reg_read_only = 1'b1;
-        end
-        `KMC_REG_COMMIT: begin
-          read_value = {WORD_W{1'b0}};
-        end
-        `KMC_REG_IRQ_STATUS: begin
-          read_value[IRQ_W-1:0] = irq_status_reg;
-        end
-        `KMC_REG_IRQ_ENABLE: begin
-          read_value[IRQ_W-1:0] = irq_enable_reg;
-        end
-        `KMC_REG_MRR_RESULT: begin
-          read_value[15:0] = mrr_result;
-          reg_read_only    = 1'b1;
-        end
-        `KMC_REG_UC_ENTRY: begin
-          read_value = uc_entry_reg;
-        end
-        `KMC_REG_TRAIN_TIMEOUT: begin
-          read_value[TIMEOUT_W-1:0] = train_timeout_reg;
-        end
-        `KMC_REG_SCHED0: begin
-          read_value = sched_shadow_reg[0+:WORD_W];
-        end
-        `KMC_REG_SCHED1: begin
-          read_value = sched_shadow_reg[WORD_W+:WORD_W];
-        end
-        `KMC_REG_REF0: begin
-          read_value = ref_shadow_reg[0+:WORD_W];
-        end
-        `KMC_REG_REF1: begin
-          read_value = ref_shadow_reg[WORD_W+:WORD_W];
-        end
-        `KMC_REG_PWR0: begin
-          read_value = pwr_shadow_reg[0+:WORD_W];
-        end
-        `KMC_REG_PWR1: begin
-          read_value = pwr_shadow_reg[WORD_W+:WORD_W];
-        end
-        `KMC_REG_SWITCH_CTRL: begin
-          read_value = {WORD_W{1'b0}};
-        end
-        `KMC_REG_SWITCH_STATUS: begin
-          read_value[0] = switch_busy;
-          read_value[1] = switch_error_reg;
-          read_value[31:16] = switch_cost_reg;
-          reg_read_only = 1'b1;
-        end
-        `KMC_REG_ECC_CTRL: begin
-          read_value = ecc_ctrl_shadow_reg;
-        end
-        `KMC_REG_ECC_SCRUB0: begin
-          read_value = ecc_scrub0_shadow_reg;
-        end
-        `KMC_REG_ECC_SCRUB1: begin
-          read_value = ecc_scrub1_shadow_reg;
-        end
-        `KMC_REG_ECC_ERR_ADDR: begin
-          read_value[`KMC_ECC_LOG_RANK:0] = err_entry_reg[`KMC_ECC_LOG_RANK:0];
-          reg_read_only = 1'b1;
-        end
-        `KMC_REG_ECC_ERR_INFO: begin
-          read_value[ERR_INFO_VALID] = err_valid_reg;
-          read_value[ERR_INFO_OVERFLOW] = err_overflow_reg;
-          read_value[9:8] = err_entry_reg[`KMC_ECC_LOG_KIND];
-          read_value[6:4] = err_entry_reg[`KMC_ECC_LOG_WORD];
-          read_value[CHANNEL_W-1:0] = err_channel_reg;
-        end
-        default: begin
-          reg_listed = 1'b0;
-        end
-      endcase
-    end
-  end
-
-  wire access_error = ~reg_listed | (write_reg & (reg_read_only | reg_locked));
-  wire write_ok = access_reg & write_reg & ~access_error;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pslverr_reg <= 1'b0;
-      prdata_reg  <= {WORD_W{1'b0}};
-    end else if (access_reg) begin
-      pslverr_reg <= access_error;
-      prdata_reg  <= (write_reg | access_error) ? {WORD_W{1'b0}} : read_value;
-    end
-  end
-
-  // WRITE STROBES
-  wire write_ctrl = write_ok & (addr_reg == `KMC_REG_CTRL);
-  wire write_commit = write_ok & (addr_reg == `KMC_REG_COMMIT);
-  wire write_irq_status = write_ok & (addr_reg == `KMC_REG_IRQ_STATUS);
-  wire write_irq_enable = write_ok & (addr_reg == `KMC_REG_IRQ_ENABLE);
-  wire write_uc_entry = write_ok & (addr_reg == `KMC_REG_UC_ENTRY);
-  wire write_train_timeout = write_ok & (addr_reg == `KMC_REG_TRAIN_TIMEOUT);
-  wire write_sched0 = write_ok & (addr_reg == `KMC_REG_SCHED0);
-  wire write_sched1 = write_ok & (addr_reg == `KMC_REG_SCHED1);
-  wire write_ref0 = write_ok & (addr_reg == `KMC_REG_REF0);
-  wire write_ref1 = write_ok & (addr_reg == `KMC_REG_REF1);
-  wire write_pwr0 = write_ok & (addr_reg == `KMC_REG_PWR0);
-  wire write_pwr1 = write_ok & (addr_reg == `KMC_REG_PWR1);
-  wire write_switch_ctrl = write_ok & (addr_reg == `KMC_REG_SWITCH_CTRL);
-  wire write_ecc_ctrl = write_ok & (addr_reg == `KMC_REG_ECC_CTRL);
-  wire write_ecc_scrub0 = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB0);
-  wire write_ecc_scrub1 = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB1);
-  wire write_err_info = write_ok & (addr_reg == `KMC_REG_ECC_ERR_INFO) & strb_reg[3];
-  wire write_map = write_ok & in_map_block;
-  wire write_qos = write_ok & in_qos_block;
-  wire write_tset = write_ok & in_tset_block;
-  wire write_store = write_ok & in_store_block;
-
-  wire commit = write_commit & strb_reg[0] & wdata_reg[COMMIT_APPLY];
-  wire start_request = write_ctrl & strb_reg[0] & wdata_reg[CTRL_INIT_START];
-  wire switch_request = write_switch_ctrl & strb_reg[0] & wdata_reg[SWITCH_START];
+  kmc_csr_apb #(
+      .NUM_PORTS(NP)
+  ) u_apb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_prdata         (apb_prdata),
+      .apb_pready         (apb_pready),
+      .apb_pslverr        (apb_pslverr),
+      .store_wr_table     (store_wr_table),
+      .store_index        (store_index),
+      .wdata              (wdata),
+      .map_index          (map_index),
+      .qos_port           (qos_port),
+      .qos_word           (qos_word),
+      .tset_index         (tset_index),
+      .tset_word          (tset_word),
+      .byte_mask          (byte_mask),
+      .write_ctrl         (write_ctrl),
+      .write_irq_status   (write_irq_status),
+      .write_irq_enable   (write_irq_enable),
+      .write_uc_entry     (write_uc_entry),
+      .write_train_timeout(write_train_timeout),
+      .write_sched0       (write_sched0),
+      .write_sched1       (write_sched1),
+      .write_ref0         (write_ref0),
+      .write_ref1         (write_ref1),
+      .write_pwr0         (write_pwr0),
+      .write_pwr1         (write_pwr1),
+      .write_ecc_ctrl     (write_ecc_ctrl),
+      .write_ecc_scrub0   (write_ecc_scrub0),
+      .write_ecc_scrub1   (write_ecc_scrub1),
+      .write_err_info     (write_err_info),
+      .write_map          (write_map),
+      .write_qos          (write_qos),
+      .write_tset         (write_tset),
+      .write_store        (write_store),
+      .commit             (commit),
+      .start_request      (start_request),
+      .switch_request     (switch_request),
+      .map_cfg            (map_cfg),
+      .qos_shadow         (qos_shadow),
+      .timing_set0        (timing_set0),
+      .timing_set1        (timing_set1),
+      .timing_sel         (timing_sel),
+      .store_rd_data      (store_rd_data),
+      .cnt_index          (cnt_index),
+      .cnt_present        (cnt_present),
+      .cnt_value          (cnt_value),
+      .ecc_enable         (ecc_enable_value),
+      .init_done          (init_done),
+      .init_busy          (init_busy),
+      .init_error         (init_error),
+      .switch_busy        (switch_busy),
+      .switch_error       (switch_error_reg),
+      .switch_cost        (switch_cost_reg),
+      .irq_status         (irq_status),
+      .irq_enable         (irq_enable),
+      .mrr_result         (mrr_result),
+      .uc_entry           (uc_entry_reg),
+      .train_timeout      (train_timeout_reg),
+      .sched_shadow       (sched_shadow),
+      .ref_shadow         (ref_shadow),
+      .pwr_shadow         (pwr_shadow),
+      .ecc_ctrl_shadow    (ecc_ctrl_shadow),
+      .ecc_scrub0_shadow  (ecc_scrub0_shadow),
+      .ecc_scrub1_shadow  (ecc_scrub1_shadow),
+      .err_valid          (err_valid),
+      .err_overflow       (err_overflow),
+      .err_entry          (err_entry),
+      .err_channel        (err_channel)
+  );
 
   // CONTROL AND STATUS
   // init_start is dropped while the engine is busy or after initialization.
@@ -435,8 +260,8 @@ module kmc_csr #(
       store_wr_valid_reg <= 1'b0;
       store_wr_data_reg  <= {WORD_W{1'b0}};
     end else begin
-      if (write_ctrl & strb_reg[0] & ~init_done) begin
-        ecc_enable_reg <= wdata_reg[CTRL_ECC_ENABLE];
+      if (write_ctrl & byte_mask[0] & ~init_done) begin
+        ecc_enable_reg <= wdata[CTRL_ECC_ENABLE];
       end
       init_start_reg   <= start_request & ~init_busy & ~init_done;
       switch_start_reg <= switch_request;
@@ -447,220 +272,89 @@ module kmc_csr #(
         switch_cost_reg <= switch_cost;
       end
       if (write_uc_entry) begin
-        uc_entry_reg <= merge_word(uc_entry_reg, wdata_reg, byte_mask) & UC_ENTRY_MASK;
+        uc_entry_reg <= merge_word(uc_entry_reg, wdata, byte_mask) & UC_ENTRY_MASK;
       end
       if (write_train_timeout) begin
         train_timeout_reg <= (train_timeout_reg & ~byte_mask[TIMEOUT_W-1:0]) |
-                    (wdata_reg[TIMEOUT_W-1:0] & byte_mask[TIMEOUT_W-1:0]);
+                    (wdata[TIMEOUT_W-1:0] & byte_mask[TIMEOUT_W-1:0]);
       end
       store_wr_valid_reg <= write_store;
       if (write_store) begin
-        store_wr_data_reg <= merge_word(store_rd_data, wdata_reg, byte_mask);
+        store_wr_data_reg <= merge_word(store_rd_data, wdata, byte_mask);
       end
     end
   end
 
-  // INTERRUPTS
-  // A new event wins over a W1C of the same bit in the same cycle.
-  wire [IRQ_W-1:0] irq_set;
-  wire [IRQ_W-1:0] irq_clear = write_irq_status ? (wdata_reg[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) :
-        {IRQ_W{1'b0}};
+  // SHADOWS AND COMMIT
+  kmc_csr_shadow #(
+      .NUM_PORTS(NP)
+  ) u_shadow (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wdata            (wdata),
+      .byte_mask        (byte_mask),
+      .map_index        (map_index),
+      .qos_port         (qos_port),
+      .qos_word         (qos_word),
+      .tset_index       (tset_index),
+      .tset_word        (tset_word),
+      .write_map        (write_map),
+      .write_qos        (write_qos),
+      .write_tset       (write_tset),
+      .write_sched0     (write_sched0),
+      .write_sched1     (write_sched1),
+      .write_ref0       (write_ref0),
+      .write_ref1       (write_ref1),
+      .write_pwr0       (write_pwr0),
+      .write_pwr1       (write_pwr1),
+      .write_ecc_ctrl   (write_ecc_ctrl),
+      .write_ecc_scrub0 (write_ecc_scrub0),
+      .write_ecc_scrub1 (write_ecc_scrub1),
+      .commit           (commit),
+      .qos_shadow       (qos_shadow),
+      .sched_shadow     (sched_shadow),
+      .ref_shadow       (ref_shadow),
+      .pwr_shadow       (pwr_shadow),
+      .ecc_ctrl_shadow  (ecc_ctrl_shadow),
+      .ecc_scrub0_shadow(ecc_scrub0_shadow),
+      .ecc_scrub1_shadow(ecc_scrub1_shadow),
+      .map_cfg          (map_cfg),
+      .qos_cfg          (qos_cfg),
+      .sched_cfg        (sched_cfg),
+      .ref_cfg          (ref_cfg),
+      .pwr_cfg          (pwr_cfg),
+      .ecc_cfg          (ecc_cfg),
+      .timing_set0      (timing_set0),
+      .timing_set1      (timing_set1)
+  );
 
-  assign irq_set[IRQ_INIT_DONE] = init_done & ~init_done_seen_reg;
-  assign irq_set[IRQ_TRAIN_TIMEOUT] = ev_train_timeout;
-  assign irq_set[IRQ_ECC_CORR] = |ev_ecc_corr;
-  assign irq_set[IRQ_ECC_UNCORR] = (|ecc_log_valid) | (|ev_ecc_uncorr);
-  assign irq_set[IRQ_SWITCH_DONE] = switch_done;
-  assign irq_set[IRQ_SWITCH_ERROR] = switch_refused;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status_reg     <= {IRQ_W{1'b0}};
-      irq_enable_reg     <= {IRQ_W{1'b0}};
-      irq_reg            <= 1'b0;
-      init_done_seen_reg <= 1'b0;
-    end else begin
-      irq_status_reg     <= (irq_status_reg & ~irq_clear) | irq_set;
-      init_done_seen_reg <= init_done;
-      if (write_irq_enable) begin
-        irq_enable_reg <= (irq_enable_reg & ~byte_mask[IRQ_W-1:0]) |
-                    (wdata_reg[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]);
-      end
-      irq_reg <= |(irq_status_reg & irq_enable_reg);
-    end
-  end
-
-  // ADDRESS MAP
-  genvar w;
-  generate
-    for (w = 0; w < MAP_WORDS; w = w + 1) begin : g_map
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          map_reg[w*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-        end else if (write_map & (map_index == w)) begin
-          map_reg[w*WORD_W+:WORD_W] <= merge_word(map_reg[w*WORD_W+:WORD_W], wdata_reg, byte_mask) &
-              MAP_MASK[w*WORD_W+:WORD_W];
-        end
-      end
-    end
-  endgenerate
-
-  // TIMING SETS
-  generate
-    for (w = 0; w < `KMC_TSET_WORDS; w = w + 1) begin : g_tset
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          tset0_reg[w*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-          tset1_reg[w*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-        end else if (write_tset & (tset_word == w)) begin
-          if (tset_index) begin
-            tset1_reg[w*WORD_W+:WORD_W] <= merge_word(tset1_reg[w*WORD_W+:WORD_W], wdata_reg,
-                                                      byte_mask) & TSET_MASK[w*WORD_W+:WORD_W];
-          end else begin
-            tset0_reg[w*WORD_W+:WORD_W] <= merge_word(tset0_reg[w*WORD_W+:WORD_W], wdata_reg,
-                                                      byte_mask) & TSET_MASK[w*WORD_W+:WORD_W];
-          end
-        end
-      end
-    end
-  endgenerate
-
-  // QOS SHADOWS AND ACTIVE COPIES
-  generate
-    for (p = 0; p < NP; p = p + 1) begin : g_qos
-      for (w = 0; w < 2; w = w + 1) begin : g_word
-        localparam LSB = p * `KMC_QOSCFG_W + w * WORD_W;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            qos_shadow_reg[LSB+:WORD_W] <= {WORD_W{1'b0}};
-            qos_active_reg[LSB+:WORD_W] <= {WORD_W{1'b0}};
-          end else begin
-            if (write_qos & (qos_port == p) & (qos_word == w)) begin
-              qos_shadow_reg[LSB+:WORD_W] <= merge_word(qos_shadow_reg[LSB+:WORD_W], wdata_reg,
-                                                        byte_mask) & QOS_MASK[w*WORD_W+:WORD_W];
-            end
-            if (commit) begin
-              qos_active_reg[LSB+:WORD_W] <= qos_shadow_reg[LSB+:WORD_W];
-            end
-          end
-        end
-      end
-    end
-  endgenerate
-
-  // OTHER SHADOWS AND ACTIVE COPIES
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sched_shadow_reg      <= {`KMC_SCHEDCFG_W{1'b0}};
-      ref_shadow_reg        <= {`KMC_REFCFG_W{1'b0}};
-      pwr_shadow_reg        <= {2 * WORD_W{1'b0}};
-      ecc_ctrl_shadow_reg   <= {WORD_W{1'b0}};
-      ecc_scrub0_shadow_reg <= {WORD_W{1'b0}};
-      ecc_scrub1_shadow_reg <= {WORD_W{1'b0}};
-      sched_active_reg      <= {`KMC_SCHEDCFG_W{1'b0}};
-      ref_active_reg        <= {`KMC_REFCFG_W{1'b0}};
-      pwr_active_reg        <= {2 * WORD_W{1'b0}};
-      ecc_ctrl_active_reg   <= {WORD_W{1'b0}};
-      ecc_scrub0_active_reg <= {WORD_W{1'b0}};
-      ecc_scrub1_active_reg <= {WORD_W{1'b0}};
-    end else begin
-      if (write_sched0) begin
-        sched_shadow_reg[0+:WORD_W] <=
-            merge_word(sched_shadow_reg[0+:WORD_W], wdata_reg, byte_mask) & SCHED_MASK[0+:WORD_W];
-      end
-      if (write_sched1) begin
-        sched_shadow_reg[WORD_W+:WORD_W] <= merge_word(sched_shadow_reg[WORD_W+:WORD_W], wdata_reg,
-                                                       byte_mask) & SCHED_MASK[WORD_W+:WORD_W];
-      end
-      if (write_ref0) begin
-        ref_shadow_reg[0+:WORD_W] <= merge_word(ref_shadow_reg[0+:WORD_W], wdata_reg, byte_mask) &
-            REF_MASK[0+:WORD_W];
-      end
-      if (write_ref1) begin
-        ref_shadow_reg[WORD_W+:WORD_W] <= merge_word(ref_shadow_reg[WORD_W+:WORD_W], wdata_reg,
-                                                     byte_mask) & REF_MASK[WORD_W+:WORD_W];
-      end
-      if (write_pwr0) begin
-        pwr_shadow_reg[0+:WORD_W] <= merge_word(pwr_shadow_reg[0+:WORD_W], wdata_reg, byte_mask) &
-            PWR_MASK[0+:WORD_W];
-      end
-      if (write_pwr1) begin
-        pwr_shadow_reg[WORD_W+:WORD_W] <= merge_word(pwr_shadow_reg[WORD_W+:WORD_W], wdata_reg,
-                                                     byte_mask) & PWR_MASK[WORD_W+:WORD_W];
-      end
-      if (write_ecc_ctrl) begin
-        ecc_ctrl_shadow_reg <= merge_word(ecc_ctrl_shadow_reg, wdata_reg, byte_mask) &
-            ECC_CTRL_MASK;
-      end
-      if (write_ecc_scrub0) begin
-        ecc_scrub0_shadow_reg <= merge_word(ecc_scrub0_shadow_reg, wdata_reg, byte_mask) &
-            ECC_SCRUB_MASK;
-      end
-      if (write_ecc_scrub1) begin
-        ecc_scrub1_shadow_reg <= merge_word(ecc_scrub1_shadow_reg, wdata_reg, byte_mask) &
-            ECC_SCRUB_MASK;
-      end
-
-      if (commit) begin
-        sched_active_reg      <= sched_shadow_reg;
-        ref_active_reg        <= ref_shadow_reg;
-        pwr_active_reg        <= pwr_shadow_reg;
-        ecc_ctrl_active_reg   <= ecc_ctrl_shadow_reg;
-        ecc_scrub0_active_reg <= ecc_scrub0_shadow_reg;
-        ecc_scrub1_active_reg <= ecc_scrub1_shadow_reg;
-      end
-    end
-  end
-
-  // ECC ERROR LOG
-  // The first entry is held until software clears ERR_INFO.valid, and the
-  // lowest channel wins when several log in one cycle. Every entry that is
-  // not kept sets ERR_INFO.overflow. A new entry wins over a clear.
-  reg [CHANNEL_W-1:0] log_channel;
-  reg [`KMC_ECC_LOG_W-1:0] log_entry;
-  reg log_any;
-  reg log_several;
-  integer c;
-
-  always @(*) begin
-    log_channel = {CHANNEL_W{1'b0}};
-    log_entry   = {`KMC_ECC_LOG_W{1'b0}};
-    log_any     = 1'b0;
-    log_several = 1'b0;
-    for (c = 0; c < NC; c = c + 1) begin
-      if (ecc_log_valid[c]) begin
-        if (log_any) begin
-          log_several = 1'b1;
-        end else begin
-          log_channel = c[CHANNEL_W-1:0];
-          log_entry   = ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W];
-        end
-        log_any = 1'b1;
-      end
-    end
-  end
-
-  wire clear_valid = write_err_info & wdata_reg[ERR_INFO_VALID];
-  wire clear_overflow = write_err_info & wdata_reg[ERR_INFO_OVERFLOW];
-  wire log_free = ~err_valid_reg | clear_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg    <= 1'b0;
-      err_overflow_reg <= 1'b0;
-      err_entry_reg    <= {`KMC_ECC_LOG_W{1'b0}};
-      err_channel_reg  <= {CHANNEL_W{1'b0}};
-    end else begin
-      err_valid_reg <= (err_valid_reg & ~clear_valid) | log_any;
-      err_overflow_reg <= (err_overflow_reg & ~clear_overflow) |
-          (log_any & (~log_free | log_several));
-      if (log_any & log_free) begin
-        err_entry_reg   <= log_entry;
-        err_channel_reg <= log_channel;
-      end
-    end
-  end
+  // INTERRUPTS AND ERROR LOG
+  kmc_csr_irq #(
+      .NUM_CHANNELS(NC)
+  ) u_irq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wdata           (wdata),
+      .byte_mask       (byte_mask[IRQ_W-1:0]),
+      .write_irq_status(write_irq_status),
+      .write_irq_enable(write_irq_enable),
+      .write_err_info  (write_err_info),
+      .init_done       (init_done),
+      .ev_train_timeout(ev_train_timeout),
+      .ev_ecc_corr     (ev_ecc_corr),
+      .ev_ecc_uncorr   (ev_ecc_uncorr),
+      .ecc_log_valid   (ecc_log_valid),
+      .ecc_log         (ecc_log),
+      .switch_done     (switch_done),
+      .switch_refused  (switch_refused),
+      .irq             (irq),
+      .irq_status      (irq_status),
+      .irq_enable      (irq_enable),
+      .err_valid       (err_valid),
+      .err_overflow    (err_overflow),
+      .err_entry       (err_entry),
+      .err_channel     (err_channel)
+  );
 
   // EVENT COUNTERS
   kmc_csr_counters #(
@@ -694,26 +388,12 @@ module kmc_csr #(
   );
 
   // OUTPUTS
-  assign apb_pready     = pready_reg & rst_n;
-  assign apb_pslverr    = pslverr_reg;
-  assign apb_prdata     = prdata_reg;
-  assign irq            = irq_reg;
-  assign map_cfg        = map_reg;
   assign ecc_enable     = ecc_enable_value;
-  assign qos_cfg        = qos_active_reg;
-  assign sched_cfg      = sched_active_reg;
-  assign ref_cfg        = ref_active_reg;
-  assign timing_set0    = tset0_reg;
-  assign timing_set1    = tset1_reg;
   assign init_start     = init_start_reg;
   assign uc_entry       = uc_entry_reg;
   assign train_timeout  = train_timeout_reg;
   assign store_wr_valid = store_wr_valid_reg;
-  assign store_wr_table = addr_reg[8];
-  assign store_index    = {1'b0, addr_reg[7:2]};
   assign store_wr_data  = store_wr_data_reg;
-  assign pwr_cfg        = pwr_active_reg;
   assign switch_start   = switch_start_reg;
-  assign ecc_cfg        = {ecc_scrub1_active_reg, ecc_scrub0_active_reg, ecc_ctrl_active_reg};
 
 endmodule

@@ -32,6 +32,9 @@ rtl/kmc_init.v
 rtl/kmc_pwr_channel.v
 rtl/kmc_pwr.v
 rtl/kmc_csr_counters.v
+rtl/kmc_csr_apb.v
+rtl/kmc_csr_shadow.v
+rtl/kmc_csr_irq.v
 rtl/kmc_csr.v
 rtl/kmc_top.v
 rtl/kmc_full.v

@@ -190,4 +190,18 @@ bind kmc_csr kmc_csr_chk #(
     .NUM_PORTS   (NUM_PORTS),
     .NUM_CHANNELS(NUM_CHANNELS),
     .ECC_PRESENT (ECC_PRESENT)
-) u_kmc_csr_chk (.*);
+) u_kmc_csr_chk (
+    .irq_status_reg       (irq_status),
+    .irq_enable_reg       (irq_enable),
+    .qos_shadow_reg       (qos_shadow),
+    .sched_shadow_reg     (sched_shadow),
+    .ref_shadow_reg       (ref_shadow),
+    .pwr_shadow_reg       (pwr_shadow),
+    .ecc_ctrl_shadow_reg  (ecc_ctrl_shadow),
+    .ecc_scrub0_shadow_reg(ecc_scrub0_shadow),
+    .ecc_scrub1_shadow_reg(ecc_scrub1_shadow),
+    .err_valid_reg        (err_valid),
+    .err_entry_reg        (err_entry),
+    .log_free             (u_irq.log_free),
+    .*
+);

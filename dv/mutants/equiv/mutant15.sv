@@ -1,10 +1,8 @@
-// Miter of kmc_csr against mutant 15, an APB capture that also loads outside the setup cycle.
+// Miter of kmc_csr_apb against mutant 15, an APB capture that also loads outside the setup cycle.
 `include "kmc_defs.vh"
 
 module mutant15 #(
-    parameter NUM_PORTS = 4,
-    parameter NUM_CHANNELS = 2,
-    parameter ECC_PRESENT = 1
+    parameter NUM_PORTS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,61 +12,77 @@ module mutant15 #(
     input wire [`KMC_APB_ADDR_W-1:0] apb_paddr,
     input wire [31:0] apb_pwdata,
     input wire [3:0] apb_pstrb,
+    input wire [`KMC_MAPCFG_W-1:0] map_cfg,
+    input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_shadow,
+    input wire [`KMC_TSET_W-1:0] timing_set0,
+    input wire [`KMC_TSET_W-1:0] timing_set1,
     input wire timing_sel,
     input wire [31:0] store_rd_data,
-    input wire init_busy,
+    input wire cnt_present,
+    input wire [31:0] cnt_value,
+    input wire ecc_enable,
     input wire init_done,
+    input wire init_busy,
     input wire init_error,
-    input wire ev_train_timeout,
-    input wire [15:0] mrr_result,
-    input wire [NUM_CHANNELS-1:0] ev_rd,
-    input wire [NUM_CHANNELS-1:0] ev_wr,
-    input wire [NUM_CHANNELS-1:0] ev_ref,
-    input wire [NUM_PORTS-1:0] ev_decerr,
     input wire switch_busy,
-    input wire switch_done,
-    input wire switch_refused,
+    input wire switch_error,
     input wire [15:0] switch_cost,
-    input wire [NUM_CHANNELS*3-1:0] ev_ecc_corr,
-    input wire [NUM_CHANNELS*3-1:0] ev_ecc_uncorr,
-    input wire [NUM_CHANNELS-1:0] ev_ecc_poison,
-    input wire [NUM_CHANNELS-1:0] ev_scrub_corr,
-    input wire [NUM_CHANNELS-1:0] ev_scrub_drop,
-    input wire [NUM_CHANNELS-1:0] ecc_log_valid,
-    input wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
-    input wire [NUM_CHANNELS-1:0] ev_ref_postponed,
-    input wire [NUM_CHANNELS-1:0] ev_ref_pullin,
-    input wire [NUM_CHANNELS-1:0] slot0_valid,
-    input wire [NUM_CHANNELS*`KMC_CMD_W-1:0] slot0_type,
-    input wire [NUM_CHANNELS-1:0] grant_valid,
-    input wire [NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
-    input wire [NUM_CHANNELS-1:0] grant_write
+    input wire [5:0] irq_status,
+    input wire [5:0] irq_enable,
+    input wire [15:0] mrr_result,
+    input wire [31:0] uc_entry,
+    input wire [23:0] train_timeout,
+    input wire [`KMC_SCHEDCFG_W-1:0] sched_shadow,
+    input wire [`KMC_REFCFG_W-1:0] ref_shadow,
+    input wire [63:0] pwr_shadow,
+    input wire [31:0] ecc_ctrl_shadow,
+    input wire [31:0] ecc_scrub0_shadow,
+    input wire [31:0] ecc_scrub1_shadow,
+    input wire err_valid,
+    input wire err_overflow,
+    input wire [`KMC_ECC_LOG_W-1:0] err_entry,
+    input wire [1:0] err_channel
 );
 
   // BOTH COPIES
   wire [31:0] apb_prdata_a, apb_prdata_b;
   wire apb_pready_a, apb_pready_b;
   wire apb_pslverr_a, apb_pslverr_b;
-  wire irq_a, irq_b;
-  wire [`KMC_MAPCFG_W-1:0] map_cfg_a, map_cfg_b;
-  wire ecc_enable_a, ecc_enable_b;
-  wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_cfg_a, qos_cfg_b;
-  wire [`KMC_SCHEDCFG_W-1:0] sched_cfg_a, sched_cfg_b;
-  wire [`KMC_REFCFG_W-1:0] ref_cfg_a, ref_cfg_b;
-  wire [`KMC_TSET_W-1:0] timing_set0_a, timing_set0_b;
-  wire [`KMC_TSET_W-1:0] timing_set1_a, timing_set1_b;
-  wire init_start_a, init_start_b;
-  wire [31:0] uc_entry_a, uc_entry_b;
-  wire [23:0] train_timeout_a, train_timeout_b;
-  wire store_wr_valid_a, store_wr_valid_b;
+  wire write_ctrl_a, write_ctrl_b;
+  wire write_irq_status_a, write_irq_status_b;
+  wire write_irq_enable_a, write_irq_enable_b;
+  wire write_uc_entry_a, write_uc_entry_b;
+  wire write_train_timeout_a, write_train_timeout_b;
+  wire write_sched0_a, write_sched0_b;
+  wire write_sched1_a, write_sched1_b;
+  wire write_ref0_a, write_ref0_b;
+  wire write_ref1_a, write_ref1_b;
+  wire write_pwr0_a, write_pwr0_b;
+  wire write_pwr1_a, write_pwr1_b;
+  wire write_ecc_ctrl_a, write_ecc_ctrl_b;
+  wire write_ecc_scrub0_a, write_ecc_scrub0_b;
+  wire write_ecc_scrub1_a, write_ecc_scrub1_b;
+  wire write_err_info_a, write_err_info_b;
+  wire write_map_a, write_map_b;
+  wire write_qos_a, write_qos_b;
+  wire write_tset_a, write_tset_b;
+  wire write_store_a, write_store_b;
+  wire commit_a, commit_b;
+  wire start_request_a, start_request_b;
+  wire switch_request_a, switch_request_b;
   wire store_wr_table_a, store_wr_table_b;
   wire [`KMC_UC_ADDR_W:0] store_index_a, store_index_b;
-  wire [31:0] store_wr_data_a, store_wr_data_b;
+  wire [31:0] wdata_a, wdata_b;
+  wire [31:0] byte_mask_a, byte_mask_b;
+  wire [2:0] map_index_a, map_index_b;
+  wire [`KMC_PORT_W-1:0] qos_port_a, qos_port_b;
+  wire qos_word_a, qos_word_b;
+  wire tset_index_a, tset_index_b;
+  wire [3:0] tset_word_a, tset_word_b;
+  wire [4:0] cnt_index_a, cnt_index_b;
 
-  kmc_csr #(
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .ECC_PRESENT(ECC_PRESENT)
+  kmc_csr_apb #(
+      .NUM_PORTS(NUM_PORTS)
   ) original (
       .clk(clk),
       .rst_n(rst_n),
@@ -78,59 +92,75 @@ module mutant15 #(
       .apb_paddr(apb_paddr),
       .apb_pwdata(apb_pwdata),
       .apb_pstrb(apb_pstrb),
+      .map_cfg(map_cfg),
+      .qos_shadow(qos_shadow),
+      .timing_set0(timing_set0),
+      .timing_set1(timing_set1),
+      .timing_sel(timing_sel),
+      .store_rd_data(store_rd_data),
+      .cnt_present(cnt_present),
+      .cnt_value(cnt_value),
+      .ecc_enable(ecc_enable),
+      .init_done(init_done),
+      .init_busy(init_busy),
+      .init_error(init_error),
+      .switch_busy(switch_busy),
+      .switch_error(switch_error),
+      .switch_cost(switch_cost),
+      .irq_status(irq_status),
+      .irq_enable(irq_enable),
+      .mrr_result(mrr_result),
+      .uc_entry(uc_entry),
+      .train_timeout(train_timeout),
+      .sched_shadow(sched_shadow),
+      .ref_shadow(ref_shadow),
+      .pwr_shadow(pwr_shadow),
+      .ecc_ctrl_shadow(ecc_ctrl_shadow),
+      .ecc_scrub0_shadow(ecc_scrub0_shadow),
+      .ecc_scrub1_shadow(ecc_scrub1_shadow),
+      .err_valid(err_valid),
+      .err_overflow(err_overflow),
+      .err_entry(err_entry),
+      .err_channel(err_channel),
       .apb_prdata(apb_prdata_a),
       .apb_pready(apb_pready_a),
       .apb_pslverr(apb_pslverr_a),
-      .irq(irq_a),
-      .map_cfg(map_cfg_a),
-      .ecc_enable(ecc_enable_a),
-      .qos_cfg(qos_cfg_a),
-      .sched_cfg(sched_cfg_a),
-      .ref_cfg(ref_cfg_a),
-      .timing_set0(timing_set0_a),
-      .timing_set1(timing_set1_a),
-      .timing_sel(timing_sel),
-      .init_start(init_start_a),
-      .uc_entry(uc_entry_a),
-      .train_timeout(train_timeout_a),
-      .store_wr_valid(store_wr_valid_a),
+      .write_ctrl(write_ctrl_a),
+      .write_irq_status(write_irq_status_a),
+      .write_irq_enable(write_irq_enable_a),
+      .write_uc_entry(write_uc_entry_a),
+      .write_train_timeout(write_train_timeout_a),
+      .write_sched0(write_sched0_a),
+      .write_sched1(write_sched1_a),
+      .write_ref0(write_ref0_a),
+      .write_ref1(write_ref1_a),
+      .write_pwr0(write_pwr0_a),
+      .write_pwr1(write_pwr1_a),
+      .write_ecc_ctrl(write_ecc_ctrl_a),
+      .write_ecc_scrub0(write_ecc_scrub0_a),
+      .write_ecc_scrub1(write_ecc_scrub1_a),
+      .write_err_info(write_err_info_a),
+      .write_map(write_map_a),
+      .write_qos(write_qos_a),
+      .write_tset(write_tset_a),
+      .write_store(write_store_a),
+      .commit(commit_a),
+      .start_request(start_request_a),
+      .switch_request(switch_request_a),
       .store_wr_table(store_wr_table_a),
       .store_index(store_index_a),
-      .store_wr_data(store_wr_data_a),
-      .store_rd_data(store_rd_data),
-      .init_busy(init_busy),
-      .init_done(init_done),
-      .init_error(init_error),
-      .ev_train_timeout(ev_train_timeout),
-      .mrr_result(mrr_result),
-      .ev_rd(ev_rd),
-      .ev_wr(ev_wr),
-      .ev_ref(ev_ref),
-      .ev_decerr(ev_decerr),
-      .switch_busy(switch_busy),
-      .switch_done(switch_done),
-      .switch_refused(switch_refused),
-      .switch_cost(switch_cost),
-      .ev_ecc_corr(ev_ecc_corr),
-      .ev_ecc_uncorr(ev_ecc_uncorr),
-      .ev_ecc_poison(ev_ecc_poison),
-      .ev_scrub_corr(ev_scrub_corr),
-      .ev_scrub_drop(ev_scrub_drop),
-      .ecc_log_valid(ecc_log_valid),
-      .ecc_log(ecc_log),
-      .ev_ref_postponed(ev_ref_postponed),
-      .ev_ref_pullin(ev_ref_pullin),
-      .slot0_valid(slot0_valid),
-      .slot0_type(slot0_type),
-      .grant_valid(grant_valid),
-      .grant_port(grant_port),
-      .grant_write(grant_write)
+      .wdata(wdata_a),
+      .byte_mask(byte_mask_a),
+      .map_index(map_index_a),
+      .qos_port(qos_port_a),
+      .qos_word(qos_word_a),
+      .tset_index(tset_index_a),
+      .tset_word(tset_word_a),
+      .cnt_index(cnt_index_a)
   );
 
-  kmc_csr_mutant #(
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .ECC_PRESENT(ECC_PRESENT)
+  kmc_csr_apb_mutant #(
+      .NUM_PORTS(NUM_PORTS)
   ) mutant (
       .clk(clk),
       .rst_n(rst_n),
@@ -140,53 +170,71 @@ module mutant15 #(
       .apb_paddr(apb_paddr),
       .apb_pwdata(apb_pwdata),
       .apb_pstrb(apb_pstrb),
+      .map_cfg(map_cfg),
+      .qos_shadow(qos_shadow),
+      .timing_set0(timing_set0),
+      .timing_set1(timing_set1),
+      .timing_sel(timing_sel),
+      .store_rd_data(store_rd_data),
+      .cnt_present(cnt_present),
+      .cnt_value(cnt_value),
+      .ecc_enable(ecc_enable),
+      .init_done(init_done),
+      .init_busy(init_busy),
+      .init_error(init_error),
+      .switch_busy(switch_busy),
+      .switch_error(switch_error),
+      .switch_cost(switch_cost),
+      .irq_status(irq_status),
+      .irq_enable(irq_enable),
+      .mrr_result(mrr_result),
+      .uc_entry(uc_entry),
+      .train_timeout(train_timeout),
+      .sched_shadow(sched_shadow),
+      .ref_shadow(ref_shadow),
+      .pwr_shadow(pwr_shadow),
+      .ecc_ctrl_shadow(ecc_ctrl_shadow),
+      .ecc_scrub0_shadow(ecc_scrub0_shadow),
+      .ecc_scrub1_shadow(ecc_scrub1_shadow),
+      .err_valid(err_valid),
+      .err_overflow(err_overflow),
+      .err_entry(err_entry),
+      .err_channel(err_channel),
       .apb_prdata(apb_prdata_b),
       .apb_pready(apb_pready_b),
       .apb_pslverr(apb_pslverr_b),
-      .irq(irq_b),
-      .map_cfg(map_cfg_b),
-      .ecc_enable(ecc_enable_b),
-      .qos_cfg(qos_cfg_b),
-      .sched_cfg(sched_cfg_b),
-      .ref_cfg(ref_cfg_b),
-      .timing_set0(timing_set0_b),
-      .timing_set1(timing_set1_b),
-      .timing_sel(timing_sel),
-      .init_start(init_start_b),
-      .uc_entry(uc_entry_b),
-      .train_timeout(train_timeout_b),
-      .store_wr_valid(store_wr_valid_b),
+      .write_ctrl(write_ctrl_b),
+      .write_irq_status(write_irq_status_b),
+      .write_irq_enable(write_irq_enable_b),
+      .write_uc_entry(write_uc_entry_b),
+      .write_train_timeout(write_train_timeout_b),
+      .write_sched0(write_sched0_b),
+      .write_sched1(write_sched1_b),
+      .write_ref0(write_ref0_b),
+      .write_ref1(write_ref1_b),
+      .write_pwr0(write_pwr0_b),
+      .write_pwr1(write_pwr1_b),
+      .write_ecc_ctrl(write_ecc_ctrl_b),
+      .write_ecc_scrub0(write_ecc_scrub0_b),
+      .write_ecc_scrub1(write_ecc_scrub1_b),
+      .write_err_info(write_err_info_b),
+      .write_map(write_map_b),
+      .write_qos(write_qos_b),
+      .write_tset(write_tset_b),
+      .write_store(write_store_b),
+      .commit(commit_b),
+      .start_request(start_request_b),
+      .switch_request(switch_request_b),
       .store_wr_table(store_wr_table_b),
       .store_index(store_index_b),
-      .store_wr_data(store_wr_data_b),
-      .store_rd_data(store_rd_data),
-      .init_busy(init_busy),
-      .init_done(init_done),
-      .init_error(init_error),
-      .ev_train_timeout(ev_train_timeout),
-      .mrr_result(mrr_result),
-      .ev_rd(ev_rd),
-      .ev_wr(ev_wr),
-      .ev_ref(ev_ref),
-      .ev_decerr(ev_decerr),
-      .switch_busy(switch_busy),
-      .switch_done(switch_done),
-      .switch_refused(switch_refused),
-      .switch_cost(switch_cost),
-      .ev_ecc_corr(ev_ecc_corr),
-      .ev_ecc_uncorr(ev_ecc_uncorr),
-      .ev_ecc_poison(ev_ecc_poison),
-      .ev_scrub_corr(ev_scrub_corr),
-      .ev_scrub_drop(ev_scrub_drop),
-      .ecc_log_valid(ecc_log_valid),
-      .ecc_log(ecc_log),
-      .ev_ref_postponed(ev_ref_postponed),
-      .ev_ref_pullin(ev_ref_pullin),
-      .slot0_valid(slot0_valid),
-      .slot0_type(slot0_type),
-      .grant_valid(grant_valid),
-      .grant_port(grant_port),
-      .grant_write(grant_write)
+      .wdata(wdata_b),
+      .byte_mask(byte_mask_b),
+      .map_index(map_index_b),
+      .qos_port(qos_port_b),
+      .qos_word(qos_word_b),
+      .tset_index(tset_index_b),
+      .tset_word(tset_word_b),
+      .cnt_index(cnt_index_b)
   );
 
   // POWER-UP AND RESET
@@ -262,27 +310,45 @@ module mutant15 #(
     assert (apb_prdata_a == apb_prdata_b);
     assert (apb_pready_a == apb_pready_b);
     assert (apb_pslverr_a == apb_pslverr_b);
-    assert (irq_a == irq_b);
-    assert (map_cfg_a == map_cfg_b);
-    assert (ecc_enable_a == ecc_enable_b);
-    assert (qos_cfg_a == qos_cfg_b);
-    assert (sched_cfg_a == sched_cfg_b);
-    assert (ref_cfg_a == ref_cfg_b);
-    assert (timing_set0_a == timing_set0_b);
-    assert (timing_set1_a == timing_set1_b);
-    assert (init_start_a == init_start_b);
-    assert (uc_entry_a == uc_entry_b);
-    assert (train_timeout_a == train_timeout_b);
-    assert (store_wr_valid_a == store_wr_valid_b);
+    assert (write_ctrl_a == write_ctrl_b);
+    assert (write_irq_status_a == write_irq_status_b);
+    assert (write_irq_enable_a == write_irq_enable_b);
+    assert (write_uc_entry_a == write_uc_entry_b);
+    assert (write_train_timeout_a == write_train_timeout_b);
+    assert (write_sched0_a == write_sched0_b);
+    assert (write_sched1_a == write_sched1_b);
+    assert (write_ref0_a == write_ref0_b);
+    assert (write_ref1_a == write_ref1_b);
+    assert (write_pwr0_a == write_pwr0_b);
+    assert (write_pwr1_a == write_pwr1_b);
+    assert (write_ecc_ctrl_a == write_ecc_ctrl_b);
+    assert (write_ecc_scrub0_a == write_ecc_scrub0_b);
+    assert (write_ecc_scrub1_a == write_ecc_scrub1_b);
+    assert (write_err_info_a == write_err_info_b);
+    assert (write_map_a == write_map_b);
+    assert (write_qos_a == write_qos_b);
+    assert (write_tset_a == write_tset_b);
+    assert (write_store_a == write_store_b);
+    assert (commit_a == commit_b);
+    assert (start_request_a == start_request_b);
+    assert (switch_request_a == switch_request_b);
   end
 
-  // The store address and data are used by kmc_init only with a store write,
-  // and by the register read of an access, so only those cycles are compared.
+  // The captured address and data reach the rest of the register file only
+  // through an access or the store write that follows it, so only those
+  // cycles are compared.
   always @(*) begin
-    if (store_wr_valid_a | original.access_reg | original.pready_reg) begin
+    if (original.access_reg | original.pready_reg) begin
       assert (store_wr_table_a == store_wr_table_b);
       assert (store_index_a == store_index_b);
-      assert (store_wr_data_a == store_wr_data_b);
+      assert (wdata_a == wdata_b);
+      assert (byte_mask_a == byte_mask_b);
+      assert (map_index_a == map_index_b);
+      assert (qos_port_a == qos_port_b);
+      assert (qos_word_a == qos_word_b);
+      assert (tset_index_a == tset_index_b);
+      assert (tset_word_a == tset_word_b);
+      assert (cnt_index_a == cnt_index_b);
     end
   end
 

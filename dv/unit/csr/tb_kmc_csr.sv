@@ -1016,7 +1016,7 @@ module tb_kmc_csr #(
     inject_switch_done = 1'b1;
     inject();
     tick();
-    check_equal("IRQ_STATUS after the event edge", dut.irq_status_reg[4], 1'b1);
+    check_equal("IRQ_STATUS after the event edge", dut.u_irq.irq_status_reg[4], 1'b1);
     check_equal("irq after the event edge", irq, 1'b0);
     tick();
     check_equal("irq one cycle later", irq, 1'b1);

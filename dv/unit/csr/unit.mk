@@ -1,7 +1,8 @@
 UNIT_TESTS += csr_full csr_single
 .PHONY: csr_full csr_single
 
-CSR_SOURCES := rtl/kmc_csr_counters.v rtl/kmc_csr.v dv/checkers/kmc_csr_chk.sv dv/unit/csr/tb_kmc_csr.sv
+CSR_SOURCES := rtl/kmc_csr_counters.v rtl/kmc_csr_apb.v rtl/kmc_csr_shadow.v rtl/kmc_csr_irq.v \
+               rtl/kmc_csr.v dv/checkers/kmc_csr_chk.sv dv/unit/csr/tb_kmc_csr.sv
 
 $(BUILD)/csr/full/Vtb_kmc_csr: $(CSR_SOURCES) rtl/kmc_defs.vh
 	@mkdir -p $(BUILD)/csr/full
