@@ -1,10 +1,14 @@
 #!/bin/bash
 # Draw mutant lines for one unit and append them to the table. Rows are never redrawn.
-# usage: dv/mutants/draw.sh UNIT COUNT TEST
+# usage: dv/mutants/draw.sh UNIT COUNT TEST [FILE...]
+# With files, the lines are drawn from those files of the unit only, for files
+# that a unit gains after its own draw. Each file is drawn once.
 set -euo pipefail
 unit=$1
 count=$2
 test=$3
+shift 3
+only=("$@")
 table=dv/mutants/mutants.tsv
 
 # Fault operators, tried in this order of preference per line
@@ -28,7 +32,16 @@ operators=(
 control_pattern='if \(|case|valid|ready|state|busy|full|empty|grant|pick|hold|done|pending|urgent|_ok'
 
 [ -f "$table" ] || printf '# Deliberate test bugs. Each row is applied to a copy of the RTL and must be caught by its test.\nid\tunit\tfile\tline\tkind\told\tnew\ttest\tnote\n' > "$table"
-if grep -q -P "^[0-9]+\t$unit\t" "$table"; then
+if [ "${#only[@]}" -gt 0 ]; then
+    for file in "${only[@]}"; do
+        [ -f "$file" ] || { echo "no file $file" >&2; exit 1; }
+        if grep -q -P "^# draw: $unit .*\Q$file\E( |$)" "$table"; then
+            echo "mutants of $file were drawn already" >&2
+            exit 1
+        fi
+    done
+    echo "# draw: $unit ${only[*]}" >> "$table"
+elif grep -q -P "^[0-9]+\t$unit\t" "$table"; then
     echo "mutants of $unit were drawn already" >&2
     exit 1
 fi
@@ -36,7 +49,9 @@ next=$(( $(grep -P '^[0-9]+\t' "$table" | cut -f1 | sort -n | tail -n 1) + 1 ))
 
 # Candidate lines: statements with an operator, outside comments and declarations
 candidates=$(mktemp)
-for file in rtl/kmc_"$unit".v rtl/kmc_"$unit"_*.v; do
+files=(rtl/kmc_"$unit".v rtl/kmc_"$unit"_*.v)
+[ "${#only[@]}" -eq 0 ] || files=("${only[@]}")
+for file in "${files[@]}"; do
     [ -f "$file" ] || continue
     grep -n -P '^\s*(assign|if|else|end else|[a-z_]+(\[.*\])?\s*(<=|=)\s)' "$file" \
         | grep -v -P '^\d+:\s*//' \
