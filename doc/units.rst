@@ -409,3 +409,20 @@ kmc_csr_counters   event counters
 
 kmc_csr itself holds CTRL, UC_ENTRY, TRAIN_TIMEOUT, the store write and the
 switch control and status.
+
+Bank state and timers (kmc_bank):
+
+=================  =====================================================
+module             contents
+=================  =====================================================
+kmc_bank_tset      timing set in force, swap, column timings plus one
+kmc_bank_state     open state and row per bank, rank power state, and
+                   the per-bank timers
+kmc_bank_rank      rank and bank-group timers, tCCDR, read-to-write
+                   turnaround and the four-activate window
+kmc_bank_slots     PHY slot registers and issue reports
+kmc_bank_timer     one down-counter, instanced per timer
+=================  =====================================================
+
+The pick decode, the rank conditions and every ready flag register stay in
+kmc_bank itself.

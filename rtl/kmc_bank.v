@@ -74,9 +74,7 @@ module kmc_bank (
   localparam BANK_W = `KMC_BANK_W;
   localparam BG_W = `KMC_BG_W;
   localparam NG = 1 << BG_W;
-  localparam ROW_W = `KMC_ROW_W;
   localparam INDEX_W = RANK_W + BANK_W;
-  localparam FAW_DEPTH = 4;
 
   // Timer widths. Column fields carry one extra tick for slot 1.
   localparam SHORT_W = 8;
@@ -90,77 +88,63 @@ module kmc_bank (
   localparam [COL_W-1:0] COL_SLOT1 = 5;
   localparam [LONG_W-1:0] LONG_SLOT0 = 4;
   localparam [LONG_W-1:0] LONG_SLOT1 = 5;
-  localparam [SHORT_W-1:0] TICKS_PER_CYCLE = 2;
 
   // TIMING SET SELECT
-  reg timing_sel_reg;
-  reg swap_done_reg;
-  reg [`KMC_TSET_W-1:0] timing_active_reg;
-  reg [COL_W-1:0] rtp_plus_reg;
-  reg [COL_W-1:0] wr_plus_reg;
-  reg [COL_W-1:0] ccds_plus_reg;
-  reg [COL_W-1:0] ccdl_plus_reg;
-  reg [COL_W-1:0] wtrs_plus_reg;
-  reg [COL_W-1:0] wtrl_plus_reg;
-  reg [COL_W-1:0] rtw_plus_reg;
-  reg [COL_W-1:0] ccdr_plus_reg;
-
   wire all_expired;
-  wire swap_fire = swap_req & ~swap_done_reg & all_expired & ~row_cmd_valid & ~col_cmd_valid;
-  wire timing_sel_next = timing_sel_reg ^ swap_fire;
-  wire [`KMC_TSET_W-1:0] timing_next = timing_sel_next ? timing_set1 : timing_set0;
+  wire [COL_W-1:0] rtp_plus;
+  wire [COL_W-1:0] wr_plus;
+  wire [COL_W-1:0] ccds_plus;
+  wire [COL_W-1:0] ccdl_plus;
+  wire [COL_W-1:0] wtrs_plus;
+  wire [COL_W-1:0] wtrl_plus;
+  wire [COL_W-1:0] rtw_plus;
+  wire [COL_W-1:0] ccdr_plus;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      timing_sel_reg <= 1'b0;
-      swap_done_reg  <= 1'b0;
-    end else begin
-      timing_sel_reg <= timing_sel_next;
-      swap_done_reg  <= swap_fire;
-    end
-  end
-
-  // Load the active set from the selected input every cycle. It needs no
-  // reset, because it is valid after one reset cycle.
-  always @(posedge clk) begin
-    timing_active_reg <= timing_next;
-    rtp_plus_reg      <= {1'b0, timing_next[`KMC_T_RTP]} + 1'b1;
-    wr_plus_reg       <= {1'b0, timing_next[`KMC_T_WR]} + 1'b1;
-    ccds_plus_reg     <= {1'b0, timing_next[`KMC_T_CCDS]} + 1'b1;
-    ccdl_plus_reg     <= {1'b0, timing_next[`KMC_T_CCDL]} + 1'b1;
-    wtrs_plus_reg     <= {1'b0, timing_next[`KMC_T_WTRS]} + 1'b1;
-    wtrl_plus_reg     <= {1'b0, timing_next[`KMC_T_WTRL]} + 1'b1;
-    rtw_plus_reg      <= {1'b0, timing_next[`KMC_T_RTW]} + 1'b1;
-    ccdr_plus_reg     <= {1'b0, timing_next[`KMC_T_CCDR]} + 1'b1;
-  end
-
-  assign timing_sel    = timing_sel_reg;
-  assign swap_done     = swap_done_reg;
-  assign timing_active = timing_active_reg;
+  kmc_bank_tset u_tset (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .timing_set0  (timing_set0),
+      .timing_set1  (timing_set1),
+      .swap_req     (swap_req),
+      .swap_done    (swap_done),
+      .timing_sel   (timing_sel),
+      .timing_active(timing_active),
+      .all_expired  (all_expired),
+      .row_cmd_valid(row_cmd_valid),
+      .col_cmd_valid(col_cmd_valid),
+      .rtp_plus     (rtp_plus),
+      .wr_plus      (wr_plus),
+      .ccds_plus    (ccds_plus),
+      .ccdl_plus    (ccdl_plus),
+      .wtrs_plus    (wtrs_plus),
+      .wtrl_plus    (wtrl_plus),
+      .rtw_plus     (rtw_plus),
+      .ccdr_plus    (ccdr_plus)
+  );
 
   // TIMING FIELDS IN FORCE
-  wire [SHORT_W-1:0] t_rcd = timing_active_reg[`KMC_T_RCD];
-  wire [SHORT_W-1:0] t_rppb = timing_active_reg[`KMC_T_RPPB];
-  wire [SHORT_W-1:0] t_rpab = timing_active_reg[`KMC_T_RPAB];
-  wire [SHORT_W-1:0] t_ras = timing_active_reg[`KMC_T_RAS];
-  wire [SHORT_W-1:0] t_rc = timing_active_reg[`KMC_T_RC];
-  wire [SHORT_W-1:0] t_rrd = timing_active_reg[`KMC_T_RRD];
-  wire [SHORT_W-1:0] t_faw = timing_active_reg[`KMC_T_FAW];
-  wire [SHORT_W-1:0] t_ccds = timing_active_reg[`KMC_T_CCDS];
-  wire [SHORT_W-1:0] t_ccdl = timing_active_reg[`KMC_T_CCDL];
-  wire [SHORT_W-1:0] t_rtw = timing_active_reg[`KMC_T_RTW];
-  wire [SHORT_W-1:0] t_ccdr = timing_active_reg[`KMC_T_CCDR];
-  wire [SHORT_W-1:0] t_mrd = timing_active_reg[`KMC_T_MRD];
-  wire [SHORT_W-1:0] t_mrw = timing_active_reg[`KMC_T_MRW];
-  wire [SHORT_W-1:0] t_mrr = timing_active_reg[`KMC_T_MRR];
-  wire [SHORT_W-1:0] t_xp = timing_active_reg[`KMC_T_XP];
-  wire [SHORT_W-1:0] t_cke = timing_active_reg[`KMC_T_CKE];
-  wire [LONG_W-1:0] t_rfcab = timing_active_reg[`KMC_T_RFCAB];
-  wire [LONG_W-1:0] t_rfcpb = timing_active_reg[`KMC_T_RFCPB];
-  wire [LONG_W-1:0] t_xsr = timing_active_reg[`KMC_T_XSR];
-  wire [LONG_W-1:0] t_sr = timing_active_reg[`KMC_T_SR];
-  wire [SHORT_W-1:0] t_pbr2pbr = timing_active_reg[`KMC_T_PBR2PBR];
-  wire [SHORT_W-1:0] t_pbr2act = timing_active_reg[`KMC_T_PBR2ACT];
+  wire [SHORT_W-1:0] t_rcd = timing_active[`KMC_T_RCD];
+  wire [SHORT_W-1:0] t_rppb = timing_active[`KMC_T_RPPB];
+  wire [SHORT_W-1:0] t_rpab = timing_active[`KMC_T_RPAB];
+  wire [SHORT_W-1:0] t_ras = timing_active[`KMC_T_RAS];
+  wire [SHORT_W-1:0] t_rc = timing_active[`KMC_T_RC];
+  wire [SHORT_W-1:0] t_rrd = timing_active[`KMC_T_RRD];
+  wire [SHORT_W-1:0] t_faw = timing_active[`KMC_T_FAW];
+  wire [SHORT_W-1:0] t_ccds = timing_active[`KMC_T_CCDS];
+  wire [SHORT_W-1:0] t_ccdl = timing_active[`KMC_T_CCDL];
+  wire [SHORT_W-1:0] t_rtw = timing_active[`KMC_T_RTW];
+  wire [SHORT_W-1:0] t_ccdr = timing_active[`KMC_T_CCDR];
+  wire [SHORT_W-1:0] t_mrd = timing_active[`KMC_T_MRD];
+  wire [SHORT_W-1:0] t_mrw = timing_active[`KMC_T_MRW];
+  wire [SHORT_W-1:0] t_mrr = timing_active[`KMC_T_MRR];
+  wire [SHORT_W-1:0] t_xp = timing_active[`KMC_T_XP];
+  wire [SHORT_W-1:0] t_cke = timing_active[`KMC_T_CKE];
+  wire [LONG_W-1:0] t_rfcab = timing_active[`KMC_T_RFCAB];
+  wire [LONG_W-1:0] t_rfcpb = timing_active[`KMC_T_RFCPB];
+  wire [LONG_W-1:0] t_xsr = timing_active[`KMC_T_XSR];
+  wire [LONG_W-1:0] t_sr = timing_active[`KMC_T_SR];
+  wire [SHORT_W-1:0] t_pbr2pbr = timing_active[`KMC_T_PBR2PBR];
+  wire [SHORT_W-1:0] t_pbr2act = timing_active[`KMC_T_PBR2ACT];
 
   // PICK DECODE
   wire row_act = row_cmd_valid & (row_cmd_type == `KMC_CMD_ACT);
@@ -208,7 +192,7 @@ module kmc_bank (
     end
   endgenerate
 
-  // PER-BANK TIMERS
+  // BANK STATE AND PER-BANK TIMERS
   wire [NB*SHORT_W-1:0] rc_left;
   wire [NB*SHORT_W-1:0] rcd_left;
   wire [NB*SHORT_W-1:0] ras_left;
@@ -216,94 +200,53 @@ module kmc_bank (
   wire [NB*COL_W-1:0] rtp_left;
   wire [NB*COL_W-1:0] wrr_left;
   wire [NB*LONG_W-1:0] rfcpb_left;
-  wire [NB*7-1:0] bank_expired;
+  wire bank_timers_expired;
+  wire [NB-1:0] open_next;
+  wire [NR-1:0] pd_next;
+  wire [NR-1:0] sr_next;
 
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_bank
-      wire act_here = row_act & row_bank_sel[b];
+  kmc_bank_state u_state (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .t_rc               (t_rc),
+      .t_rcd              (t_rcd),
+      .t_ras              (t_ras),
+      .t_rppb             (t_rppb),
+      .t_rfcpb            (t_rfcpb),
+      .rtp_plus           (rtp_plus),
+      .wr_plus            (wr_plus),
+      .row_act            (row_act),
+      .row_pre            (row_pre),
+      .row_prea           (row_prea),
+      .row_pde            (row_pde),
+      .row_pdx            (row_pdx),
+      .row_sre            (row_sre),
+      .row_srx            (row_srx),
+      .col_rd             (col_rd),
+      .col_wr             (col_wr),
+      .row_bank_sel       (row_bank_sel),
+      .row_refreshed      (row_refreshed),
+      .col_bank_sel       (col_bank_sel),
+      .row_rank_sel       (row_rank_sel),
+      .row_cmd_row        (row_cmd_row),
+      .rc_left            (rc_left),
+      .rcd_left           (rcd_left),
+      .ras_left           (ras_left),
+      .rp_left            (rp_left),
+      .rtp_left           (rtp_left),
+      .wrr_left           (wrr_left),
+      .rfcpb_left         (rfcpb_left),
+      .bank_timers_expired(bank_timers_expired),
+      .open_next          (open_next),
+      .pd_next            (pd_next),
+      .sr_next            (sr_next),
+      .bank_open          (bank_open),
+      .bank_row           (bank_row),
+      .rank_pd            (rank_pd),
+      .rank_sr            (rank_sr)
+  );
 
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_rc (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (act_here),
-          .value    (t_rc),
-          .remaining(rc_left[b*SHORT_W+:SHORT_W]),
-          .expired  (bank_expired[b*7+0])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_rcd (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (act_here),
-          .value    (t_rcd),
-          .remaining(rcd_left[b*SHORT_W+:SHORT_W]),
-          .expired  (bank_expired[b*7+1])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_ras (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (act_here),
-          .value    (t_ras),
-          .remaining(ras_left[b*SHORT_W+:SHORT_W]),
-          .expired  (bank_expired[b*7+2])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_rp (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_pre & row_bank_sel[b]),
-          .value    (t_rppb),
-          .remaining(rp_left[b*SHORT_W+:SHORT_W]),
-          .expired  (bank_expired[b*7+3])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(COL_W)
-      ) u_rtp (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (col_rd & col_bank_sel[b]),
-          .value    (rtp_plus_reg),
-          .remaining(rtp_left[b*COL_W+:COL_W]),
-          .expired  (bank_expired[b*7+4])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(COL_W)
-      ) u_wr (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (col_wr & col_bank_sel[b]),
-          .value    (wr_plus_reg),
-          .remaining(wrr_left[b*COL_W+:COL_W]),
-          .expired  (bank_expired[b*7+5])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(LONG_W)
-      ) u_rfcpb (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_refreshed[b]),
-          .value    (t_rfcpb),
-          .remaining(rfcpb_left[b*LONG_W+:LONG_W]),
-          .expired  (bank_expired[b*7+6])
-      );
-    end
-  endgenerate
-
-  // PER-RANK TIMERS
-  localparam RANK_TIMERS = 16;
-
+  // RANK TIMERS AND ACTIVATE WINDOW
   wire [NR*SHORT_W-1:0] rrd_left;
   wire [NR*SHORT_W-1:0] rpab_left;
   wire [NR*SHORT_W-1:0] prerank_left;
@@ -324,353 +267,80 @@ module kmc_bank (
   wire [NR*NG*COL_W-1:0] rdgrp_left;
   wire [NR*NG*COL_W-1:0] wrgrp_left;
   wire [NR*NG*COL_W-1:0] wtrl_left;
-  wire [NR*RANK_TIMERS-1:0] rank_expired;
-  wire [NR*NG*3-1:0] group_expired;
-
-  generate
-    for (r = 0; r < NR; r = r + 1) begin : g_rank
-      wire here = row_rank_sel[r];
-      wire col_here = col_rank_sel[r];
-      wire mrr_here = row_mrr & here;
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_rrd (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_act & here),
-          .value    (t_rrd),
-          .remaining(rrd_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+0])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_rpab (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_prea & here),
-          .value    (t_rpab),
-          .remaining(rpab_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+1])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_prerank (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_pre & here),
-          .value    (t_rppb),
-          .remaining(prerank_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+2])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(LONG_W)
-      ) u_rfcab (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_refab & here),
-          .value    (t_rfcab),
-          .remaining(rfcab_left[r*LONG_W+:LONG_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+3])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_pbr2act (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_refbank & here),
-          .value    (t_pbr2act),
-          .remaining(pbr2act_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+4])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_pbr2pbr (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_refbank & here),
-          .value    (t_pbr2pbr),
-          .remaining(pbr2pbr_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+5])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_mrw (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_mrw & here),
-          .value    (t_mrw),
-          .remaining(mrw_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+6])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_mrd (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_mrw & here),
-          .value    (t_mrd),
-          .remaining(mrd_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+7])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_mrr (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (mrr_here),
-          .value    (t_mrr),
-          .remaining(mrr_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+8])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_cke (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_pde & here),
-          .value    (t_cke),
-          .remaining(cke_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+9])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(SHORT_W)
-      ) u_xp (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_pdx & here),
-          .value    (t_xp),
-          .remaining(xp_left[r*SHORT_W+:SHORT_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+10])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(LONG_W)
-      ) u_sr (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_sre & here),
-          .value    (t_sr),
-          .remaining(sr_left[r*LONG_W+:LONG_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+11])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(LONG_W)
-      ) u_xsr (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (row_srx & here),
-          .value    (t_xsr),
-          .remaining(xsr_left[r*LONG_W+:LONG_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+12])
-      );
-
-      // An MRR loads the read timers of every bank group, with its slot 0 tick.
-      kmc_bank_timer #(
-          .WIDTH(COL_W)
-      ) u_rdany (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     ((col_rd & col_here) | mrr_here),
-          .value    ((col_rd & col_here) ? ccds_plus_reg : {1'b0, t_ccds}),
-          .remaining(rdany_left[r*COL_W+:COL_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+13])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(COL_W)
-      ) u_wrany (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (col_wr & col_here),
-          .value    (ccds_plus_reg),
-          .remaining(wrany_left[r*COL_W+:COL_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+14])
-      );
-
-      kmc_bank_timer #(
-          .WIDTH(COL_W)
-      ) u_wtrs (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (col_wr & col_here),
-          .value    (wtrs_plus_reg),
-          .remaining(wtrs_left[r*COL_W+:COL_W]),
-          .expired  (rank_expired[r*RANK_TIMERS+15])
-      );
-
-      for (g = 0; g < NG; g = g + 1) begin : g_group
-        wire col_group = col_group_sel[r*NG+g];
-
-        kmc_bank_timer #(
-            .WIDTH(COL_W)
-        ) u_rdgrp (
-            .clk      (clk),
-            .rst_n    (rst_n),
-            .load     ((col_rd & col_group) | mrr_here),
-            .value    ((col_rd & col_group) ? ccdl_plus_reg : {1'b0, t_ccdl}),
-            .remaining(rdgrp_left[(r*NG+g)*COL_W+:COL_W]),
-            .expired  (group_expired[(r*NG+g)*3+0])
-        );
-
-        kmc_bank_timer #(
-            .WIDTH(COL_W)
-        ) u_wrgrp (
-            .clk      (clk),
-            .rst_n    (rst_n),
-            .load     (col_wr & col_group),
-            .value    (ccdl_plus_reg),
-            .remaining(wrgrp_left[(r*NG+g)*COL_W+:COL_W]),
-            .expired  (group_expired[(r*NG+g)*3+1])
-        );
-
-        kmc_bank_timer #(
-            .WIDTH(COL_W)
-        ) u_wtrl (
-            .clk      (clk),
-            .rst_n    (rst_n),
-            .load     (col_wr & col_group),
-            .value    (wtrl_plus_reg),
-            .remaining(wtrl_left[(r*NG+g)*COL_W+:COL_W]),
-            .expired  (group_expired[(r*NG+g)*3+2])
-        );
-      end
-    end
-  endgenerate
-
-  // RANK-TO-RANK AND TURNAROUND TIMERS
-  wire [   NR-1:0] ccdr_expired;
-  wire             rtw_expired;
   wire [COL_W-1:0] rtw_left;
+  wire [NR-1:0] faw_ok;
+  wire rank_timers_expired;
 
-  generate
-    for (r = 0; r < NR; r = r + 1) begin : g_ccdr
-      wire col_here = col_cmd_valid & col_rank_sel[r];
-
-      kmc_bank_timer #(
-          .WIDTH(COL_W)
-      ) u_ccdr (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (col_here | (row_mrr & row_rank_sel[r])),
-          .value    (col_here ? ccdr_plus_reg : {1'b0, t_ccdr}),
-          .remaining(ccdr_left[r*COL_W+:COL_W]),
-          .expired  (ccdr_expired[r])
-      );
-    end
-  endgenerate
-
-  kmc_bank_timer #(
-      .WIDTH(COL_W)
-  ) u_rtw (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (col_rd | row_mrr),
-      .value    (col_rd ? rtw_plus_reg : {1'b0, t_rtw}),
-      .remaining(rtw_left),
-      .expired  (rtw_expired)
+  kmc_bank_rank u_rank (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .t_rrd              (t_rrd),
+      .t_rpab             (t_rpab),
+      .t_rppb             (t_rppb),
+      .t_rfcab            (t_rfcab),
+      .t_pbr2act          (t_pbr2act),
+      .t_pbr2pbr          (t_pbr2pbr),
+      .t_mrw              (t_mrw),
+      .t_mrd              (t_mrd),
+      .t_mrr              (t_mrr),
+      .t_cke              (t_cke),
+      .t_xp               (t_xp),
+      .t_sr               (t_sr),
+      .t_xsr              (t_xsr),
+      .t_ccds             (t_ccds),
+      .t_ccdl             (t_ccdl),
+      .t_ccdr             (t_ccdr),
+      .t_rtw              (t_rtw),
+      .t_faw              (t_faw),
+      .ccds_plus          (ccds_plus),
+      .ccdl_plus          (ccdl_plus),
+      .wtrs_plus          (wtrs_plus),
+      .wtrl_plus          (wtrl_plus),
+      .rtw_plus           (rtw_plus),
+      .ccdr_plus          (ccdr_plus),
+      .row_act            (row_act),
+      .row_pre            (row_pre),
+      .row_prea           (row_prea),
+      .row_refab          (row_refab),
+      .row_refbank        (row_refbank),
+      .row_pde            (row_pde),
+      .row_pdx            (row_pdx),
+      .row_sre            (row_sre),
+      .row_srx            (row_srx),
+      .row_mrw            (row_mrw),
+      .row_mrr            (row_mrr),
+      .col_cmd_valid      (col_cmd_valid),
+      .col_rd             (col_rd),
+      .col_wr             (col_wr),
+      .row_rank_sel       (row_rank_sel),
+      .col_rank_sel       (col_rank_sel),
+      .col_group_sel      (col_group_sel),
+      .rrd_left           (rrd_left),
+      .rpab_left          (rpab_left),
+      .prerank_left       (prerank_left),
+      .rfcab_left         (rfcab_left),
+      .pbr2act_left       (pbr2act_left),
+      .pbr2pbr_left       (pbr2pbr_left),
+      .mrw_left           (mrw_left),
+      .mrd_left           (mrd_left),
+      .mrr_left           (mrr_left),
+      .cke_left           (cke_left),
+      .xp_left            (xp_left),
+      .sr_left            (sr_left),
+      .xsr_left           (xsr_left),
+      .rdany_left         (rdany_left),
+      .wrany_left         (wrany_left),
+      .wtrs_left          (wtrs_left),
+      .ccdr_left          (ccdr_left),
+      .rdgrp_left         (rdgrp_left),
+      .wrgrp_left         (wrgrp_left),
+      .wtrl_left          (wtrl_left),
+      .rtw_left           (rtw_left),
+      .faw_ok             (faw_ok),
+      .rank_timers_expired(rank_timers_expired)
   );
 
-  // FOUR-ACTIVATE WINDOW
-  // Stage 0 holds the newest ACT of the rank, stage 3 the fourth newest.
-  reg     [NR*FAW_DEPTH*SHORT_W-1:0] faw_reg;
-  reg     [NR*FAW_DEPTH*SHORT_W-1:0] faw_left;
-  reg     [NR*FAW_DEPTH*SHORT_W-1:0] faw_next;
-  wire    [                  NR-1:0] faw_ok;
-  wire    [                  NR-1:0] faw_expired;
-
-  integer                            rank_index;
-  integer                            stage;
-  always @* begin
-    for (rank_index = 0; rank_index < NR; rank_index = rank_index + 1) begin
-      for (stage = 0; stage < FAW_DEPTH; stage = stage + 1) begin
-        if (row_act && row_rank_sel[rank_index]) begin
-          faw_left[(rank_index*FAW_DEPTH+stage)*SHORT_W+:SHORT_W] = (stage == 0) ? t_faw :
-                        faw_reg[(rank_index*FAW_DEPTH+stage-1)*SHORT_W+:SHORT_W];
-        end else begin
-          faw_left[(rank_index*FAW_DEPTH+stage)*SHORT_W+:SHORT_W] =
-                        faw_reg[(rank_index*FAW_DEPTH+stage)*SHORT_W+:SHORT_W];
-        end
-        faw_next[(rank_index*FAW_DEPTH+stage)*SHORT_W+:SHORT_W] =
-                    (faw_left[(rank_index*FAW_DEPTH+stage)*SHORT_W+:SHORT_W] > TICKS_PER_CYCLE) ?
-                    faw_left[(rank_index*FAW_DEPTH+stage)*SHORT_W+:SHORT_W] - TICKS_PER_CYCLE : {SHORT_W{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      faw_reg <= {(NR * FAW_DEPTH * SHORT_W) {1'b0}};
-    end else begin
-      faw_reg <= faw_next;
-    end
-  end
-
-  generate
-    for (r = 0; r < NR; r = r + 1) begin : g_faw
-      assign faw_ok[r] = faw_left[(r*FAW_DEPTH+FAW_DEPTH-1)*SHORT_W+:SHORT_W] <= SHORT_SLOT0;
-      assign faw_expired[r] = (faw_reg[r*FAW_DEPTH*SHORT_W+:FAW_DEPTH*SHORT_W] == {(FAW_DEPTH * SHORT_W) {1'b0}});
-    end
-  endgenerate
-
-  assign all_expired = (&bank_expired) & (&rank_expired) & (&group_expired) & (&ccdr_expired) &
-        rtw_expired & (&faw_expired);
-
-  // BANK AND RANK STATE
-  reg  [      NB-1:0] open_reg;
-  reg  [NB*ROW_W-1:0] row_reg;
-  reg  [      NR-1:0] pd_reg;
-  reg  [      NR-1:0] sr_reg;
-  wire [      NB-1:0] open_next;
-  wire [      NR-1:0] pd_next;
-  wire [      NR-1:0] sr_next;
-
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_open
-      localparam integer RANK = b >> BANK_W;
-      assign open_next[b] = (row_act & row_bank_sel[b]) |
-                (open_reg[b] & ~(row_pre & row_bank_sel[b]) & ~(row_prea & row_rank_sel[RANK]));
-    end
-    for (r = 0; r < NR; r = r + 1) begin : g_power
-      assign pd_next[r] = (row_pde & row_rank_sel[r]) | (pd_reg[r] & ~(row_pdx & row_rank_sel[r]));
-      assign sr_next[r] = (row_sre & row_rank_sel[r]) | (sr_reg[r] & ~(row_srx & row_rank_sel[r]));
-    end
-  endgenerate
-
-  integer bank_index;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      open_reg <= {NB{1'b0}};
-      row_reg  <= {(NB * ROW_W) {1'b0}};
-      pd_reg   <= {NR{1'b0}};
-      sr_reg   <= {NR{1'b0}};
-    end else begin
-      open_reg <= open_next;
-      pd_reg   <= pd_next;
-      sr_reg   <= sr_next;
-      for (bank_index = 0; bank_index < NB; bank_index = bank_index + 1) begin
-        if (row_act && row_bank_sel[bank_index]) begin
-          row_reg[bank_index*ROW_W+:ROW_W] <= row_cmd_row;
-        end
-      end
-    end
-  end
-
-  assign bank_open = open_reg;
-  assign bank_row  = row_reg;
-  assign rank_pd   = pd_reg;
-  assign rank_sr   = sr_reg;
+  assign all_expired = bank_timers_expired & rank_timers_expired;
 
   // RANK CONDITIONS
   wire [NR-1:0] any_slot0;  // REFAB, MRW, MRR, PDX and SRX to any later command
@@ -847,82 +517,42 @@ module kmc_bank (
   assign srx_ok   = srx_ok_reg;
 
   // PHY SLOTS AND ISSUE REPORTS
-  localparam SLOT_ROW = 0;
-  localparam SLOT_COL = 1;
-
-  reg [            `KMC_SLOTS-1:0] phy_valid_reg;
-  reg [ `KMC_SLOTS*`KMC_CMD_W-1:0] phy_type_reg;
-  reg [`KMC_SLOTS*`KMC_RANK_W-1:0] phy_rank_reg;
-  reg [`KMC_SLOTS*`KMC_BANK_W-1:0] phy_bank_reg;
-  reg [ `KMC_SLOTS*`KMC_ROW_W-1:0] phy_row_reg;
-  reg [`KMC_SLOTS*`KMC_LCOL_W-1:0] phy_col_reg;
-  reg [ `KMC_SLOTS*`KMC_MRA_W-1:0] phy_mra_reg;
-  reg [ `KMC_SLOTS*`KMC_MRD_W-1:0] phy_mrd_reg;
-  reg                              rd_issue_valid_reg;
-  reg                              rd_issue_mrr_reg;
-  reg [           `KMC_CTAG_W-1:0] rd_issue_ctag_reg;
-  reg                              wr_issue_valid_reg;
-  reg [        `KMC_WRQ_IDX_W-1:0] wr_issue_slot_reg;
-  reg                              ev_ref_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      phy_valid_reg      <= {`KMC_SLOTS{1'b0}};
-      phy_type_reg       <= {(`KMC_SLOTS * `KMC_CMD_W) {1'b0}};
-      phy_rank_reg       <= {(`KMC_SLOTS * `KMC_RANK_W) {1'b0}};
-      phy_bank_reg       <= {(`KMC_SLOTS * `KMC_BANK_W) {1'b0}};
-      phy_row_reg        <= {(`KMC_SLOTS * `KMC_ROW_W) {1'b0}};
-      phy_col_reg        <= {(`KMC_SLOTS * `KMC_LCOL_W) {1'b0}};
-      phy_mra_reg        <= {(`KMC_SLOTS * `KMC_MRA_W) {1'b0}};
-      phy_mrd_reg        <= {(`KMC_SLOTS * `KMC_MRD_W) {1'b0}};
-      rd_issue_valid_reg <= 1'b0;
-      rd_issue_mrr_reg   <= 1'b0;
-      rd_issue_ctag_reg  <= {`KMC_CTAG_W{1'b0}};
-      wr_issue_valid_reg <= 1'b0;
-      wr_issue_slot_reg  <= {`KMC_WRQ_IDX_W{1'b0}};
-      ev_ref_reg         <= 1'b0;
-    end else begin
-      phy_valid_reg <= {col_cmd_valid, row_cmd_valid};
-
-      phy_type_reg[SLOT_ROW*`KMC_CMD_W+:`KMC_CMD_W] <= row_cmd_valid ? row_cmd_type : `KMC_CMD_NOP;
-      phy_rank_reg[SLOT_ROW*`KMC_RANK_W+:`KMC_RANK_W] <= row_cmd_rank;
-      phy_bank_reg[SLOT_ROW*`KMC_BANK_W+:`KMC_BANK_W] <= row_cmd_bank;
-      phy_row_reg[SLOT_ROW*`KMC_ROW_W+:`KMC_ROW_W] <= row_cmd_row;
-      phy_col_reg[SLOT_ROW*`KMC_LCOL_W+:`KMC_LCOL_W] <= {`KMC_LCOL_W{1'b0}};
-      phy_mra_reg[SLOT_ROW*`KMC_MRA_W+:`KMC_MRA_W] <= row_cmd_mra;
-      phy_mrd_reg[SLOT_ROW*`KMC_MRD_W+:`KMC_MRD_W] <= row_cmd_mrd;
-
-      phy_type_reg[SLOT_COL*`KMC_CMD_W+:`KMC_CMD_W] <= !col_cmd_valid ? `KMC_CMD_NOP :
-                col_cmd_write ? `KMC_CMD_WR : `KMC_CMD_RD;
-      phy_rank_reg[SLOT_COL*`KMC_RANK_W+:`KMC_RANK_W] <= col_cmd_rank;
-      phy_bank_reg[SLOT_COL*`KMC_BANK_W+:`KMC_BANK_W] <= col_cmd_bank;
-      phy_row_reg[SLOT_COL*`KMC_ROW_W+:`KMC_ROW_W] <= {`KMC_ROW_W{1'b0}};
-      phy_col_reg[SLOT_COL*`KMC_LCOL_W+:`KMC_LCOL_W] <= col_cmd_lcol;
-      phy_mra_reg[SLOT_COL*`KMC_MRA_W+:`KMC_MRA_W] <= {`KMC_MRA_W{1'b0}};
-      phy_mrd_reg[SLOT_COL*`KMC_MRD_W+:`KMC_MRD_W] <= {`KMC_MRD_W{1'b0}};
-
-      rd_issue_valid_reg <= col_rd | row_mrr;
-      rd_issue_mrr_reg <= row_mrr;
-      rd_issue_ctag_reg <= row_mrr ? row_cmd_ctag : col_cmd_ctag;
-      wr_issue_valid_reg <= col_wr;
-      wr_issue_slot_reg <= col_cmd_ctag[`KMC_WRQ_IDX_W-1:0];
-      ev_ref_reg <= row_refab | row_refbank;
-    end
-  end
-
-  assign phy_cmd_valid  = phy_valid_reg;
-  assign phy_cmd_type   = phy_type_reg;
-  assign phy_cmd_rank   = phy_rank_reg;
-  assign phy_cmd_bank   = phy_bank_reg;
-  assign phy_cmd_row    = phy_row_reg;
-  assign phy_cmd_col    = phy_col_reg;
-  assign phy_cmd_mra    = phy_mra_reg;
-  assign phy_cmd_mrd    = phy_mrd_reg;
-  assign rd_issue_valid = rd_issue_valid_reg;
-  assign rd_issue_mrr   = rd_issue_mrr_reg;
-  assign rd_issue_ctag  = rd_issue_ctag_reg;
-  assign wr_issue_valid = wr_issue_valid_reg;
-  assign wr_issue_slot  = wr_issue_slot_reg;
-  assign ev_ref         = ev_ref_reg;
+  kmc_bank_slots u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .row_cmd_valid (row_cmd_valid),
+      .row_cmd_type  (row_cmd_type),
+      .row_cmd_rank  (row_cmd_rank),
+      .row_cmd_bank  (row_cmd_bank),
+      .row_cmd_row   (row_cmd_row),
+      .row_cmd_mra   (row_cmd_mra),
+      .row_cmd_mrd   (row_cmd_mrd),
+      .row_cmd_ctag  (row_cmd_ctag),
+      .col_cmd_valid (col_cmd_valid),
+      .col_cmd_write (col_cmd_write),
+      .col_cmd_rank  (col_cmd_rank),
+      .col_cmd_bank  (col_cmd_bank),
+      .col_cmd_lcol  (col_cmd_lcol),
+      .col_cmd_ctag  (col_cmd_ctag),
+      .col_rd        (col_rd),
+      .col_wr        (col_wr),
+      .row_mrr       (row_mrr),
+      .row_refab     (row_refab),
+      .row_refbank   (row_refbank),
+      .rd_issue_valid(rd_issue_valid),
+      .rd_issue_mrr  (rd_issue_mrr),
+      .rd_issue_ctag (rd_issue_ctag),
+      .wr_issue_valid(wr_issue_valid),
+      .wr_issue_slot (wr_issue_slot),
+      .ev_ref        (ev_ref),
+      .phy_cmd_valid (phy_cmd_valid),
+      .phy_cmd_type  (phy_cmd_type),
+      .phy_cmd_rank  (phy_cmd_rank),
+      .phy_cmd_bank  (phy_cmd_bank),
+      .phy_cmd_row   (phy_cmd_row),
+      .phy_cmd_col   (phy_cmd_col),
+      .phy_cmd_mra   (phy_cmd_mra),
+      .phy_cmd_mrd   (phy_cmd_mrd)
+  );
 
 endmodule

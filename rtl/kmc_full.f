@@ -18,6 +18,10 @@ rtl/kmc_cmdq.v
 rtl/kmc_sched_pick.v
 rtl/kmc_sched.v
 rtl/kmc_bank_timer.v
+rtl/kmc_bank_tset.v
+rtl/kmc_bank_state.v
+rtl/kmc_bank_rank.v
+rtl/kmc_bank_slots.v
 rtl/kmc_bank.v
 rtl/kmc_ecc_enc.v
 rtl/kmc_ecc_dec.v

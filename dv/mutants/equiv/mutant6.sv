@@ -1,12 +1,9 @@
-// Miter of kmc_bank against mutant 6, a PHY MR address register that resets to ones.
+// Miter of kmc_bank_slots against mutant 6, a PHY MR address register that resets to ones.
 `include "kmc_defs.vh"
 
 module mutant6 (
     input wire clk,
     input wire rst_n,
-    input wire [`KMC_TSET_W-1:0] timing_set0,
-    input wire [`KMC_TSET_W-1:0] timing_set1,
-    input wire swap_req,
     input wire row_cmd_valid,
     input wire [`KMC_CMD_W-1:0] row_cmd_type,
     input wire [`KMC_RANK_W-1:0] row_cmd_rank,
@@ -20,37 +17,24 @@ module mutant6 (
     input wire [`KMC_RANK_W-1:0] col_cmd_rank,
     input wire [`KMC_BANK_W-1:0] col_cmd_bank,
     input wire [`KMC_LCOL_W-1:0] col_cmd_lcol,
-    input wire [`KMC_CTAG_W-1:0] col_cmd_ctag
+    input wire [`KMC_CTAG_W-1:0] col_cmd_ctag,
+    input wire col_rd,
+    input wire col_wr,
+    input wire row_mrr,
+    input wire row_refab,
+    input wire row_refbank
 );
 
   localparam MRA_W = `KMC_MRA_W;
   localparam CMD_W = `KMC_CMD_W;
 
   // BOTH COPIES
-  wire  swap_done_a, swap_done_b;
-  wire  timing_sel_a, timing_sel_b;
-  wire [`KMC_TSET_W-1:0] timing_active_a, timing_active_b;
-  wire [`KMC_RANKS*`KMC_BANKS-1:0] act_ok_a, act_ok_b;
-  wire [`KMC_RANKS*`KMC_BANKS-1:0] pre_ok_a, pre_ok_b;
-  wire [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok_a, rd_ok_b;
-  wire [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok_a, wr_ok_b;
-  wire [`KMC_RANKS*`KMC_BANKS-1:0] refpb_ok_a, refpb_ok_b;
-  wire [`KMC_RANKS-1:0] prea_ok_a, prea_ok_b;
-  wire [`KMC_RANKS-1:0] refab_ok_a, refab_ok_b;
-  wire [`KMC_RANKS-1:0] mrw_ok_a, mrw_ok_b;
-  wire [`KMC_RANKS-1:0] mrr_ok_a, mrr_ok_b;
-  wire [`KMC_RANKS-1:0] pde_ok_a, pde_ok_b;
-  wire [`KMC_RANKS-1:0] pdx_ok_a, pdx_ok_b;
-  wire [`KMC_RANKS-1:0] sre_ok_a, sre_ok_b;
-  wire [`KMC_RANKS-1:0] srx_ok_a, srx_ok_b;
-  wire [`KMC_RANKS*`KMC_BANKS-1:0] bank_open_a, bank_open_b;
-  wire [`KMC_RANKS*`KMC_BANKS*`KMC_ROW_W-1:0] bank_row_a, bank_row_b;
-  wire  rd_issue_valid_a, rd_issue_valid_b;
-  wire  rd_issue_mrr_a, rd_issue_mrr_b;
+  wire rd_issue_valid_a, rd_issue_valid_b;
+  wire rd_issue_mrr_a, rd_issue_mrr_b;
   wire [`KMC_CTAG_W-1:0] rd_issue_ctag_a, rd_issue_ctag_b;
-  wire  wr_issue_valid_a, wr_issue_valid_b;
+  wire wr_issue_valid_a, wr_issue_valid_b;
   wire [`KMC_WRQ_IDX_W-1:0] wr_issue_slot_a, wr_issue_slot_b;
-  wire  ev_ref_a, ev_ref_b;
+  wire ev_ref_a, ev_ref_b;
   wire [`KMC_SLOTS-1:0] phy_cmd_valid_a, phy_cmd_valid_b;
   wire [`KMC_SLOTS*`KMC_CMD_W-1:0] phy_cmd_type_a, phy_cmd_type_b;
   wire [`KMC_SLOTS*`KMC_RANK_W-1:0] phy_cmd_rank_a, phy_cmd_rank_b;
@@ -60,15 +44,9 @@ module mutant6 (
   wire [`KMC_SLOTS*`KMC_MRA_W-1:0] phy_cmd_mra_a, phy_cmd_mra_b;
   wire [`KMC_SLOTS*`KMC_MRD_W-1:0] phy_cmd_mrd_a, phy_cmd_mrd_b;
 
-  kmc_bank original (
+  kmc_bank_slots original (
       .clk(clk),
       .rst_n(rst_n),
-      .timing_set0(timing_set0),
-      .timing_set1(timing_set1),
-      .swap_req(swap_req),
-      .swap_done(swap_done_a),
-      .timing_sel(timing_sel_a),
-      .timing_active(timing_active_a),
       .row_cmd_valid(row_cmd_valid),
       .row_cmd_type(row_cmd_type),
       .row_cmd_rank(row_cmd_rank),
@@ -83,21 +61,11 @@ module mutant6 (
       .col_cmd_bank(col_cmd_bank),
       .col_cmd_lcol(col_cmd_lcol),
       .col_cmd_ctag(col_cmd_ctag),
-      .act_ok(act_ok_a),
-      .pre_ok(pre_ok_a),
-      .rd_ok(rd_ok_a),
-      .wr_ok(wr_ok_a),
-      .refpb_ok(refpb_ok_a),
-      .prea_ok(prea_ok_a),
-      .refab_ok(refab_ok_a),
-      .mrw_ok(mrw_ok_a),
-      .mrr_ok(mrr_ok_a),
-      .pde_ok(pde_ok_a),
-      .pdx_ok(pdx_ok_a),
-      .sre_ok(sre_ok_a),
-      .srx_ok(srx_ok_a),
-      .bank_open(bank_open_a),
-      .bank_row(bank_row_a),
+      .col_rd(col_rd),
+      .col_wr(col_wr),
+      .row_mrr(row_mrr),
+      .row_refab(row_refab),
+      .row_refbank(row_refbank),
       .rd_issue_valid(rd_issue_valid_a),
       .rd_issue_mrr(rd_issue_mrr_a),
       .rd_issue_ctag(rd_issue_ctag_a),
@@ -114,15 +82,9 @@ module mutant6 (
       .phy_cmd_mrd(phy_cmd_mrd_a)
   );
 
-  kmc_bank_mutant mutant (
+  kmc_bank_slots_mutant mutant (
       .clk(clk),
       .rst_n(rst_n),
-      .timing_set0(timing_set0),
-      .timing_set1(timing_set1),
-      .swap_req(swap_req),
-      .swap_done(swap_done_b),
-      .timing_sel(timing_sel_b),
-      .timing_active(timing_active_b),
       .row_cmd_valid(row_cmd_valid),
       .row_cmd_type(row_cmd_type),
       .row_cmd_rank(row_cmd_rank),
@@ -137,21 +99,11 @@ module mutant6 (
       .col_cmd_bank(col_cmd_bank),
       .col_cmd_lcol(col_cmd_lcol),
       .col_cmd_ctag(col_cmd_ctag),
-      .act_ok(act_ok_b),
-      .pre_ok(pre_ok_b),
-      .rd_ok(rd_ok_b),
-      .wr_ok(wr_ok_b),
-      .refpb_ok(refpb_ok_b),
-      .prea_ok(prea_ok_b),
-      .refab_ok(refab_ok_b),
-      .mrw_ok(mrw_ok_b),
-      .mrr_ok(mrr_ok_b),
-      .pde_ok(pde_ok_b),
-      .pdx_ok(pdx_ok_b),
-      .sre_ok(sre_ok_b),
-      .srx_ok(srx_ok_b),
-      .bank_open(bank_open_b),
-      .bank_row(bank_row_b),
+      .col_rd(col_rd),
+      .col_wr(col_wr),
+      .row_mrr(row_mrr),
+      .row_refab(row_refab),
+      .row_refbank(row_refbank),
       .rd_issue_valid(rd_issue_valid_b),
       .rd_issue_mrr(rd_issue_mrr_b),
       .rd_issue_ctag(rd_issue_ctag_b),
@@ -200,24 +152,6 @@ module mutant6 (
   // compared only there.
   integer slot;
   always @(*) begin
-    assert (swap_done_a == swap_done_b);
-    assert (timing_sel_a == timing_sel_b);
-    assert (timing_active_a == timing_active_b);
-    assert (act_ok_a == act_ok_b);
-    assert (pre_ok_a == pre_ok_b);
-    assert (rd_ok_a == rd_ok_b);
-    assert (wr_ok_a == wr_ok_b);
-    assert (refpb_ok_a == refpb_ok_b);
-    assert (prea_ok_a == prea_ok_b);
-    assert (refab_ok_a == refab_ok_b);
-    assert (mrw_ok_a == mrw_ok_b);
-    assert (mrr_ok_a == mrr_ok_b);
-    assert (pde_ok_a == pde_ok_b);
-    assert (pdx_ok_a == pdx_ok_b);
-    assert (sre_ok_a == sre_ok_b);
-    assert (srx_ok_a == srx_ok_b);
-    assert (bank_open_a == bank_open_b);
-    assert (bank_row_a == bank_row_b);
     assert (rd_issue_valid_a == rd_issue_valid_b);
     assert (rd_issue_mrr_a == rd_issue_mrr_b);
     assert (rd_issue_ctag_a == rd_issue_ctag_b);

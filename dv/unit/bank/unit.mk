@@ -1,10 +1,13 @@
 UNIT_TESTS += bank_unit
 
-$(BUILD)/bank/Vtb_kmc_bank: rtl/kmc_bank.v rtl/kmc_bank_timer.v dv/checkers/kmc_bank_chk.sv \
+BANK_RTL := rtl/kmc_bank_timer.v rtl/kmc_bank_tset.v rtl/kmc_bank_state.v rtl/kmc_bank_rank.v \
+            rtl/kmc_bank_slots.v rtl/kmc_bank.v
+
+$(BUILD)/bank/Vtb_kmc_bank: $(BANK_RTL) dv/checkers/kmc_bank_chk.sv \
   dv/unit/bank/tb_kmc_bank.sv dv/unit/bank/kmc_proto_ref.svh
 	@mkdir -p $(BUILD)/bank
 	$(VERILATOR) $(SIMFLAGS) -CFLAGS -O1 --output-split 20000 -Idv/unit/bank --Mdir $(BUILD)/bank --top-module tb_kmc_bank \
-	  -o Vtb_kmc_bank rtl/kmc_bank_timer.v rtl/kmc_bank.v dv/checkers/kmc_bank_chk.sv \
+	  -o Vtb_kmc_bank $(BANK_RTL) dv/checkers/kmc_bank_chk.sv \
 	  dv/unit/bank/tb_kmc_bank.sv > $(BUILD)/bank/build.log 2>&1 || (tail -40 $(BUILD)/bank/build.log; false)
 
 .PHONY: bank_unit
