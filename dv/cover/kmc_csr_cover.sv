@@ -24,7 +24,7 @@ module kmc_csr_cover (
 
 endmodule
 
-bind kmc_csr kmc_csr_cover u_kmc_csr_cover (
+bind kmc_csr_apb kmc_csr_cover u_kmc_csr_cover (
     .clk          (clk),
     .rst_n        (rst_n),
     .access       (access_reg),

@@ -89,7 +89,7 @@ registers. The report gives the hit count of each. Verilator's
 | `kmc_axi_port_cover` | `kmc_axi_port` | reorder buffer full, W buffer full, read and write decode errors, exclusive reads and writes |
 | `kmc_dp_cover` | `kmc_dp` | a forwarded beat with a poisoned word, a partial write that poisons a word |
 | `kmc_dp_ecc_cover` | `kmc_dp_ecc` | clean, corrected, uncorrectable and poisoned against read, partial write and scrub (full build only) |
-| `kmc_csr_cover` | `kmc_csr` | PSLVERR for an unlisted offset, a read-only register, the active timing set, the map after initialization and the store while busy |
+| `kmc_csr_cover` | `kmc_csr_apb` | PSLVERR for an unlisted offset, a read-only register, the active timing set, the map after initialization and the store while busy |
 | `kmc_init_cover` | `kmc_init` | training acknowledge past TRAIN_TIMEOUT |
 | `kmc_top_cover` | `kmc_top` | reset in mid-traffic, in mid-switch and in self-refresh, each followed by an access in the first cycle after reset |
 
