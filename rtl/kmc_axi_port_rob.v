@@ -56,6 +56,7 @@ module kmc_axi_port_rob #(
   reg [SLOTS-1:0] released_reg;  // beats sent on R, slot waits for its last return
   reg [SLOTS-1:0] present0_reg;  // beat 0 (bytes 0 to 31) in the RAM
   reg [SLOTS-1:0] present1_reg;
+  reg [SLOTS-1:0] slot_ready_reg;  // first beat of the slot can leave
   reg [`KMC_RESP_W-1:0] resp0_reg[0:SLOTS-1];
   reg [`KMC_RESP_W-1:0] resp1_reg[0:SLOTS-1];
   reg [SLOTS-1:0] desc_decerr_reg;
@@ -81,12 +82,10 @@ module kmc_axi_port_rob #(
 
   // STAGE 1
   reg s1_valid_reg;
-  reg s1_bypass_reg;
   reg [NUM_CHANNELS-1:0] s1_channel_reg;
   reg [`KMC_ID_W-1:0] s1_id_reg;
   reg [`KMC_RESP_W-1:0] s1_resp_reg;
   reg s1_last_reg;
-  reg [`KMC_DATA_W-1:0] bypass_data_reg[0:NUM_CHANNELS-1];
   wire [`KMC_DATA_W-1:0] ram_data[0:NUM_CHANNELS-1];
 
   integer c;
@@ -131,18 +130,31 @@ module kmc_axi_port_rob #(
     end
   endfunction
 
-  // Decoding the returns into slot vectors first keeps the tag compare off
-  // the path behind the queue pick.
+  // SLOT READY VECTOR
+  // The release pick reads only registers. A return therefore makes its slot
+  // ready one cycle later, and the beat is read from the RAM instead of being
+  // bypassed, which the fall-through of the R queue below pays back.
   reg [SLOTS-1:0] hit0;
   reg [SLOTS-1:0] hit1;
-  reg [SLOTS-1:0] slot_ready;
+  reg [SLOTS-1:0] slot_ready_next;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       hit0[i] = ret_hit(i[TAG_W-1:0], 1'b0, ret_valid, ret_tag, ret_beat);
       hit1[i] = ret_hit(i[TAG_W-1:0], 1'b1, ret_valid, ret_tag, ret_beat);
-      slot_ready[i] = desc_decerr_reg[i] | (desc_offset_reg[i][HALF_BIT] ? (present1_reg[i] | hit1[i]) :
-                (present0_reg[i] | hit0[i]));
+      slot_ready_next[i] = desc_decerr_reg[i] | (desc_offset_reg[i][HALF_BIT] ?
+                (present1_reg[i] | hit1[i]) : (present0_reg[i] | hit0[i]));
+    end
+    if (alloc_valid) begin
+      slot_ready_next[alloc_slot] = alloc_decerr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_ready_reg <= {SLOTS{1'b0}};
+    end else begin
+      slot_ready_reg <= slot_ready_next;
     end
   end
 
@@ -170,7 +182,7 @@ module kmc_axi_port_rob #(
     for (q = 0; q < QUEUES; q = q + 1) begin
       head_ready[q] = nonempty[q]
                 & ((bursts_reg[q] != {COUNT_W{1'b0}}) | ((nonempty & ~(1 << q)) == {QUEUES{1'b0}}))
-                & slot_ready[head_reg[q]];
+                & slot_ready_reg[head_reg[q]];
     end
   end
 
@@ -210,7 +222,6 @@ module kmc_axi_port_rob #(
   wire select_half = beat_offset[HALF_BIT];
   wire select_decerr = desc_decerr_reg[select_slot];
   wire select_present = select_half ? present1_reg[select_slot] : present0_reg[select_slot];
-  wire select_hit = select_half ? hit1[select_slot] : hit0[select_slot];
   wire [NUM_CHANNELS-1:0] select_channel = slot_channel(select_slot);
 
   wire [R_BODY_ADDR_W:0] r_count;
@@ -218,7 +229,7 @@ module kmc_axi_port_rob #(
   wire r_credit = (r_pending <= R_CREDIT);
 
   // A new burst starts from a head already known to be ready
-  wire locked_ready = nonempty[lock_queue_reg] & (select_decerr | select_present | select_hit);
+  wire locked_ready = nonempty[lock_queue_reg] & (select_decerr | select_present);
   wire issue = r_credit & (locked_reg ? locked_ready : (head_ready != {QUEUES{1'b0}}));
   wire run_end = (beat_reg == desc_last_beat_reg[select_slot]);
   wire release_pop = issue & run_end;
@@ -232,20 +243,8 @@ module kmc_axi_port_rob #(
   wire [OFFSET_W-1:0] step = step_wide[OFFSET_W-1:0];
   wire [OFFSET_W-1:0] next_offset = (beat_offset & ~(step - 1'b1)) + step;
 
-  reg [`KMC_RESP_W-1:0] select_resp;
-  always @(*) begin
-    select_resp = `KMC_RESP_OKAY;
-    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      if (select_channel[c]) begin
-        select_resp = ret_resp[c*`KMC_RESP_W+:`KMC_RESP_W];
-      end
-    end
-    if (select_decerr) begin
-      select_resp = `KMC_RESP_DECERR;
-    end else if (select_present) begin
-      select_resp = select_half ? resp1_reg[select_slot] : resp0_reg[select_slot];
-    end
-  end
+  wire [`KMC_RESP_W-1:0] select_resp = select_decerr ? `KMC_RESP_DECERR :
+      select_half ? resp1_reg[select_slot] : resp0_reg[select_slot];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -362,7 +361,6 @@ module kmc_axi_port_rob #(
         end else begin
           resp0_reg[ret_tag[c*TAG_W+:TAG_W]] <= ret_resp[c*`KMC_RESP_W+:`KMC_RESP_W];
         end
-        bypass_data_reg[c] <= ret_data[c*`KMC_DATA_W+:`KMC_DATA_W];
       end
     end
     if (alloc_valid) begin
@@ -391,7 +389,7 @@ module kmc_axi_port_rob #(
           .wr_enable(ret_valid[g]),
           .wr_addr  ({ret_tag[g*TAG_W+:LOCAL_W], ret_beat[g]}),
           .wr_data  (ret_data[g*`KMC_DATA_W+:`KMC_DATA_W]),
-          .rd_enable(issue & select_channel[g] & ~select_hit),
+          .rd_enable(issue & select_channel[g]),
           .rd_addr  ({select_slot[LOCAL_W-1:0], select_half}),
           .rd_data  (ram_data[g])
       );
@@ -409,7 +407,6 @@ module kmc_axi_port_rob #(
 
   always @(posedge clk) begin
     if (issue) begin
-      s1_bypass_reg  <= ~select_present & ~select_decerr;
       s1_channel_reg <= select_channel;
       s1_id_reg      <= desc_id_reg[select_slot];
       s1_resp_reg    <= select_resp;
@@ -422,14 +419,20 @@ module kmc_axi_port_rob #(
     s1_data = {`KMC_DATA_W{1'b0}};
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
       if (s1_channel_reg[c]) begin
-        s1_data = s1_bypass_reg ? bypass_data_reg[c] : ram_data[c];
+        s1_data = ram_data[c];
       end
     end
   end
 
   // R OUTPUT QUEUE
+  // Stage 1 drives R directly while the queue is empty, and moves into the
+  // queue only when R stalls. R data therefore comes from the RAM output
+  // through two mux levels, within the output budget.
+  wire [R_WIDTH-1:0] s1_beat = {s1_id_reg, s1_resp_reg, s1_last_reg, s1_data};
   wire [R_WIDTH-1:0] r_head;
-  wire r_pop = s_axi_rvalid & s_axi_rready;
+  wire r_head_valid;
+  wire r_pop = r_head_valid & s_axi_rready;
+  wire r_push = s1_valid_reg & (r_head_valid | ~s_axi_rready);
 
   kmc_axi_port_fifo #(
       .WIDTH      (R_WIDTH),
@@ -437,17 +440,20 @@ module kmc_axi_port_rob #(
   ) u_r_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (s1_valid_reg),
-      .push_data ({s1_id_reg, s1_resp_reg, s1_last_reg, s1_data}),
+      .push      (r_push),
+      .push_data (s1_beat),
       .pop       (r_pop),
-      .head_valid(s_axi_rvalid),
+      .head_valid(r_head_valid),
       .head_data (r_head),
       .count     (r_count)
   );
 
-  assign s_axi_rdata = r_head[`KMC_DATA_W-1:0];
-  assign s_axi_rlast = r_head[`KMC_DATA_W];
-  assign s_axi_rresp = r_head[`KMC_DATA_W+1+:`KMC_RESP_W];
-  assign s_axi_rid   = r_head[`KMC_DATA_W+1+`KMC_RESP_W+:`KMC_ID_W];
+  wire [R_WIDTH-1:0] r_beat = r_head_valid ? r_head : s1_beat;
+
+  assign s_axi_rvalid = r_head_valid | s1_valid_reg;
+  assign s_axi_rdata  = r_beat[`KMC_DATA_W-1:0];
+  assign s_axi_rlast  = r_beat[`KMC_DATA_W];
+  assign s_axi_rresp  = r_beat[`KMC_DATA_W+1+:`KMC_RESP_W];
+  assign s_axi_rid    = r_beat[`KMC_DATA_W+1+`KMC_RESP_W+:`KMC_ID_W];
 
 endmodule
