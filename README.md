@@ -124,35 +124,64 @@ yet. `make synth UNIT=<module>` times one module alone with the same config
 and SDC, so its inputs and outputs get the same 30% budgets. Arrays over
 4,096 bits are built from the platform's register file macros, 72
 fakeregfile_32x46 in the full build (see RAM macros in `doc/units.rst`).
-Both targets run outside continuous integration.
+Both targets run outside continuous integration. `syn/report.sh` prints
+the cells, area and macros of every top-level instance and of the whole
+design, and the worst setup and hold slack of each corner. It fails when a
+report section is missing or a line cannot be read.
 
-The whole design has not finished the flow on this machine. One run of
-`make synth` was stopped after 60 minutes in ABC mapping, with 27 module
-instances mapped (kmc_arb, the four ports with their split, FIFO, reorder
-and write buffers, and both kmc_bank) and the first kmc_cmdq in progress.
-That run still had the flat scheduler pick, which made kmc_sched about
-121,000 gates for ABC. kmc_sched now places the pick in four kmc_sched_pick
-instances, and its own ABC input is about 63,000 gates. The whole design is
-therefore reported unit by unit below until a full run completes. A second
-run on the merged design with kmc_pwr and kmc_ecc (split scheduler pick,
-register wrappers) was stopped after 95 minutes in ABC mapping, with 72 of
-the 73 module instances mapped and the second kmc_sched in progress, so it
-gave no timing either.
+The figures below were taken on a machine shared with other jobs, at a
+load average between 25 and 40 on 8 cores, so wall times are three to seven
+times the CPU times. ABC time is the CPU time of the ABC process where it
+was measured, and wall time otherwise. Slack is at the unit's own boundary
+after the floorplan repair step.
 
-| unit (`make synth UNIT=...`) | cells | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|
-| kmc_arb | 6,309 | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
-| kmc_axi_port_rob | 17,615 (12 macros) | -301.7 ps | +37.0 ps | +455.4 ps | +37.0 ps |
-| kmc_sched | 56,297 | -625 ps | not reached | not reached | not reached |
+| unit (`make synth UNIT=...`) | cells | area (um2) | macros | ABC | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| kmc_arb | 6,309 | 805 | 0 | 18 s in Yosys | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
+| kmc_ref | 12,774 | 1,431 | 0 | 405 s wall | -1926.2 ps | +69.6 ps | -40.1 ps | +46.5 ps |
+| kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
+| kmc_bank | 27,075 | 3,704 | 0 | 79 s | not reached | not reached | not reached | not reached |
+| kmc_cmdq | not reached | | | over 434 s | not reached | not reached | not reached | not reached |
 
-The three rows are slack at the unit's own boundary. For kmc_sched the
-setup figure is the worst slack reached by the floorplan repair step, which
-was still running when these figures were taken, so its final report and
-corners are missing. The worst endpoints of kmc_axi_port_rob are the queue
-count, burst count and head registers and the read enable of the reorder
-RAM macros, all at -301.7 ps. The earlier runs of kmc_bank (+498 ps),
-kmc_init (+184 ps) and kmc_ref (+258 ps), slow corner only, used the
-previous SDC and have not been repeated.
+The kmc_cmdq run was stopped at a 40-minute limit while ABC was still
+mapping its 78,480 gates. The kmc_bank figures are from synthesis, and its
+floorplan repair was still running when they were taken. kmc_ref misses on
+the largest age of a rank, which is built as a chain of 16
+compare-and-select stages. kmc_dp, kmc_ecc, kmc_pwr, kmc_init, kmc_csr and
+kmc_axi_port have not been run alone with the current SDC.
+
+The reorder buffer releases beats from registers. A return sets its
+present bit and the registered slot ready vector, the queue round robin
+reads only registers, and stage 1 drives R directly while the R queue is
+empty, so a return still reaches RVALID three edges later (checked by
+`axi_port_full` and `axi_port_single`). The top-level latency tests have
+not been rerun on this change. The worst paths of the unit now run from
+the queue counts through the round robin into stage 1, the queue heads and
+the queue counts, between +23.6 and +40 ps at WC.
+
+`make synth UNIT=kmc_single SYNTH_CORES=2` was started on the design before
+the reorder buffer change and had not finished when these notes were
+written. Reading the design took 17 s and Yosys took 26 minutes before ABC.
+ABC maps one module at a time, and the larger modules took:
+
+| module | ABC input | ABC CPU | ABC wall |
+|---|---|---|---|
+| kmc_axi_port_wbuf | | 38 s | 221 s |
+| kmc_bank | | 106 s | 437 s |
+| kmc_cmdq | 75,422 gates | 444 s | 1,705 s |
+| kmc_cmdq_age, 64 entries | 17,048 gates | 215 s | 1,475 s |
+| kmc_cmdq_age, 32 entries | | 13 s | 49 s |
+
+Every other module mapped so far (kmc_arb, kmc_axi_port and its split,
+FIFO, reorder buffer and map instances, kmc_csr, kmc_dp, kmc_init and
+kmc_pwr_channel) took between 5 and 115 s of wall time. The run was in
+kmc_ref, with kmc_sched still ahead of it.
+
+About 60,000 ASAP7 cells take 18 GB of this machine's 24 GB to route. The
+full build is far above that, because it holds four reorder buffers of
+15,500 cells, two kmc_bank of 27,000 cells, two command queues of about
+78,000 gates before mapping and two schedulers, so it can only be laid out
+unit by unit.
 
 Mutants (`make mutants`): 30 deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
