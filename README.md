@@ -140,12 +140,12 @@ after the floorplan repair step.
 | kmc_arb | 6,309 | 805 | 0 | 18 s in Yosys | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
 | kmc_ref | 12,774 | 1,431 | 0 | 405 s wall | -1926.2 ps | +69.6 ps | -40.1 ps | +46.5 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
-| kmc_bank | 27,075 | 3,704 | 0 | 79 s | not reached | not reached | not reached | not reached |
+| kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
 | kmc_cmdq | not reached | | | over 434 s | not reached | not reached | not reached | not reached |
 
 The kmc_cmdq run was stopped at a 40-minute limit while ABC was still
-mapping its 78,480 gates. The kmc_bank figures are from synthesis, and its
-floorplan repair was still running when they were taken. kmc_ref misses on
+mapping its 78,480 gates. kmc_bank was taken before it was split into
+submodules. kmc_ref misses on
 the largest age of a rank, which is built as a chain of 16
 compare-and-select stages. kmc_dp, kmc_ecc, kmc_pwr, kmc_init, kmc_csr and
 kmc_axi_port have not been run alone with the current SDC.
@@ -174,8 +174,8 @@ ABC maps one module at a time, and the larger modules took:
 
 Every other module mapped so far (kmc_arb, kmc_axi_port and its split,
 FIFO, reorder buffer and map instances, kmc_csr, kmc_dp, kmc_init and
-kmc_pwr_channel) took between 5 and 115 s of wall time. The run was in
-kmc_ref, with kmc_sched still ahead of it.
+kmc_pwr_channel) took between 5 and 115 s of wall time, and kmc_ref took
+928 s. The run was mapping kmc_sched when these notes were written.
 
 About 60,000 ASAP7 cells take 18 GB of this machine's 24 GB to route. The
 full build is far above that, because it holds four reorder buffers of
