@@ -700,6 +700,22 @@ static double deadline_of(const struct net *n) {
   return (double)(n->refresh.postpone + 1) * (double)rotation(n) * n->refresh.tick_ns;
 }
 
+void petri_refresh_start(int channel, long long cycle) {
+  struct net *n = net_of(channel);
+  int r, b;
+
+  if (n == NULL) return;
+  n->refresh.started = 1;
+  n->refresh.tick = 2 * cycle;
+  for (r = 0; r < PETRI_RANKS; r++) {
+    n->refresh.clock[r] = 0;
+    for (b = 0; b < PETRI_BANKS; b++) {
+      n->refresh.last[r][b] = 0;
+      n->refresh.overdue[r][b] = 0;
+    }
+  }
+}
+
 void petri_set_refresh_limits(int channel, int postpone) {
   struct net *n = net_of(channel);
 

@@ -397,6 +397,15 @@ static void test_refresh(void) {
   advance_to(5001, 5001, &overdue);
   expect_overdue("ages run while the check is off", overdue, 2 * PETRI_BANKS);
 
+  /* Ages restart at the end of initialization, whatever passed before */
+  petri_reset(0);
+  advance_to(0, deadline_cycle - 100, &overdue);
+  petri_refresh_start(0, deadline_cycle - 100);
+  advance_to(deadline_cycle - 99, 2 * deadline_cycle - 101, &overdue);
+  expect_overdue("ages count from the start", overdue, 0);
+  advance_to(2 * deadline_cycle - 100, 2 * deadline_cycle - 100, &overdue);
+  expect_overdue("deadline from the start", overdue, 2 * PETRI_BANKS);
+
   petri_reset(0);
   petri_advance(0, 0);
   petri_fire(0, 100, 0, REFPB, 0, 7);
