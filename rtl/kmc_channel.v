@@ -77,6 +77,7 @@ module kmc_channel #(
     output wire                              step_ready,
     output wire                              ev_ref_postponed,
     output wire                              ev_ref_pullin,
+    output wire [`KMC_RANKS-1:0]             ev_ref_overrun,
 
     // EVENTS
     output wire                              ev_rd,
@@ -735,6 +736,7 @@ module kmc_channel #(
         .poll_waiting  (poll_waiting),
         .ev_postponed  (ev_ref_postponed),
         .ev_pullin     (ev_ref_pullin),
+        .ev_overrun    (ev_ref_overrun),
         .ref_req       (ref_req),
         .ref_urgent    (ref_urgent),
         .ref_type      (ref_type),

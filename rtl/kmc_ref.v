@@ -19,7 +19,7 @@ module kmc_ref (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`KMC_TSET_W-1:0] timing_target,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   step_target,  // phase step from the target set
+    input  wire                   step_target,    // phase step from the target set
     input  wire                   swap_done,
     input  wire [ `KMC_RANKS-1:0] pay,
     output wire                   step_ready,
@@ -28,6 +28,7 @@ module kmc_ref (
     output wire [ `KMC_RANKS-1:0] poll_waiting,
     output wire                   ev_postponed,
     output wire                   ev_pullin,
+    output wire [ `KMC_RANKS-1:0] ev_overrun,
 
     // REFRESH REQUESTS
     output wire [            `KMC_RANKS-1:0] ref_req,
@@ -41,7 +42,7 @@ module kmc_ref (
     output wire [`KMC_RANK_W-1:0] mrr_rank,
     input  wire                   mrr_grant,
     input  wire                   mrr_valid,
-    // Only the owner and rank bits of the tag and the rate code are used
+    // Only the owner, rank and MR4 bits of the tag and the rate code are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`KMC_CTAG_W-1:0] mrr_ctag,
     input  wire [ `KMC_MRD_W-1:0] mrr_data
@@ -85,9 +86,10 @@ module kmc_ref (
   localparam [RATE_W-1:0] RATE_1X = 2'd0;
   localparam [RATE_W-1:0] RATE_2X = 2'd1;
 
-  // Column tag of an MRR, owner bit and rank bit
+  // Column tag of an MRR: owner, rank, and MR4 read by the microcode
   localparam CTAG_OWNER = 0;
   localparam CTAG_RANK = 1;
+  localparam CTAG_MR4 = 2;
 
   // =====================================================================
   // CONFIGURATION
@@ -218,7 +220,9 @@ module kmc_ref (
   wire poll_due = mr4_enable & (poll_count_reg == 0);
   wire poll_start = poll_due & ~mrr_req_reg & ~freeze[mrr_rank_reg];
   wire [POLL_W-1:0] poll_reload = poll_interval == 0 ? {POLL_W{1'b0}} : poll_interval - 1'b1;
-  wire mr4_return = mrr_valid & mrr_ctag[CTAG_OWNER];
+  // Every MRR of MR4 sets the rate, the init routine's included, so a rank
+  // that is hot at boot does not wait for its first poll.
+  wire mr4_return = mrr_valid & (mrr_ctag[CTAG_OWNER] | mrr_ctag[CTAG_MR4]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,6 +266,7 @@ module kmc_ref (
   reg [RANKS-1:0] due_reg;
   wire [RANKS-1:0] postponed;
   wire [RANKS-1:0] pulled_in;
+  wire [RANKS-1:0] overrun;
 
   always @(posedge clk) begin
     if (gran_pb) begin
@@ -284,11 +289,11 @@ module kmc_ref (
     begin
       if (log_new >= log_old) begin
         shift = log_new - log_old;
-        wide  = {5'b00000, age} << shift;
+        wide = {5'b00000, age} << shift;
         rescale = wide[AGE_W+4:AGE_W] != 5'b00000 ? AGE_MAX : wide[AGE_W-1:0];
       end else begin
         shift = log_old - log_new;
-        wide  = ({5'b00000, age} + ((14'd1 << shift) - 14'd1)) >> shift;
+        wide = ({5'b00000, age} + ((14'd1 << shift) - 14'd1)) >> shift;
         rescale = wide[AGE_W-1:0];
       end
     end
@@ -371,9 +376,12 @@ module kmc_ref (
                 gran_p2b ? {1'b0, pair} : pointer_reg;
 
       // Interval and grant
+      // At saturation an interval is still counted when a grant pays one
+      // in the same cycle. Without a grant it is lost and reported.
       wire tick = interval_done_reg & ~freeze[rank];
       wire grant = ref_grant[rank];
-      wire debt_up = tick & ref_enable & (debt_reg != DEBT_MAX);
+      wire saturated = debt_reg == DEBT_MAX;
+      wire debt_up = tick & ref_enable & (~saturated | grant);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -464,6 +472,7 @@ module kmc_ref (
       end
 
       assign postponed[rank] = tick & ref_enable & debt_owed;
+      assign overrun[rank] = tick & ref_enable & saturated & ~grant;
       assign pulled_in[rank] = grant & ~debt_owed;
       assign poll_waiting[rank] = mrr_req_reg & (mrr_rank_reg == rank);
     end
@@ -477,6 +486,7 @@ module kmc_ref (
   reg [PENDING_W-1:0] postponed_pending_reg;
   reg ev_postponed_reg;
   reg ev_pullin_reg;
+  reg [RANKS-1:0] ev_overrun_reg;
 
   wire [PENDING_W:0] postponed_total = {1'b0, postponed_pending_reg} +
         {{PENDING_W{1'b0}}, postponed[0]} + {{PENDING_W{1'b0}}, postponed[RANKS-1]};
@@ -488,22 +498,25 @@ module kmc_ref (
       postponed_pending_reg <= {PENDING_W{1'b0}};
       ev_postponed_reg      <= 1'b0;
       ev_pullin_reg         <= 1'b0;
+      ev_overrun_reg        <= {RANKS{1'b0}};
     end else begin
       postponed_pending_reg <= postponed_left[PENDING_W] ? {PENDING_W{1'b1}} :
                 postponed_left[PENDING_W-1:0];
       ev_postponed_reg <= postponed_emit;
       ev_pullin_reg <= |pulled_in;
+      ev_overrun_reg <= overrun;
     end
   end
 
   assign ev_postponed = ev_postponed_reg;
   assign ev_pullin    = ev_pullin_reg;
+  assign ev_overrun   = ev_overrun_reg;
   assign ref_owed     = owed_reg;
   assign ref_due      = due_reg;
 
-  assign ref_req    = ref_req_reg;
-  assign ref_urgent = ref_urgent_reg;
-  assign ref_type   = {RANKS{ref_type_reg}};
-  assign ref_bank   = ref_bank_reg;
+  assign ref_req      = ref_req_reg;
+  assign ref_urgent   = ref_urgent_reg;
+  assign ref_type     = {RANKS{ref_type_reg}};
+  assign ref_bank     = ref_bank_reg;
 
 endmodule

@@ -14,7 +14,11 @@ module kmc_ref_chk (
     input logic mrr_grant,
     input logic swap_done,
     input logic signed [5:0] debt0,
-    input logic signed [5:0] debt1
+    input logic signed [5:0] debt1,
+    input logic [23:0] phase0,
+    input logic [23:0] phase1,
+    input logic [24:0] phase_step0,
+    input logic [24:0] phase_step1
 );
 
   // Debt may pass P by a few intervals before the urgent refresh is placed
@@ -107,6 +111,21 @@ module kmc_ref_chk (
     end
   end
 
+  // INTERVAL FORECAST
+  // Cycles from now to the cycle whose phase carries, for tests that must
+  // meet a given debt at a given cycle. Debt shows the interval two cycles
+  // after the carry.
+  function automatic int carry_in(logic [23:0] phase, logic [24:0] step);
+    longint left;
+    if (step == '0) return -1;
+    left = (longint'(1) << 24) - longint'(phase);
+    return int'((left + longint'(step) - 1) / longint'(step)) - 1;
+  endfunction
+
+  int cycles_to_carry[`KMC_RANKS];
+  assign cycles_to_carry[0] = carry_in(phase0, phase_step0);
+  assign cycles_to_carry[1] = carry_in(phase1, phase_step1);
+
   // PROPERTIES
   wire grant_requested = (ref_grant & ~req_last) == '0;
   wire grant_spaced = (ref_grant & grant_last) == '0;
@@ -187,5 +206,9 @@ bind kmc_ref kmc_ref_chk u_kmc_ref_chk (
     .mrr_grant    (mrr_grant),
     .swap_done    (swap_done),
     .debt0        (g_rank[0].debt_reg),
-    .debt1        (g_rank[1].debt_reg)
+    .debt1        (g_rank[1].debt_reg),
+    .phase0       (g_rank[0].phase_reg),
+    .phase1       (g_rank[1].phase_reg),
+    .phase_step0  (g_rank[0].phase_inc),
+    .phase_step1  (g_rank[1].phase_inc)
 );

@@ -38,6 +38,7 @@ module tb_kmc_ref;
   logic [RANKS-1:0] poll_waiting;
   logic ev_postponed;
   logic ev_pullin;
+  logic [RANKS-1:0] ev_overrun;
 
   always #5 clk = ~clk;
 
@@ -76,7 +77,8 @@ module tb_kmc_ref;
       .ref_due      (ref_due),
       .poll_waiting (poll_waiting),
       .ev_postponed (ev_postponed),
-      .ev_pullin    (ev_pullin)
+      .ev_pullin    (ev_pullin),
+      .ev_overrun   (ev_overrun)
   );
 
   // =====================================================================
@@ -94,6 +96,7 @@ module tb_kmc_ref;
   bit enable;
   bit mr4_enable;
   int poll_interval;
+  int spacing;  // tpbR2pbR and tRFCab, ticks
 
   // Settings are driven from these variables every cycle
   function automatic void apply_settings();
@@ -103,6 +106,8 @@ module tb_kmc_ref;
     t[`KMC_T_REFIPB] = granularity == 1 ? interval : 16'd555;
     t[`KMC_T_REFIP2B] = granularity == 2 ? interval : 16'd999;
     t[`KMC_T_REFGRAN] = granularity;
+    t[`KMC_T_PBR2PBR] = 8'(spacing);
+    t[`KMC_T_RFCAB] = 12'(spacing);
     r[`KMC_REF_ENABLE] = enable;
     r[`KMC_REF_POSTPONE] = postpone;
     r[`KMC_REF_PULLIN] = pullin;
@@ -168,6 +173,8 @@ module tb_kmc_ref;
   bit expect_owed[RANKS];
   bit expect_due[RANKS];
   bit expect_pullin;
+  bit expect_overrun[RANKS];
+  longint overrun_events;
   longint postponed_events;
   longint postponed_seen;
   int expect_bank[RANKS];
@@ -196,9 +203,11 @@ module tb_kmc_ref;
     expect_pullin = 0;
     postponed_events = 0;
     postponed_seen = 0;
+    overrun_events = 0;
     for (int r = 0; r < RANKS; r++) begin
       expect_owed[r] = 0;
       expect_due[r] = 0;
+      expect_overrun[r] = 0;
       phase[r] = 0;
       interval_done[r] = 0;
       debt[r] = 0;
@@ -270,7 +279,8 @@ module tb_kmc_ref;
       bit request;
 
       // Rate of this cycle, new code included
-      if (mrr_valid && mrr_ctag[0] && mrr_ctag[1] == r) code = mrr_data & MR4_ADDR_RATE_MASK;
+      if (mrr_valid && (mrr_ctag[0] || mrr_ctag[2]) && mrr_ctag[1] == r)
+        code = mrr_data & MR4_ADDR_RATE_MASK;
 
       // Target state before this cycle's grant
       for (int b = 0; b < BANKS; b++) begin
@@ -292,7 +302,9 @@ module tb_kmc_ref;
       // Debt, ages and rotation
       tick = interval_done[r] && !freeze[r];
       if (tick && m_enable && debt[r] > 0) postponed_events++;
-      if (tick && m_enable && debt[r] < DEBT_MAX) debt[r]++;
+      expect_overrun[r] = tick && m_enable && debt[r] == DEBT_MAX && !grant;
+      if (expect_overrun[r]) overrun_events++;
+      if (tick && m_enable && (debt[r] < DEBT_MAX || grant)) debt[r]++;
       if (grant) debt[r]--;
       for (int b = 0; b < BANKS; b++) begin
         if (grant && covers(r, b)) age[r][b] = 0;
@@ -378,6 +390,7 @@ module tb_kmc_ref;
   int count_urgent;
   int count_polls;
   int count_fast;
+  bit deadline_check;  // off only while the grants are slower than the rule allows
 
   function automatic void fail(string what);
     errors++;
@@ -411,13 +424,15 @@ module tb_kmc_ref;
       // Deadline of P + 1 rotations in refresh time
       for (int b = 0; b < BANKS; b++) begin
         longint deadline = longint'(m_postpone + 1) * targets() * m_interval;
-        if (exact_valid[r][b] && exact_age[r][b] >= deadline)
+        if (deadline_check && exact_valid[r][b] && exact_age[r][b] >= deadline)
           fail($sformatf("rank %0d bank %0d reached its deadline", r, b));
       end
     end
     for (int r = 0; r < RANKS; r++) begin
       check(ref_owed[r] == expect_owed[r], $sformatf("rank %0d owed %0d", r, ref_owed[r]));
       check(ref_due[r] == expect_due[r], $sformatf("rank %0d due %0d", r, ref_due[r]));
+      check(ev_overrun[r] == expect_overrun[r], $sformatf(
+            "rank %0d overrun %0d, model %0d", r, ev_overrun[r], expect_overrun[r]));
       check(poll_waiting[r] == (expect_mrr_req && expect_mrr_rank == r), $sformatf(
             "rank %0d poll waiting", r));
     end
@@ -465,14 +480,19 @@ module tb_kmc_ref;
   end
 
   // Inputs of the next cycle
+  // Freeze is applied here, with the grants, so that no grant is already
+  // on its way to a rank that freezes in the same cycle.
+  logic [RANKS-1:0] freeze_request;
+
   task automatic drive_next();
     logic [RANKS-1:0] grant = '0;
     bit granted = 0;
+    freeze <= freeze_request;
 
     // Refresh grants. A request seen now is picked now and granted in
     // the next cycle, never right after a grant to the same rank.
     for (int r = 0; r < RANKS; r++) begin
-      if (!ref_req[r] || ref_grant[r] || granted) begin
+      if (!ref_req[r] || ref_grant[r] || granted || freeze_request[r]) begin
         if (!ref_urgent[r] || !ref_req[r]) urgent_wait[r] = $urandom_range(urgent_bound);
         continue;
       end
@@ -512,9 +532,9 @@ module tb_kmc_ref;
       mrr_return_cycle = -1;
       if (mrr_rate_code[mrr_return_rank] != 0) count_fast++;
     end else if (maintenance_mrr && $urandom_range(30) == 0) begin
-      // Maintenance MRR data with a rate code that must be ignored
+      // Microcode MRR data, a rate code only when the tag marks MR4
       mrr_valid <= 1'b1;
-      mrr_ctag  <= {$urandom_range(31), $urandom_range(1), 1'b0};
+      mrr_ctag  <= {4'($urandom_range(15)), 1'($urandom_range(3) == 0), 1'($urandom_range(1)), 1'b0};
       mrr_data  <= 8'h03;
     end
 
@@ -583,6 +603,35 @@ module tb_kmc_ref;
     set_rate(0, 0);
   endtask
 
+  // OVERLOAD PAST SATURATION
+  // A short interval at 4x on rank 0 and 2x on rank 1 comes faster than
+  // the refresh spacing lets the scheduler model grant, so debt reaches
+  // +31 and every later interval without a grant in its cycle is an
+  // overrun. Both ranks stay below one postponed event a cycle together.
+  task automatic overload_run(int gran, int ticks);
+    longint overruns_before;
+    restart(gran, ticks, 4, 0);
+    busy_random = 0;
+    busy_pattern = '1;
+    grant_policy = 0;
+    deadline_check = 0;
+    spacing = 40;
+    set_rate(2, 1);
+    mr4_enable = 1;
+    poll_interval = 40;
+    debt_peak = -100;
+    overruns_before = overrun_events;
+    wait_cycles(ticks * 80);
+    if (debt_peak != DEBT_MAX) fail($sformatf("overload reached debt %0d, %0d expected", debt_peak, DEBT_MAX));
+    if (overrun_events == overruns_before) fail("overload raised no overrun");
+    $display("overload granularity %0d: %0d overruns", gran, overrun_events - overruns_before);
+    mr4_enable = 0;
+    set_rate(0, 0);
+    restart(1, 200, 8, 8);
+    deadline_check = 1;
+    spacing = 0;
+  endtask
+
   // A lowered L leaves the pulled-in debt where it is, and pull-ins resume
   // only once the debt has risen above the new -L
   task automatic lower_pullin_run();
@@ -610,7 +659,7 @@ module tb_kmc_ref;
   task automatic switch_run(int gran, int ticks);
     int waited = 0;
     bit dropped = 0;
-    freeze = '1;
+    freeze_request = '1;
     target_granularity = gran;
     target_interval = ticks;
     wait_cycles(2);
@@ -633,7 +682,7 @@ module tb_kmc_ref;
     wait_cycles(1);
     step_target = 1'b0;
     wait_cycles(4);
-    freeze = '0;
+    freeze_request = '0;
     switches++;
   endtask
 
@@ -669,11 +718,14 @@ module tb_kmc_ref;
     count_polls = 0;
     count_fast = 0;
     urgent_bound = 6;
+    deadline_check = 1;
+    spacing = 0;
     busy_random = 0;
     busy_level = 50;
     maintenance_mrr = 1;
     mrr_return_cycle = -1;
     freeze = '0;
+    freeze_request = '0;
     granularity = 1;
     interval = 200;
     target_granularity = 1;
@@ -698,6 +750,8 @@ module tb_kmc_ref;
     limits_run(1, 120, 1, 15, 0);
     limits_run(2, 300, 15, 0, 1);
     lower_pullin_run();
+    overload_run(1, 16);
+    overload_run(0, 16);
 
     // Random settings, busy patterns, grant delays, rates and enables
     for (int p = 0; p < 30; p++) begin
