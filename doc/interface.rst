@@ -274,7 +274,9 @@ register 4) by MRR when REF0.mr4_enable is set: first in the cycle the bit
 is set, then once every REF1 cycles, alternating between the ranks. A poll
 that falls due while the previous one is still waiting to issue is skipped.
 A new code applies from the cycle its MRR data returns, and the past is not
-rescaled.
+rescaled. Every MRR of MR4 sets the code of its rank, a microcode MRR as well
+as a poll, so a rank that is hot at boot runs at its rate from the init
+routine's read of MR4 and does not wait for its first poll.
 
 A poll that has waited 32 cycles for its MRR becomes urgent. From then on
 no RD or WR is placed, no ACT, PRE or refresh that is not urgent goes to the
@@ -285,10 +287,27 @@ tCCD_L and tCCD_R are at most 40 ticks. Cycles in which the polled rank is
 within tRFCab of a REFAB, in power-down or self-refresh, or held by a
 frequency switch or by initialization are not counted.
 
-The firmware must give refresh room to keep up at the 4x rate: tREFI / 4 of
-at least tRFCab, and tREFIpb / 4 and tREFIp2b / 4 of at least tpbR2pbR.
-Debt saturates at +31, so intervals owed beyond that under an overload that
-breaks this rule are not counted.
+The firmware must give refresh room to keep up at the 4x rate, with both
+ranks urgent at once and row hits on every bank. One refresh of a rank
+needs a service time S, the larger of two waits:
+
+* the spacing between refreshes of the rank, tRFCab for all-bank and
+  tpbR2pbR for per-bank and per-2-bank refresh,
+* the close of an open target, the largest of tRAS, tWR and tRTP plus tRPab
+  for all-bank or tRPpb for the other granularities.
+
+The refresh interval of the granularity, divided by 4, must be at least
+S + 16 ticks. The 16 ticks cover the request pipeline and the row commands
+of the other rank and of an MR4 poll that can come first. Spacing alone is
+not enough, because an interval that holds tpbR2pbR but not the close of the next
+target lets debt climb without bound under row hits.
+
+Debt saturates at +31. A refresh interval that elapses while the rank's
+debt is already at +31, with no refresh of the rank in the same cycle, is
+not counted and is a refresh overrun. It counts in CNT_REF_OVERRUN, is
+logged in REF_ERR and sets IRQ_STATUS.ref_overrun. An interval that meets a
+refresh in the same cycle is counted, so debt stays at +31. Overruns occur
+only under a timing set that breaks the rule above.
 
 The interval phase is held as a fraction of the current interval, and ages
 as whole intervals, so both keep their meaning when the tick length
@@ -315,7 +334,12 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
   clock and the MR4 rate code of the rank stand still with them.
 
 Refresh and MR4 polling start when initialization has ended (STATUS.init_done)
-and REF0.enable (REF0.mr4_enable for polling) is set. Refresh stops while
+and REF0.enable (REF0.mr4_enable for polling) is set. The refresh deadline
+of every bank counts from the cycle in which STATUS.init_done rises, because
+no refresh is issued before it and no data is stored before it. A DRAM
+reset starts the count again at the end of the next initialization. The
+firmware must set REF0.enable soon after STATUS.init_done, because the
+banks age from then on. Refresh stops while
 REF0.enable is low. Debt then holds and ages keep running. A COMMIT that
 lowers L below the current debt allows no pull-in until debt is above the
 new -L, and one that lowers P to the current debt or below makes the refresh
@@ -425,6 +449,7 @@ bit  name              set by
 3    ecc_uncorrected   every cycle with an uncorrectable word
 4    switch_done       a frequency switch ending
 5    switch_error      a refused SWITCH_CTRL.start
+6    ref_overrun       every cycle with a refresh overrun
 ===  ================  ==============================================
 
 ECC error log
@@ -439,6 +464,22 @@ coordinates. The rule for which word is kept:
 * Every word that is not kept sets ERR_INFO.overflow, which is cleared by
   writing 1 to it. Such words still count in CNT_ECC_UNCORR.
 * A word logged in the cycle of the clear of valid is kept, because an
+  event wins over a W1C.
+
+Refresh error log
+~~~~~~~~~~~~~~~~~
+
+REF_ERR holds the channel and rank of one refresh overrun. It follows the
+rules of the ECC error log:
+
+* The first overrun is logged and REF_ERR.valid is set. The entry then
+  holds until software writes 1 to REF_ERR.valid.
+* When several ranks overrun in one cycle, the lowest channel is kept, and
+  within it the lowest rank.
+* Every overrun that is not kept sets REF_ERR.overflow, which is cleared by
+  writing 1 to it. Such overruns still count in CNT_REF_OVERRUN.
+* An overrun in the cycle of a clear of valid is kept, and one in the cycle
+  of a clear of overflow that is not kept leaves overflow set, because an
   event wins over a W1C.
 
 Counters
@@ -479,6 +520,8 @@ n    name                event
 16   CNT_ECC_POISON      write line written poisoned
 17   CNT_SCRUB_CORR      scrub write-back of corrected data kept
 18   CNT_SCRUB_DROP      scrub write-back dropped
+19   CNT_REF_OVERRUN     refresh interval elapsed while the rank's debt
+                         was already at saturation (+31), one per rank
 24   CNT_PORT_RD(p)      read line granted to port p, at 24 + 2p
 25   CNT_PORT_WR(p)      write line granted to port p, at 25 + 2p
 ===  ==================  ===============================================
@@ -498,7 +541,7 @@ offset   name            acc   fields
 0x00C    COMMIT          WO    0 apply every shadow
 0x010    IRQ_STATUS      W1C   0 init_done, 1 train_timeout, 2
                                ecc_corrected, 3 ecc_uncorrected, 4
-                               switch_done, 5 switch_error
+                               switch_done, 5 switch_error, 6 ref_overrun
 0x014    IRQ_ENABLE      RW    same bits as IRQ_STATUS
 0x018    MRR_RESULT      RO    7:0 channel 0, 15:8 channel 1, last
                                microcode MRR
@@ -534,6 +577,8 @@ offset   name            acc   fields
                                scrub), 6:4 word in the line, 1:0 channel
 0x0AC    ECC_SCRUB0      S     17:0 first row of the scrub range
 0x0B0    ECC_SCRUB1      S     17:0 last row of the scrub range
+0x0B4    REF_ERR         W1C   31 valid, 30 overflow (both W1C), 4 rank,
+                               1:0 channel of the logged refresh overrun
 0x0C0    CNT_RD..        RO    counters 0 to 5, at 0x0C0 + 4n
          CNT_DECERR
 0x100    TSET0(w)        RW    timing set 0, word w at 0x100 + 4w

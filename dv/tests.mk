@@ -24,7 +24,7 @@ $(TB_SINGLE): $(TB_DEPENDS) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_d
 TOP_TESTS += top_bursts top_bursts_single top_split_id top_same_line top_same_line_single
 TOP_TESTS += top_dr1 top_dr2 top_dr3 top_dr4 top_dr5 top_dr7_pb top_dr7_p2b top_dr8 top_dr14
 TOP_TESTS += top_decerr top_decerr_single top_refresh_ab top_refresh_pb top_refresh_p2b
-TOP_TESTS += top_urgent_ranks top_mr4_bound
+TOP_TESTS += top_urgent_ranks top_mr4_bound top_ref_overrun
 TOP_TESTS += top_qos_live top_reset top_reset_single top_ecc_random
 TOP_TESTS += top_commit_live top_irq
 TOP_TESTS += top_latency top_latency_ecc top_latency_single
@@ -77,6 +77,8 @@ top_urgent_ranks: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=urgent_ranks +seed=134 +verilator+seed+134 $(TB_RUN))
 top_mr4_bound: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=mr4_bound +seed=135 +verilator+seed+135 $(TB_RUN))
+top_ref_overrun: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=ref_overrun +seed=136 +verilator+seed+136 $(TB_RUN))
 top_qos_live: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=qos_live +seed=141 +verilator+seed+141 $(TB_RUN))
 top_commit_live: $(TB_FULL)

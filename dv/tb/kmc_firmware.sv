@@ -49,6 +49,7 @@ module kmc_firmware #(
   localparam int IRQ_ECC_CORRECTED = 2;
   localparam int IRQ_SWITCH_DONE = 4;
   localparam int IRQ_SWITCH_ERROR = 5;
+  localparam int IRQ_REF_OVERRUN = 6;
   localparam int STATUS_SWITCH_BUSY = 8;
   localparam int STATUS_SWITCH_ERROR = 9;
   localparam int SWITCH_STATUS_BUSY = 0;
@@ -59,6 +60,11 @@ module kmc_firmware #(
   localparam int ERR_INFO_KIND = 8;
   localparam int ERR_INFO_WORD = 4;
   localparam int ERR_INFO_CHANNEL = 0;
+  localparam bit [11:0] REG_REF_ERR = 12'h0B4;
+  localparam int REF_ERR_VALID = 31;
+  localparam int REF_ERR_OVERFLOW = 30;
+  localparam int REF_ERR_RANK = 4;
+  localparam int REF_ERR_CHANNEL = 0;
 
   // COUNTER BLOCK, INDEX n AT REG_CNT_BLOCK + 4n
   localparam bit [11:0] REG_CNT_BLOCK = 12'h400;
@@ -81,6 +87,7 @@ module kmc_firmware #(
   localparam int CNT_ECC_POISON = 16;
   localparam int CNT_SCRUB_CORR = 17;
   localparam int CNT_SCRUB_DROP = 18;
+  localparam int CNT_REF_OVERRUN = 19;
   localparam int CNT_PORT_RD = 24;  // plus 2 x port
   localparam int CNT_PORT_WR = 25;
   localparam bit [11:0] REG_ECC_SCRUB0 = 12'h0AC;
@@ -121,6 +128,7 @@ module kmc_firmware #(
   bit [31:0] train_timeout;
   bit        ecc_enable;
   int        init_wait;
+  bit        allow_refresh_overload;  // a test that means to overrun refresh
 
   // PROGRESS SEEN BY THE TESTBENCH
   bit        init_started;
@@ -215,12 +223,52 @@ module kmc_firmware #(
     return point == 1 ? 3750 : 1739;
   endfunction
 
-  // Refresh intervals cut by two, so refresh limits are reached in a short
-  // run. At 4x these are below tpbR2pbR, so they are used at 1x only.
+  // Refresh intervals cut as far as the refresh rule allows at the fast
+  // point, so refresh limits are reached in a short run
   function automatic void short_refresh(int set);
     timing[set].refi = 2246;
-    timing[set].refipb = 280;
+    timing[set].refipb = 480;
     timing[set].refip2b = 561;
+  endfunction
+
+  // REFRESH RULE
+  // At the 4x rate each interval must hold the service time of one
+  // refresh plus 16 ticks: the larger of the spacing between refreshes of
+  // a rank and the close of an open target (tRAS, tWR or tRTP, then tRP).
+  function automatic int refresh_service(int set);
+    timing_t t;
+    int close;
+    int spacing;
+    t = timing[set];
+    close = t.ras;
+    if (t.wr > close) close = t.wr;
+    if (t.rtp > close) close = t.rtp;
+    close += t.gran == `KMC_REFGRAN_AB ? t.rpab : t.rppb;
+    spacing = t.gran == `KMC_REFGRAN_AB ? t.rfcab : t.pbr2pbr;
+    return (spacing > close ? spacing : close) + 16;
+  endfunction
+
+  function automatic int refresh_interval(int set);
+    timing_t t;
+    t = timing[set];
+    return t.gran == `KMC_REFGRAN_AB ? t.refi : t.gran == `KMC_REFGRAN_PB ? t.refipb : t.refip2b;
+  endfunction
+
+  function automatic bit refresh_legal(int set);
+    return refresh_interval(set) >= 4 * refresh_service(set);
+  endfunction
+
+  // A set that breaks the rule is never programmed, unless the test
+  // allows it to provoke refresh overruns.
+  function automatic void check_refresh_rule(int set);
+    if (refresh_legal(set)) return;
+    if (allow_refresh_overload) begin
+      $display("[%0t] FW NOTE timing set %0d breaks the refresh rule (interval %0d, 4 x %0d needed), allowed by the test",
+               $time, set, refresh_interval(set), refresh_service(set));
+      return;
+    end
+    $fatal(1, "TEST FAILED: firmware refuses timing set %0d: refresh interval %0d ticks, at least 4 x %0d needed",
+           set, refresh_interval(set), refresh_service(set));
   endfunction
 
   function automatic bit [511:0] image(int set);
@@ -389,6 +437,7 @@ module kmc_firmware #(
     default_mrw_tables();
     train_timeout = 32'd20000;
     ecc_enable = with_ecc;
+    allow_refresh_overload = 1'b0;
   endfunction
 
   function automatic bit [31:0] qos_word(int hi_min, int mid_min, int age_limit, bit [1:0] mode,
@@ -515,6 +564,8 @@ module kmc_firmware #(
 
   task automatic configure();
     reg_access_t list[$];
+    check_refresh_rule(0);
+    check_refresh_rule(1);
     check_reg(`KMC_REG_ID, `KMC_ID_VALUE);
     check_reg(`KMC_REG_STATUS, 32'h0, 32'h7);
     add_timing(list, 0);
@@ -611,6 +662,7 @@ module kmc_firmware #(
   // The inactive set is the only one writable after initialization.
   task automatic load_timing(int set);
     reg_access_t list[$];
+    check_refresh_rule(set);
     add_timing(list, set);
     write_list(list);
     check_list(list);

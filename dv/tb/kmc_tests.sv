@@ -1328,7 +1328,7 @@
     known = {"bursts", "split_id", "same_line", "dr1", "dr2", "dr3", "dr4", "dr5", "dr7_pb", "dr7_p2b",
              "dr8", "dr14", "decerr", "refresh_ab", "refresh_pb", "refresh_p2b", "qos_live", "reset",
              "latency", "latency_ecc", "perf_seq", "perf_random", "perf_mix", "perf_seq_ab",
-             "perf_random_ab", "perf_mix_ab", "ecc_random", "urgent_ranks", "mr4_bound",
+             "perf_random_ab", "perf_mix_ab", "ecc_random", "urgent_ranks", "mr4_bound", "ref_overrun",
              "switch_live", "switch_ref_postponed", "sr_exit_switch", "train_in_pd", "switch_in_train",
              "train_in_switch", "switch_pd_sr", "switch_twice", "switch_reset", "switch_cost",
              "latency_pd", "dr15", "sr3", "commit_live", "irq", "ecc_errors", "ecc_rmw_double", "dr9",

@@ -388,29 +388,6 @@
     set_mr4(0);
   endtask
 
-  // REFRESH DEBT ESTIMATE
-  // Intervals elapsed minus refreshes issued since a quiet point with pull-ins off, when the
-  // debt was zero. Exact within one interval at point 0.
-  longint debt_time_base[NUM_CHANNELS][2];
-  int     debt_commands_base[NUM_CHANNELS][2];
-
-  function automatic void debt_mark();
-    /* verilator unroll_disable */
-    for (int c = 0; c < NUM_CHANNELS; c++)
-      for (int r = 0; r < 2; r++) begin
-        debt_time_base[c][r] = refresh_time[c][r];
-        debt_commands_base[c][r] = refresh_commands[c][r];
-      end
-  endfunction
-
-  function automatic int debt_of(int c, int r);
-    int interval = u_fw.timing[timing_active].gran == `KMC_REFGRAN_AB ? u_fw.timing[timing_active].refi
-        : u_fw.timing[timing_active].gran == `KMC_REFGRAN_PB ? u_fw.timing[timing_active].refipb
-        : u_fw.timing[timing_active].refip2b;
-    return int'((refresh_time[c][r] - debt_time_base[c][r]) / interval) -
-        (refresh_commands[c][r] - debt_commands_base[c][r]);
-  endfunction
-
   // LIVE SWITCHING UNDER TRAFFIC
   task automatic test_switch_live();
     traffic_t t;
@@ -457,10 +434,11 @@
   endtask
 
   // DR-6: SWITCH WITH PER-BANK REFRESH POSTPONED TO ITS LIMIT AND A FULL WRITE QUEUE
-  // Random traffic does not postpone refresh here, because a refresh fits between ACTs. A long
-  // periodic training step holds the channel instead, so debt climbs and writes pile up, and the
-  // start is written during it. Each writer walks lines of its own, so nothing merges and the B
-  // count minus the WR count is the write queue occupancy.
+  // A long periodic training step holds channel 0, as a PHY may ask for, while its ports keep
+  // writing, so the write queue fills and refresh debt climbs to P. Debt and write queue are
+  // read from the bound checkers of kmc_ref and kmc_sched. In the hold an urgent refresh is
+  // placed a few cycles after debt reaches P, so the start is timed from the refresh clock to
+  // complete inside that window. Each writer walks lines of its own, so nothing merges.
   task automatic walk_writes(int port);
     int index = 0;
     while (!traffic_stop) begin
@@ -473,21 +451,48 @@
     traffic_running--;
   endtask
 
-  function automatic int write_queue(longint done_base, longint writes_base);
-    longint done = -done_base;
-    /* verilator unroll_disable */
-    for (int p = 1; p < NUM_PORTS; p++) done += bursts_done[p];
-    return int'(done - (command_count[0][`KMC_CMD_WR] - writes_base));
-  endfunction
+  // Design state of channel 0, rank 0
+  wire signed [6:0] dr6_debt = u_dut.u_build.u_top.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
+  wire [31:0] dr6_to_carry = 32'(u_dut.u_build.u_top.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.cycles_to_carry[0]);
+  wire [`KMC_WRQ_IDX_W:0] dr6_writes = u_dut.u_build.u_top.g_channel[0].u_channel.u_sched.u_kmc_sched_chk.wrq_count;
+
+  // Completion of each APB transfer, and the state when a switch start completes
+  longint apb_done_at;
+  longint start_done_at;
+  int     start_debt;
+  int     start_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && apb_psel && apb_penable && apb_pready) begin
+      apb_done_at = cycle;
+      if (apb_pwrite && apb_paddr == `KMC_REG_SWITCH_CTRL && apb_pwdata[0]) begin
+        start_done_at = cycle;
+        start_debt = int'(dr6_debt);
+        start_writes = int'(dr6_writes);
+      end
+    end
+  end
+
+  // Cycles from a request at a rising edge to its completion, with the APB driver idle
+  task automatic apb_latency(output int cycles);
+    longint issued;
+    idle(6);
+    issued = cycle;
+    u_fw.write_reg(`KMC_REG_IRQ_ENABLE, 32'((1 << u_fw.IRQ_INIT_DONE) | (1 << u_fw.IRQ_TRAIN_TIMEOUT)));
+    cycles = int'(apb_done_at - issued);
+    idle(6);
+  endtask
 
   task automatic test_switch_ref_postponed();
     traffic_t reads;
-    int postpone;
-    int high;
-    int waited;
-    int finished;
-    longint writes_base;
-    longint done_base;
+    int     postpone;
+    int     high;
+    int     latency;
+    int     window;
+    int     waited;
+    int     finished;
+    longint rise;
+    longint target;
     longint trains_before;
     postpone = 4;
     high = 12;
@@ -498,12 +503,6 @@
     pwr_boot();
     idle(3000);
 
-    // Quiet point: debt is zero with pull-ins off
-    debt_mark();
-    writes_base = command_count[0][`KMC_CMD_WR];
-    done_base = 0;
-    /* verilator unroll_disable */
-    for (int p = 1; p < NUM_PORTS; p++) done_base += bursts_done[p];
     reads = line_traffic(64'h1300_0000, 1 << 18, 100);
     reads.channel = 0;
     start_traffic(0, reads, -1, 4);
@@ -517,27 +516,47 @@
     end
     idle(2000);
 
-    // Training holds channel 0 long enough for P refresh intervals
-    phy_train_latency = (postpone + 2) * u_fw.timing[0].refipb / 2;
+    // Training holds channel 0 for P + 8 refresh intervals
+    phy_train_latency = (postpone + 8) * u_fw.timing[0].refipb / 2;
     ->phy_update;
     trains_before = periodic_trains;
     phy_training_request[0] = 1'b1;
     ->phy_update;
     waited = 0;
-    while ((debt_of(0, 0) < postpone || write_queue(done_base, writes_base) <= high) &&
-           waited < 2 * phy_train_latency) begin
+    while (!(phy_train_req[0] && dr6_debt == 7'(postpone) && int'(dr6_writes) > high) &&
+           waited < phy_train_latency) begin
       @(posedge clk);
       waited++;
     end
-    $display("[%0d] DR-6 corner: debt estimate %0d (P %0d), write queue estimate %0d (wm_high %0d), training %0s",
-             cycle, debt_of(0, 0), postpone, write_queue(done_base, writes_base), high,
-             phy_train_req[0] ? "running" : "not running");
-    if (debt_of(0, 0) < postpone || write_queue(done_base, writes_base) <= high || !phy_train_req[0])
-      tb_error("DR-6: refresh debt at the limit with a write queue above wm_high was not reached");
+    if (!phy_train_req[0] || dr6_debt != 7'(postpone) || int'(dr6_writes) <= high)
+      tb_error($sformatf("DR-6: debt %0d and write queue %0d in the training hold, P %0d and above %0d expected",
+                         dr6_debt, dr6_writes, postpone, high));
+
+    // Length of the urgent window at P, then the APB latency
+    while (dr6_debt == 7'(postpone)) @(posedge clk);
+    while (dr6_debt != 7'(postpone)) @(posedge clk);
+    rise = cycle;
+    while (dr6_debt == 7'(postpone)) @(posedge clk);
+    window = int'(cycle - rise);
+    apb_latency(latency);
+
+    // Start timed to complete in the middle of the next window. The switch task takes one
+    // more cycle before its write, to hand the points to the PHY models.
+    @(posedge clk);
+    while (dr6_to_carry < 32'(latency + 8)) @(posedge clk);
+    target = cycle + longint'(dr6_to_carry) + 2 + longint'((window - 1) / 2) - longint'(latency) - 1;
+    while (cycle < target) @(posedge clk);
     finished = switches_finished;
+    start_done_at = -1;
     fork
       background_switch("DR-6 switch");
     join_none
+    while (start_done_at < 0) @(posedge clk);
+    $display("[%0d] DR-6 corner: start completed at %0d with debt %0d (P %0d) and write queue %0d (wm_high %0d), window %0d cycles, APB latency %0d, training %0s",
+             cycle, start_done_at, start_debt, postpone, start_writes, high, window, latency,
+             phy_train_req[0] ? "running" : "not running");
+    if (start_debt != postpone || start_writes <= high || !phy_train_req[0])
+      tb_error("DR-6: refresh debt at P with the write queue above wm_high was not met by the start");
     wait_switches(finished + 1);
     phy_train_latency = 20;
     ->phy_update;

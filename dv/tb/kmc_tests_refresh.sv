@@ -1,9 +1,33 @@
+  // REFRESH DEADLINE START
+  // The net ages banks from the end of initialization, the rise of
+  // STATUS.init_done, because the controller refreshes only from then on.
+  import "DPI-C" function void petri_refresh_start(
+    input int channel,
+    input longint cycle
+  );
+
+  bit init_done_last;
+
+  always @(posedge clk) begin
+    bit done;
+    done = rst_n && u_dut.u_build.u_top.init_done;
+    if (done && !init_done_last)
+      for (int c = 0; c < NUM_CHANNELS; c++) petri_refresh_start(c, cycle);
+    init_done_last <= done;
+  end
+
   // URGENT REFRESH OF BOTH RANKS AT ONCE
   // One open row in every bank of both ranks takes row hits from every port,
   // so a normal refresh never closes its bank and debt climbs to P on both
   // ranks. Both ranks start refresh at the same COMMIT and run at 4x from the
   // init MRR, so they reach P in the same interval and tie. Rank 0 is served
   // first on a tie, and rank 1 must still meet its deadline.
+  //
+  // Refresh rule of the fast point at 4x, interval / 4 against S + 16 ticks:
+  //   per-bank  561 / 4 = 140.25 >= max(tpbR2pbR 104, max(tRAS 49, tWR 36, tRTP 9) + tRPpb 21) + 16 = 120
+  //   all-bank 4492 / 4 = 1123   >= max(tRFCab 322,   max(tRAS 49, tWR 36, tRTP 9) + tRPab 24) + 16 = 338
+  // Both ranks share only the row slot, three commands a rank per interval
+  // (PRE, refresh, ACT), so the set obeys the rule and refresh must keep up.
   localparam int TIE_WINDOW = 64;
   localparam int TIE_MINIMUM = 10;
 
@@ -17,6 +41,9 @@
     u_fw.ref1 = 1000;
     phy_mr4[0] = 2;
     phy_mr4[1] = 2;
+    $display("[%0d] %s: interval %0d ticks, at 4x %0.2f, service time plus margin %0d", cycle, what,
+             u_fw.refresh_interval(0), real'(u_fw.refresh_interval(0)) / 4.0, u_fw.refresh_service(0));
+    if (!u_fw.refresh_legal(0)) tb_error($sformatf("%s: the timing set breaks the refresh rule", what));
     boot();
 
     hot_lines.delete();
@@ -66,12 +93,7 @@
                            what, c, pairs, TIE_MINIMUM));
     end
     clear_logs();
-
-    // Cool the device back to 1x and let both ranks poll it, because the
-    // protocol model keeps the MR4 rate across the next DRAM reset and would
-    // age the banks at 4x through the next initialization.
     set_mr4(0);
-    idle(2 * u_fw.ref1 + 500);
   endtask
 
   // Longest refresh gap of any bank of a rank, as a share of its deadline
@@ -210,5 +232,114 @@
     set_mr4(0);
   endtask
 
+  // REFRESH OVERRUN
+  // Per-bank refresh with intervals of 280 ticks breaks the refresh rule
+  // (280 / 4 = 70 against the 120 it needs), which the firmware allows for
+  // this test only. Channel 0 stays at 1x, where 280 ticks still hold a
+  // refresh every tpbR2pbR of 104 ticks. Channel 1 runs at 4x, so its ranks
+  // refresh at most every 104 ticks against an interval every 70, debt
+  // reaches +31 and every later interval is an overrun. The expected count
+  // comes from the refresh commands on the PHY against the elapsed
+  // intervals: the intervals owed beyond 31 at the worst point.
+  localparam int OVERRUN_LIMIT = 31;
+  localparam int OVERRUN_SLACK = 2;  // interval phase against the count, per rank
+  localparam bit [11:0] REG_OVERRUN_COUNT = 12'h400 + 12'(4 * 19);
+
+  bit     overrun_watch;
+  int     overrun_interval;
+  longint owed_peak[NUM_CHANNELS][2];
+
+  always @(posedge clk) begin
+    if (overrun_watch)
+      for (int c = 0; c < NUM_CHANNELS; c++)
+        for (int r = 0; r < 2; r++) begin
+          longint owed;
+          owed = refresh_time[c][r] / overrun_interval - longint'(refresh_commands[c][r]);
+          if (owed > owed_peak[c][r]) owed_peak[c][r] = owed;
+        end
+  end
+
+  function automatic longint overruns_expected(int c, int r);
+    return owed_peak[c][r] > OVERRUN_LIMIT ? owed_peak[c][r] - OVERRUN_LIMIT : 0;
+  endfunction
+
+  task automatic check_overruns(string what, output longint counted);
+    bit [31:0] value;
+    longint expected;
+    expected = 0;
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int r = 0; r < 2; r++) begin
+        $display("[%0d] %s: channel %0d rank %0d owed at most %0d intervals, %0d overruns expected",
+                 cycle, what, c, r, owed_peak[c][r], overruns_expected(c, r));
+        expected += overruns_expected(c, r);
+      end
+    u_fw.read_reg(REG_OVERRUN_COUNT, value);
+    counted = longint'(value);
+    $display("[%0d] %s: CNT_REF_OVERRUN %0d, %0d expected", cycle, what, counted, expected);
+    if (counted > expected + 2 * OVERRUN_SLACK * NUM_CHANNELS ||
+        counted + 2 * OVERRUN_SLACK * NUM_CHANNELS < expected)
+      tb_error($sformatf("%s: CNT_REF_OVERRUN %0d, %0d expected from the PHY commands", what,
+                         counted, expected));
+  endtask
+
+  task automatic test_ref_overrun();
+    bit [31:0] value;
+    longint counted;
+    longint settled;
+    u_fw.defaults(1'b0);
+    u_fw.timing[0].refipb = 280;
+    u_fw.allow_refresh_overload = 1'b1;
+    u_fw.ref0 = u_fw.ref_word(1'b1, 4, 0, 1'b1);
+    u_fw.ref1 = 1000;
+    phy_mr4[0] = 0;
+    phy_mr4[NUM_CHANNELS-1] = 2;
+    if (u_fw.refresh_legal(0)) tb_error("the overrun test needs a timing set that breaks the refresh rule");
+    boot();
+    overrun_interval = u_fw.timing[0].refipb;
+    foreach (owed_peak[c, r]) owed_peak[c][r] = 0;
+    overrun_watch = 1'b1;
+    u_fw.write_reg(`KMC_REG_IRQ_ENABLE, 32'(1 << u_fw.IRQ_REF_OVERRUN));
+
+    // Overload until well past saturation
+    idle(12000 * scale);
+    check_overruns("overload", counted);
+    if (counted == 0) tb_error("overload: no refresh overrun was counted");
+    if (overruns_expected(0, 0) != 0 || overruns_expected(0, 1) != 0)
+      tb_error("overload: channel 0 at 1x owes more than 31 intervals");
+    u_fw.read_reg(u_fw.REG_REF_ERR, value);
+    $display("[%0d] overload: REF_ERR 0x%08x", cycle, value);
+    if (!value[u_fw.REF_ERR_VALID] || !value[u_fw.REF_ERR_OVERFLOW] ||
+        int'(value[u_fw.REF_ERR_CHANNEL+:2]) != NUM_CHANNELS - 1 ||
+        overruns_expected(NUM_CHANNELS - 1, int'(value[u_fw.REF_ERR_RANK])) == 0)
+      tb_error($sformatf("overload: REF_ERR 0x%08x, valid and overflow with channel %0d and an overrun rank expected",
+                         value, NUM_CHANNELS - 1));
+    u_fw.check_reg(`KMC_REG_IRQ_STATUS, 32'(1 << u_fw.IRQ_REF_OVERRUN), 32'(1 << u_fw.IRQ_REF_OVERRUN));
+    if (irq !== 1'b1) tb_error("overload: irq low with IRQ_STATUS.ref_overrun enabled");
+
+    // Overruns go on, so a cleared log and interrupt are set again
+    u_fw.write_reg(u_fw.REG_REF_ERR, 32'((1 << u_fw.REF_ERR_VALID) | (1 << u_fw.REF_ERR_OVERFLOW)));
+    u_fw.write_reg(`KMC_REG_IRQ_STATUS, 32'(1 << u_fw.IRQ_REF_OVERRUN));
+    idle(2000);
+    u_fw.read_reg(u_fw.REG_REF_ERR, value);
+    if (!value[u_fw.REF_ERR_VALID] || int'(value[u_fw.REF_ERR_CHANNEL+:2]) != NUM_CHANNELS - 1)
+      tb_error($sformatf("overload after the clear: REF_ERR 0x%08x, a new overrun expected", value));
+    u_fw.check_reg(`KMC_REG_IRQ_STATUS, 32'(1 << u_fw.IRQ_REF_OVERRUN), 32'(1 << u_fw.IRQ_REF_OVERRUN));
+
+    // Back at 1x the debt is paid, the overruns stop, and the clears hold
+    set_mr4(0);
+    idle(3 * int'(u_fw.ref1) + 8000);
+    check_overruns("after cooling", settled);
+    u_fw.write_reg(u_fw.REG_REF_ERR, 32'((1 << u_fw.REF_ERR_VALID) | (1 << u_fw.REF_ERR_OVERFLOW)));
+    u_fw.write_reg(`KMC_REG_IRQ_STATUS, 32'(1 << u_fw.IRQ_REF_OVERRUN));
+    idle(4000);
+    u_fw.check_reg(u_fw.REG_REF_ERR, 32'h0);
+    u_fw.check_reg(`KMC_REG_IRQ_STATUS, 32'h0, 32'(1 << u_fw.IRQ_REF_OVERRUN));
+    u_fw.check_reg(REG_OVERRUN_COUNT, 32'(settled));
+    if (irq !== 1'b0) tb_error("after cooling: irq high with nothing pending");
+    overrun_watch = 1'b0;
+  endtask
+
   `KMC_TOP_TEST("urgent_ranks", test_urgent_ranks())
+  `KMC_TOP_TEST("ref_overrun", test_ref_overrun())
   `KMC_TOP_TEST("mr4_bound", test_mr4_bound())
