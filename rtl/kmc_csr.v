@@ -71,8 +71,9 @@ module kmc_csr #(
     input  wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
 
     // REFRESH EVENTS
-    input wire [NUM_CHANNELS-1:0] ev_ref_postponed,
-    input wire [NUM_CHANNELS-1:0] ev_ref_pullin,
+    input wire [           NUM_CHANNELS-1:0] ev_ref_postponed,
+    input wire [           NUM_CHANNELS-1:0] ev_ref_pullin,
+    input wire [NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
 
     // PHY SLOT 0 AND ARBITER GRANTS
     input wire [            NUM_CHANNELS-1:0] slot0_valid,
@@ -85,7 +86,7 @@ module kmc_csr #(
   localparam NP = NUM_PORTS;
   localparam NC = NUM_CHANNELS;
   localparam WORD_W = 32;
-  localparam IRQ_W = 6;
+  localparam IRQ_W = 7;
   localparam CHANNEL_W = 2;
   localparam CNT_INDEX_W = 5;
   localparam TIMEOUT_W = 24;
@@ -143,6 +144,7 @@ module kmc_csr #(
   wire write_ecc_scrub0;
   wire write_ecc_scrub1;
   wire write_err_info;
+  wire write_ref_err;
   wire write_map;
   wire write_qos;
   wire write_tset;
@@ -166,6 +168,10 @@ module kmc_csr #(
   wire err_overflow;
   wire [`KMC_ECC_LOG_W-1:0] err_entry;
   wire [CHANNEL_W-1:0] err_channel;
+  wire ref_err_valid;
+  wire ref_err_overflow;
+  wire ref_err_rank;
+  wire [CHANNEL_W-1:0] ref_err_channel;
   wire ecc_enable_value = ecc_enable_reg & (ECC_PRESENT != 0);
 
   kmc_csr_apb #(
@@ -206,6 +212,7 @@ module kmc_csr #(
       .write_ecc_scrub0   (write_ecc_scrub0),
       .write_ecc_scrub1   (write_ecc_scrub1),
       .write_err_info     (write_err_info),
+      .write_ref_err      (write_ref_err),
       .write_map          (write_map),
       .write_qos          (write_qos),
       .write_tset         (write_tset),
@@ -243,7 +250,11 @@ module kmc_csr #(
       .err_valid          (err_valid),
       .err_overflow       (err_overflow),
       .err_entry          (err_entry),
-      .err_channel        (err_channel)
+      .err_channel        (err_channel),
+      .ref_err_valid      (ref_err_valid),
+      .ref_err_overflow   (ref_err_overflow),
+      .ref_err_rank       (ref_err_rank),
+      .ref_err_channel    (ref_err_channel)
   );
 
   // CONTROL AND STATUS
@@ -339,6 +350,7 @@ module kmc_csr #(
       .write_irq_status(write_irq_status),
       .write_irq_enable(write_irq_enable),
       .write_err_info  (write_err_info),
+      .write_ref_err   (write_ref_err),
       .init_done       (init_done),
       .ev_train_timeout(ev_train_timeout),
       .ev_ecc_corr     (ev_ecc_corr),
@@ -347,13 +359,18 @@ module kmc_csr #(
       .ecc_log         (ecc_log),
       .switch_done     (switch_done),
       .switch_refused  (switch_refused),
+      .ev_ref_overrun  (ev_ref_overrun),
       .irq             (irq),
       .irq_status      (irq_status),
       .irq_enable      (irq_enable),
       .err_valid       (err_valid),
       .err_overflow    (err_overflow),
       .err_entry       (err_entry),
-      .err_channel     (err_channel)
+      .err_channel     (err_channel),
+      .ref_err_valid   (ref_err_valid),
+      .ref_err_overflow(ref_err_overflow),
+      .ref_err_rank    (ref_err_rank),
+      .ref_err_channel (ref_err_channel)
   );
 
   // EVENT COUNTERS
@@ -368,6 +385,7 @@ module kmc_csr #(
       .ev_ref           (ev_ref),
       .ev_ref_postponed (ev_ref_postponed),
       .ev_ref_pullin    (ev_ref_pullin),
+      .ev_ref_overrun   (ev_ref_overrun),
       .ev_ecc_corr      (ev_ecc_corr),
       .ev_ecc_uncorr    (ev_ecc_uncorr),
       .ev_ecc_poison    (ev_ecc_poison),

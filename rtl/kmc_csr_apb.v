@@ -45,6 +45,7 @@ module kmc_csr_apb #(
     output wire write_ecc_scrub0,
     output wire write_ecc_scrub1,
     output wire write_err_info,
+    output wire write_ref_err,
     output wire write_map,
     output wire write_qos,
     output wire write_tset,
@@ -70,8 +71,8 @@ module kmc_csr_apb #(
     input  wire                               switch_busy,
     input  wire                               switch_error,
     input  wire [                       15:0] switch_cost,
-    input  wire [                        5:0] irq_status,
-    input  wire [                        5:0] irq_enable,
+    input  wire [                        6:0] irq_status,
+    input  wire [                        6:0] irq_enable,
     input  wire [                       15:0] mrr_result,
     input  wire [                       31:0] uc_entry,
     input  wire [                       23:0] train_timeout,
@@ -84,7 +85,11 @@ module kmc_csr_apb #(
     input  wire                               err_valid,
     input  wire                               err_overflow,
     input  wire [         `KMC_ECC_LOG_W-1:0] err_entry,
-    input  wire [                        1:0] err_channel
+    input  wire [                        1:0] err_channel,
+    input  wire                               ref_err_valid,
+    input  wire                               ref_err_overflow,
+    input  wire                               ref_err_rank,
+    input  wire [                        1:0] ref_err_channel
 );
 
   localparam NP = NUM_PORTS;
@@ -92,7 +97,7 @@ module kmc_csr_apb #(
   localparam STRB_W = 4;
   localparam ADDR_W = `KMC_APB_ADDR_W;
   localparam QOS_SLOTS = 1 << `KMC_PORT_W;
-  localparam IRQ_W = 6;
+  localparam IRQ_W = 7;
   localparam CHANNEL_W = 2;
   localparam OLD_COUNTERS = 6;
   localparam TIMEOUT_W = 24;
@@ -112,6 +117,7 @@ module kmc_csr_apb #(
   localparam SWITCH_START = 0;
   localparam ERR_INFO_VALID = 31;
   localparam ERR_INFO_OVERFLOW = 30;
+  localparam REF_ERR_RANK = 4;
 
   // APB ACCESS
   // The setup phase registers the address, the first access cycle decodes,
@@ -295,6 +301,12 @@ module kmc_csr_apb #(
           read_value[6:4] = err_entry[`KMC_ECC_LOG_WORD];
           read_value[CHANNEL_W-1:0] = err_channel;
         end
+        `KMC_REG_REF_ERR: begin
+          read_value[ERR_INFO_VALID] = ref_err_valid;
+          read_value[ERR_INFO_OVERFLOW] = ref_err_overflow;
+          read_value[REF_ERR_RANK] = ref_err_rank;
+          read_value[CHANNEL_W-1:0] = ref_err_channel;
+        end
         default: begin
           reg_listed = 1'b0;
         end
@@ -334,6 +346,7 @@ module kmc_csr_apb #(
   assign write_ecc_scrub0    = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB0);
   assign write_ecc_scrub1    = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB1);
   assign write_err_info      = write_ok & (addr_reg == `KMC_REG_ECC_ERR_INFO) & strb_reg[3];
+  assign write_ref_err       = write_ok & (addr_reg == `KMC_REG_REF_ERR) & strb_reg[3];
   assign write_map           = write_ok & in_map_block;
   assign write_qos           = write_ok & in_qos_block;
   assign write_tset          = write_ok & in_tset_block;

@@ -14,6 +14,7 @@ module kmc_csr_counters #(
     input wire [            NUM_CHANNELS-1:0] ev_ref,
     input wire [            NUM_CHANNELS-1:0] ev_ref_postponed,
     input wire [            NUM_CHANNELS-1:0] ev_ref_pullin,
+    input wire [ NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
     input wire [          NUM_CHANNELS*3-1:0] ev_ecc_corr,
     input wire [          NUM_CHANNELS*3-1:0] ev_ecc_uncorr,
     input wire [            NUM_CHANNELS-1:0] ev_ecc_poison,
@@ -64,7 +65,8 @@ module kmc_csr_counters #(
   localparam CNT_ECC_POISON = 16;
   localparam CNT_SCRUB_CORR = 17;
   localparam CNT_SCRUB_DROP = 18;
-  localparam CNT_LAST_EVENT = 18;
+  localparam CNT_REF_OVERRUN = 19;
+  localparam CNT_LAST_EVENT = 19;
   localparam CNT_PORT_RD = 24;
   localparam CNT_PORT_WR = 25;
 
@@ -117,6 +119,8 @@ module kmc_csr_counters #(
           bit_inc(ev_scrub_corr[c]);
       increment[CNT_SCRUB_DROP*INC_W+:INC_W] = increment[CNT_SCRUB_DROP*INC_W+:INC_W] +
           bit_inc(ev_scrub_drop[c]);
+      increment[CNT_REF_OVERRUN*INC_W+:INC_W] = increment[CNT_REF_OVERRUN*INC_W+:INC_W] +
+          bit_inc(ev_ref_overrun[c*`KMC_RANKS]) + bit_inc(ev_ref_overrun[c*`KMC_RANKS+1]);
 
       increment[(CNT_PORT_RD+2*port)*INC_W+:INC_W] =
           increment[(CNT_PORT_RD+2*port)*INC_W+:INC_W] +

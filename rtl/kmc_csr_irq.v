@@ -1,4 +1,4 @@
-// Interrupt status and enable, and the ECC error log.
+// Interrupt status and enable, and the ECC and refresh error logs.
 `include "kmc_defs.vh"
 
 module kmc_csr_irq #(
@@ -9,10 +9,11 @@ module kmc_csr_irq #(
 
     // WRITE ACCESS
     input wire [31:0] wdata,
-    input wire [ 5:0] byte_mask,
+    input wire [ 6:0] byte_mask,
     input wire        write_irq_status,
     input wire        write_irq_enable,
     input wire        write_err_info,
+    input wire        write_ref_err,
 
     // EVENTS
     input wire                                   init_done,
@@ -23,19 +24,24 @@ module kmc_csr_irq #(
     input wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
     input wire                                   switch_done,
     input wire                                   switch_refused,
+    input wire [       NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
 
     // STATUS
     output wire                      irq,
-    output wire [               5:0] irq_status,
-    output wire [               5:0] irq_enable,
+    output wire [               6:0] irq_status,
+    output wire [               6:0] irq_enable,
     output wire                      err_valid,
     output wire                      err_overflow,
     output wire [`KMC_ECC_LOG_W-1:0] err_entry,
-    output wire [               1:0] err_channel
+    output wire [               1:0] err_channel,
+    output wire                      ref_err_valid,
+    output wire                      ref_err_overflow,
+    output wire                      ref_err_rank,
+    output wire [               1:0] ref_err_channel
 );
 
   localparam NC = NUM_CHANNELS;
-  localparam IRQ_W = 6;
+  localparam IRQ_W = 7;
   localparam CHANNEL_W = 2;
 
   // FIELDS
@@ -45,6 +51,7 @@ module kmc_csr_irq #(
   localparam IRQ_ECC_UNCORR = 3;
   localparam IRQ_SWITCH_DONE = 4;
   localparam IRQ_SWITCH_ERROR = 5;
+  localparam IRQ_REF_OVERRUN = 6;
   localparam ERR_INFO_VALID = 31;
   localparam ERR_INFO_OVERFLOW = 30;
 
@@ -59,6 +66,11 @@ module kmc_csr_irq #(
   reg [`KMC_ECC_LOG_W-1:0] err_entry_reg;
   reg [CHANNEL_W-1:0] err_channel_reg;
 
+  reg ref_err_valid_reg;
+  reg ref_err_overflow_reg;
+  reg ref_err_rank_reg;
+  reg [CHANNEL_W-1:0] ref_err_channel_reg;
+
   // INTERRUPTS
   // A new event wins over a W1C of the same bit in the same cycle.
   wire [IRQ_W-1:0] irq_set;
@@ -71,6 +83,7 @@ module kmc_csr_irq #(
   assign irq_set[IRQ_ECC_UNCORR] = (|ecc_log_valid) | (|ev_ecc_uncorr);
   assign irq_set[IRQ_SWITCH_DONE] = switch_done;
   assign irq_set[IRQ_SWITCH_ERROR] = switch_refused;
+  assign irq_set[IRQ_REF_OVERRUN] = |ev_ref_overrun;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -138,6 +151,54 @@ module kmc_csr_irq #(
     end
   end
 
+  // REFRESH OVERRUN LOG
+  // Same rules as the ECC log, with the lowest rank of the lowest channel
+  // kept when several ranks overrun in one cycle.
+  reg [CHANNEL_W-1:0] overrun_channel;
+  reg overrun_rank;
+  reg overrun_any;
+  reg overrun_several;
+  integer slot;
+
+  always @(*) begin
+    overrun_channel = {CHANNEL_W{1'b0}};
+    overrun_rank    = 1'b0;
+    overrun_any     = 1'b0;
+    overrun_several = 1'b0;
+    for (slot = 0; slot < NC * `KMC_RANKS; slot = slot + 1) begin
+      if (ev_ref_overrun[slot]) begin
+        if (overrun_any) begin
+          overrun_several = 1'b1;
+        end else begin
+          overrun_channel = slot[CHANNEL_W:1];
+          overrun_rank    = slot[0];
+        end
+        overrun_any = 1'b1;
+      end
+    end
+  end
+
+  wire ref_clear_valid = write_ref_err & wdata[ERR_INFO_VALID];
+  wire ref_clear_overflow = write_ref_err & wdata[ERR_INFO_OVERFLOW];
+  wire ref_log_free = ~ref_err_valid_reg | ref_clear_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_err_valid_reg    <= 1'b0;
+      ref_err_overflow_reg <= 1'b0;
+      ref_err_rank_reg     <= 1'b0;
+      ref_err_channel_reg  <= {CHANNEL_W{1'b0}};
+    end else begin
+      ref_err_valid_reg <= (ref_err_valid_reg & ~ref_clear_valid) | overrun_any;
+      ref_err_overflow_reg <= (ref_err_overflow_reg & ~ref_clear_overflow) |
+          (overrun_any & (~ref_log_free | overrun_several));
+      if (overrun_any & ref_log_free) begin
+        ref_err_rank_reg    <= overrun_rank;
+        ref_err_channel_reg <= overrun_channel;
+      end
+    end
+  end
+
   // OUTPUTS
   assign irq          = irq_reg;
   assign irq_status   = irq_status_reg;
@@ -146,5 +207,9 @@ module kmc_csr_irq #(
   assign err_overflow = err_overflow_reg;
   assign err_entry    = err_entry_reg;
   assign err_channel  = err_channel_reg;
+  assign ref_err_valid    = ref_err_valid_reg;
+  assign ref_err_overflow = ref_err_overflow_reg;
+  assign ref_err_rank     = ref_err_rank_reg;
+  assign ref_err_channel  = ref_err_channel_reg;
 
 endmodule

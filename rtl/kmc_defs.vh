@@ -260,6 +260,7 @@
 `define KMC_REG_ECC_ERR_INFO 12'h0A8
 `define KMC_REG_ECC_SCRUB0 12'h0AC
 `define KMC_REG_ECC_SCRUB1 12'h0B0
+`define KMC_REG_REF_ERR   12'h0B4
 `define KMC_REG_CNT0      12'h0C0
 `define KMC_REG_TSET0     12'h100
 `define KMC_REG_TSET1     12'h140

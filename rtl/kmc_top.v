@@ -234,6 +234,7 @@ module kmc_top #(
     wire [NC*`KMC_ECC_LOG_W-1:0]    ecc_log;
     wire [NC-1:0]                   ev_ref_postponed;
     wire [NC-1:0]                   ev_ref_pullin;
+    wire [NC*`KMC_RANKS-1:0]        ev_ref_overrun;
 
 
     genvar p;
@@ -428,6 +429,7 @@ module kmc_top #(
                 .step_ready   (step_ready[c]),
                 .ev_ref_postponed(ev_ref_postponed[c]),
                 .ev_ref_pullin(ev_ref_pullin[c]),
+                .ev_ref_overrun(ev_ref_overrun[c*`KMC_RANKS +: `KMC_RANKS]),
                 .ev_rd        (ev_rd[c]),
                 .ev_wr        (ev_wr[c]),
                 .ev_ref       (ev_ref[c]),
@@ -627,6 +629,7 @@ module kmc_top #(
         .ecc_log         (ecc_log),
         .ev_ref_postponed(ev_ref_postponed),
         .ev_ref_pullin   (ev_ref_pullin),
+        .ev_ref_overrun  (ev_ref_overrun),
         .slot0_valid     (slot0_valid),
         .slot0_type      (slot0_type),
         .grant_valid     (grant_valid),

@@ -33,6 +33,7 @@
 #define KMC_ECC_ERR_INFO      0x0A8u
 #define KMC_ECC_SCRUB0        0x0ACu
 #define KMC_ECC_SCRUB1        0x0B0u
+#define KMC_REF_ERR           0x0B4u
 #define KMC_CNT_RD            0x0C0u
 #define KMC_CNT_WR            0x0C4u
 #define KMC_CNT_REF           0x0C8u
@@ -72,7 +73,8 @@
 #define KMC_IRQ_ECC_UNCORRECTED        (1u << 3)
 #define KMC_IRQ_SWITCH_DONE            (1u << 4)
 #define KMC_IRQ_SWITCH_ERROR           (1u << 5)
-#define KMC_IRQ_ALL                    0x3Fu
+#define KMC_IRQ_REF_OVERRUN            (1u << 6)
+#define KMC_IRQ_ALL                    0x7Fu
 
 /* MRR_RESULT */
 #define KMC_MRR_RESULT_CH0_SHIFT       0
@@ -208,6 +210,13 @@
 #define KMC_ECC_KIND_RMW               1u
 #define KMC_ECC_KIND_SCRUB             2u
 
+/* REF_ERR */
+#define KMC_REF_ERR_VALID              (1u << 31)
+#define KMC_REF_ERR_OVERFLOW           (1u << 30)
+#define KMC_REF_ERR_RANK               (1u << 4)
+#define KMC_REF_ERR_CHANNEL_SHIFT      0
+#define KMC_REF_ERR_CHANNEL_MASK       0x00000003u
+
 /* COUNTER BLOCK, INDEX n AT KMC_CNT(n); THE FIRST SIX ALSO AT CNT_RD TO CNT_DECERR */
 #define KMC_CNT_IDX_RD                 0u
 #define KMC_CNT_IDX_WR                 1u
@@ -228,6 +237,7 @@
 #define KMC_CNT_IDX_ECC_POISON         16u
 #define KMC_CNT_IDX_SCRUB_CORR         17u
 #define KMC_CNT_IDX_SCRUB_DROP         18u
+#define KMC_CNT_IDX_REF_OVERRUN        19u
 #define KMC_CNT_IDX_PORT_RD(p)         (24u + 2u * (p))
 #define KMC_CNT_IDX_PORT_WR(p)         (25u + 2u * (p))
 

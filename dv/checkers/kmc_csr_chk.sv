@@ -21,8 +21,8 @@ module kmc_csr_chk #(
     input wire                               init_done,
     input wire                               store_wr_valid,
     input wire                               ecc_enable,
-    input wire [                        5:0] irq_status_reg,
-    input wire [                        5:0] irq_enable_reg,
+    input wire [                        6:0] irq_status_reg,
+    input wire [                        6:0] irq_enable_reg,
     input wire                               commit,
     input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_shadow_reg,
     input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_cfg,
@@ -39,14 +39,18 @@ module kmc_csr_chk #(
     input wire                               switch_start,
     input wire                               err_valid_reg,
     input wire [         `KMC_ECC_LOG_W-1:0] err_entry_reg,
-    input wire                               log_free
+    input wire                               log_free,
+    input wire                               ref_err_valid_reg,
+    input wire                               ref_err_rank_reg,
+    input wire [                        1:0] ref_err_channel_reg,
+    input wire                               ref_log_free
 );
 
   localparam SHADOW_W = `KMC_SCHEDCFG_W + `KMC_REFCFG_W + `KMC_PWRCFG_W + `KMC_ECCCFG_W;
 
   wire setup = apb_psel & ~apb_penable;
   wire access = apb_psel & apb_penable;
-  wire [5:0] irq_pending = irq_status_reg & irq_enable_reg;
+  wire [6:0] irq_pending = irq_status_reg & irq_enable_reg;
 
   // CONCURRENT FORM
   // Master side
@@ -112,6 +116,10 @@ module kmc_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !log_free |=> err_valid_reg && $stable(
       err_entry_reg
   ));
+  a_refresh_log_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_log_free |=> ref_err_valid_reg && $stable(
+      {ref_err_rank_reg, ref_err_channel_reg}
+  ));
 
   // IMMEDIATE FORM
   reg past_valid = 1'b0;
@@ -126,6 +134,8 @@ module kmc_csr_chk #(
   reg past_switch_start;
   reg past_log_held;
   reg [`KMC_ECC_LOG_W-1:0] past_err_entry;
+  reg past_ref_log_held;
+  reg [2:0] past_ref_entry;
   reg [SHADOW_W-1:0] past_shadows;
   reg [SHADOW_W-1:0] past_actives;
 
@@ -159,6 +169,8 @@ module kmc_csr_chk #(
     past_switch_start <= switch_start;
     past_log_held    <= ~log_free;
     past_err_entry   <= err_entry_reg;
+    past_ref_log_held <= ~ref_log_free;
+    past_ref_entry   <= {ref_err_rank_reg, ref_err_channel_reg};
   end
 
   always @(posedge clk) begin
@@ -180,6 +192,8 @@ module kmc_csr_chk #(
         assert (actives == (past_commit ? past_shadows : past_actives));
         assert (!past_switch_start || !switch_start);
         assert (!past_log_held || (err_valid_reg && err_entry_reg == past_err_entry));
+        assert (!past_ref_log_held ||
+                (ref_err_valid_reg && {ref_err_rank_reg, ref_err_channel_reg} == past_ref_entry));
       end
     end
   end
@@ -203,5 +217,9 @@ bind kmc_csr kmc_csr_chk #(
     .err_valid_reg        (err_valid),
     .err_entry_reg        (err_entry),
     .log_free             (u_irq.log_free),
+    .ref_err_valid_reg    (ref_err_valid),
+    .ref_err_rank_reg     (ref_err_rank),
+    .ref_err_channel_reg  (ref_err_channel),
+    .ref_log_free         (u_irq.ref_log_free),
     .*
 );

@@ -436,7 +436,7 @@
   // DR-6: SWITCH WITH PER-BANK REFRESH POSTPONED TO ITS LIMIT AND A FULL WRITE QUEUE
   // A long periodic training step holds channel 0, as a PHY may ask for, while its ports keep
   // writing, so the write queue fills and refresh debt climbs to P. Debt and write queue are
-  // read from the bound checkers of kmc_ref and kmc_sched. In the hold an urgent refresh is
+  // read from the bound checker of kmc_ref and the write count at the scheduler. In the hold an urgent refresh is
   // placed a few cycles after debt reaches P, so the start is timed from the refresh clock to
   // complete inside that window. Each writer walks lines of its own, so nothing merges.
   task automatic walk_writes(int port);
@@ -454,7 +454,7 @@
   // Design state of channel 0, rank 0
   wire signed [6:0] dr6_debt = u_dut.u_build.u_top.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
   wire [31:0] dr6_to_carry = 32'(u_dut.u_build.u_top.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.cycles_to_carry[0]);
-  wire [`KMC_WRQ_IDX_W:0] dr6_writes = u_dut.u_build.u_top.g_channel[0].u_channel.u_sched.u_kmc_sched_chk.wrq_count;
+  wire [`KMC_WRQ_IDX_W:0] dr6_writes = u_dut.u_build.u_top.g_channel[0].u_channel.u_sched.wrq_count;
 
   // Completion of each APB transfer, and the state when a switch start completes
   longint apb_done_at;

@@ -66,6 +66,7 @@ module tb_kmc_csr #(
   logic [NC*`KMC_ECC_LOG_W-1:0] ecc_log = '0;
   logic [              NC-1:0] ev_ref_postponed = '0;
   logic [              NC-1:0] ev_ref_pullin = '0;
+  logic [            NC*2-1:0] ev_ref_overrun = '0;
   logic [              NC-1:0] slot0_valid = '0;
   logic [   NC*`KMC_CMD_W-1:0] slot0_type = '0;
   logic [              NC-1:0] grant_valid = '0;
@@ -130,6 +131,7 @@ module tb_kmc_csr #(
       .ecc_log         (ecc_log),
       .ev_ref_postponed(ev_ref_postponed),
       .ev_ref_pullin   (ev_ref_pullin),
+      .ev_ref_overrun  (ev_ref_overrun),
       .slot0_valid     (slot0_valid),
       .slot0_type      (slot0_type),
       .grant_valid     (grant_valid),
@@ -184,25 +186,32 @@ module tb_kmc_csr #(
   localparam logic [11:0] A_ECC_ERR_INFO = 12'h0A8, A_CNT0 = 12'h0C0, A_TSET0 = 12'h100;
   localparam logic [11:0] A_TSET1 = 12'h140, A_UCODE = 12'h200, A_MRWTBL0 = 12'h300;
   localparam logic [11:0] A_ECC_SCRUB0 = 12'h0AC, A_ECC_SCRUB1 = 12'h0B0, A_CNT_BLOCK = 12'h400;
+  localparam logic [11:0] A_REF_ERR = 12'h0B4;
 
   // Counter index in the block at 0x400 + 4n; the first six also sit at 0x0C0 + 4n
   localparam int C_RD = 0, C_WR = 1, C_REF = 2, C_ECC_CORR = 3, C_ECC_UNCORR = 4, C_DECERR = 5;
   localparam int C_REFAB = 6, C_REFPB = 7, C_REFP2B = 8, C_POSTPONED = 9, C_PULLIN = 10;
   localparam int C_PDE = 11, C_SRE = 12, C_SWITCH_DONE = 13, C_SWITCH_REFUSED = 14;
   localparam int C_TRAIN_TIMEOUT = 15, C_POISON = 16, C_SCRUB_CORR = 17, C_SCRUB_DROP = 18;
+  localparam int C_REF_OVERRUN = 19;
+  localparam logic [31:0] IRQ_ALL = 32'h7F;
   localparam int C_PORT_RD = 24, C_PORT_WR = 25;
 
   logic        [31:0] m_val           [int];  // readback of storage registers
   logic        [31:0] m_act           [int];  // active copies of shadowed registers
   logic        [31:0] m_store         [2]                                           [64];
   logic               m_ecc_enable;
-  logic        [ 5:0] m_irq_status;
+  logic        [ 6:0] m_irq_status;
   logic               m_switch_error;
   logic        [31:0] m_cnt           [32];
   logic               m_err_valid;
   logic               m_err_overflow;
   logic [`KMC_ECC_LOG_W-1:0] m_err_entry;
   logic        [ 1:0] m_err_channel;
+  logic               m_ref_valid;
+  logic               m_ref_overflow;
+  logic               m_ref_rank;
+  logic        [ 1:0] m_ref_channel;
   logic        [15:0] m_switch_cost;
   int unsigned        m_starts = 0;
   int unsigned        starts_seen = 0;
@@ -247,7 +256,7 @@ module tb_kmc_csr #(
 
   function automatic bit counter_present(input int index);
     if (index >= C_PORT_RD) return (index - C_PORT_RD) / 2 < NP;
-    return index <= C_SCRUB_DROP;
+    return index <= C_REF_OVERRUN;
   endfunction
 
   function automatic bit is_counter(input logic [11:0] a);
@@ -267,7 +276,7 @@ module tb_kmc_csr #(
   function automatic bit listed(input logic [11:0] a);
     if (in_range(a, 'h000, 'h020)) return 1;
     if (is_map(a) || is_qos(a) || is_tset(a) || is_store(a) || is_counter(a)) return 1;
-    if (in_range(a, 'h080, 'h0B0)) return 1;
+    if (in_range(a, 'h080, 'h0B4)) return 1;
     return 0;
   endfunction
 
@@ -279,7 +288,7 @@ module tb_kmc_csr #(
   // Writable bits of the plain storage registers, from the register table
   function automatic logic [31:0] storage_mask(input logic [11:0] a);
     int word;
-    if (a == A_IRQ_ENABLE) return 32'h0000_003F;
+    if (a == A_IRQ_ENABLE) return IRQ_ALL;
     if (a == A_UC_ENTRY) return 32'h3F3F_3F3F;
     if (a == A_TRAIN_TIMEOUT) return 32'h00FF_FFFF;
     if (a == A_MAP0 || a == A_MAP0 + 4) return 32'h3F3F_3F3F;
@@ -327,6 +336,10 @@ module tb_kmc_csr #(
     m_err_overflow = 1'b0;
     m_err_entry    = '0;
     m_err_channel  = '0;
+    m_ref_valid    = 1'b0;
+    m_ref_overflow = 1'b0;
+    m_ref_rank     = 1'b0;
+    m_ref_channel  = '0;
     for (int i = 0; i < 32; i++) m_cnt[i] = 32'h0;
     expected_store_writes.delete();
   endtask
@@ -341,7 +354,8 @@ module tb_kmc_csr #(
         22'h0, m_switch_error, switch_busy, 3'h0, timing_sel, 1'b0, init_error, init_busy, init_done
       };
     end
-    if (a == A_IRQ_STATUS) return {26'h0, m_irq_status};
+    if (a == A_IRQ_STATUS) return {25'h0, m_irq_status};
+    if (a == A_REF_ERR) return {m_ref_valid, m_ref_overflow, 25'h0, m_ref_rank, 2'h0, m_ref_channel};
     if (a == A_MRR_RESULT) return {16'h0, mrr_result};
     if (a == A_SWITCH_STATUS) return {m_switch_cost, 14'h0, m_switch_error, switch_busy};
     if (a == A_ECC_ERR_ADDR) return {4'h0, m_err_entry[27:0]};
@@ -437,7 +451,7 @@ module tb_kmc_csr #(
   // Interrupt line settles two cycles after its inputs
   task automatic check_irq();
     tick(2);
-    check_equal("irq", irq, |(m_irq_status & m_val[int'(A_IRQ_ENABLE)][5:0]));
+    check_equal("irq", irq, |(m_irq_status & m_val[int'(A_IRQ_ENABLE)][6:0]));
   endtask
 
   // MONITORS
@@ -487,6 +501,7 @@ module tb_kmc_csr #(
   logic inject_train_timeout = 1'b0;
   logic [NC-1:0] inject_ref = '0;
   logic [15:0] inject_cost = '0;
+  logic [NC*2-1:0] inject_overrun = '0;
 
   logic apb_setup_seen = 1'b0;
   logic apb_setup_write = 1'b0;
@@ -518,7 +533,11 @@ module tb_kmc_csr #(
 
   function automatic void model_clear(input logic [11:0] a, input logic [31:0] data,
                                       input logic [3:0] strb);
-    if (a == A_IRQ_STATUS) m_irq_status &= ~(data[5:0] & byte_mask(strb) [5:0]);
+    if (a == A_IRQ_STATUS) m_irq_status &= ~(data[6:0] & byte_mask(strb) [6:0]);
+    if (a == A_REF_ERR && strb[3]) begin
+      if (data[31]) m_ref_valid = 1'b0;
+      if (data[30]) m_ref_overflow = 1'b0;
+    end
     if (a == A_ECC_ERR_INFO && strb[3]) begin
       if (data[31]) m_err_valid = 1'b0;
       if (data[30]) m_err_overflow = 1'b0;
@@ -527,6 +546,7 @@ module tb_kmc_csr #(
 
   function automatic void model_events();
     int logged = 0;
+    int overruns = 0;
     for (int c = 0; c < NC; c++) begin
       logic [7:0] kind = 8'(slot0_type[c*`KMC_CMD_W+:`KMC_CMD_W]);
       m_cnt[C_RD] += ev_rd[c];
@@ -560,6 +580,19 @@ module tb_kmc_csr #(
         end
         logged++;
       end
+      for (int r = 0; r < 2; r++) begin
+        if (ev_ref_overrun[2*c+r]) begin
+          m_cnt[C_REF_OVERRUN]++;
+          if (m_ref_valid || overruns > 0) begin
+            m_ref_overflow = 1'b1;
+          end else begin
+            m_ref_rank    = 1'(r);
+            m_ref_channel = 2'(c);
+            m_ref_valid   = 1'b1;
+          end
+          overruns++;
+        end
+      end
     end
     m_cnt[C_DECERR] += ones(8'(ev_decerr));
     m_cnt[C_TRAIN_TIMEOUT] += ev_train_timeout;
@@ -576,6 +609,7 @@ module tb_kmc_csr #(
       m_irq_status[5] = 1'b1;
       m_switch_error  = 1'b1;
     end
+    if (|ev_ref_overrun) m_irq_status[6] = 1'b1;
   endfunction
 
   always @(negedge clk) begin
@@ -596,6 +630,7 @@ module tb_kmc_csr #(
     ev_ecc_corr = '0;
     ev_ecc_uncorr = '0;
     ecc_log_valid = '0;
+    ev_ref_overrun = '0;
     ev_train_timeout = 1'b0;
     switch_done = 1'b0;
     switch_refused = 1'b0;
@@ -628,6 +663,7 @@ module tb_kmc_csr #(
         if (roll(irq_event_percent)) ev_ecc_uncorr[c*3+:3] = 3'($urandom_range(4, 1));
         ecc_log_valid[c] = roll(irq_event_percent);
         ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = random_log_entry();
+        for (int r = 0; r < 2; r++) ev_ref_overrun[2*c+r] = roll(irq_event_percent);
       end
       ev_train_timeout = roll(irq_event_percent);
       switch_done = roll(irq_event_percent);
@@ -645,6 +681,7 @@ module tb_kmc_csr #(
       switch_cost = inject_cost;
       ev_train_timeout = inject_train_timeout;
       ev_ref = inject_ref;
+      ev_ref_overrun = inject_overrun;
       inject_pending = 0;
     end
 
@@ -661,6 +698,7 @@ module tb_kmc_csr #(
     inject_train_timeout = 1'b0;
     inject_ref = '0;
     inject_cost = '0;
+    inject_overrun = '0;
     inject_at_access = 0;
   endtask
 
@@ -921,7 +959,7 @@ module tb_kmc_csr #(
   endtask
 
   task automatic test_interrupts();
-    reg_write(A_IRQ_ENABLE, 32'h3F);
+    reg_write(A_IRQ_ENABLE, IRQ_ALL);
     check_irq();
     inject_train_timeout = 1'b1;
     inject();
@@ -938,7 +976,7 @@ module tb_kmc_csr #(
     check_irq();
     reg_write(A_IRQ_ENABLE, 32'h01);
     check_irq();
-    reg_write(A_IRQ_STATUS, 32'h3F, 4'h0);
+    reg_write(A_IRQ_STATUS, IRQ_ALL, 4'h0);
     reg_check(A_IRQ_STATUS);
     reg_write(A_IRQ_STATUS, 32'h01);
     check_irq();
@@ -947,7 +985,7 @@ module tb_kmc_csr #(
     check_irq();
     reg_write(A_IRQ_STATUS, 32'h20);
     check_irq();
-    reg_write(A_IRQ_STATUS, 32'h3F);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
     check_irq();
     reg_check(A_IRQ_STATUS);
   endtask
@@ -969,17 +1007,18 @@ module tb_kmc_csr #(
         inject_switch_done = 1'b1;
         inject_cost = 16'($urandom);
       end
-      default: inject_switch_refused = 1'b1;
+      5: inject_switch_refused = 1'b1;
+      default: inject_overrun[$urandom_range(2*NC-1)] = 1'b1;
     endcase
   endtask
 
   // Every source alone, each enable alone, and each source against a W1C
   // of its own bit in the write cycle, where the event must win
   task automatic test_irq_sources();
-    for (int source = 1; source < 6; source++) begin
+    for (int source = 1; source < 7; source++) begin
       for (int enable = 0; enable < 2; enable++) begin
-        reg_write(A_IRQ_STATUS, 32'h3F);
-        reg_write(A_IRQ_ENABLE, enable ? 32'(1 << source) : 32'h3F & ~32'(1 << source));
+        reg_write(A_IRQ_STATUS, IRQ_ALL);
+        reg_write(A_IRQ_ENABLE, enable ? 32'(1 << source) : IRQ_ALL & ~32'(1 << source));
         check_irq();
         check_equal("irq before the event", irq, 1'b0);
         prepare_source(source);
@@ -1007,10 +1046,11 @@ module tb_kmc_csr #(
     reg_check(A_STATUS);
     reg_check(A_ECC_ERR_INFO);
     reg_check(A_ECC_ERR_ADDR);
+    reg_check(A_REF_ERR);
     read_counters();
 
     // irq rises one cycle after IRQ_STATUS, both from the event edge
-    reg_write(A_IRQ_STATUS, 32'h3F);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
     reg_write(A_IRQ_ENABLE, 32'h10);
     tick(2);
     inject_switch_done = 1'b1;
@@ -1080,6 +1120,64 @@ module tb_kmc_csr #(
     reg_write(A_ECC_ERR_INFO, 32'hC000_0000);
     reg_check(A_ECC_ERR_INFO);
     reg_check(A_IRQ_STATUS);
+  endtask
+
+  // REF_ERR keeps the first overrun, the lowest rank of the lowest channel
+  // in one cycle, sets overflow for every overrun not kept, and an overrun
+  // wins over a W1C in its cycle
+  task automatic test_refresh_log();
+    reg_write(A_REF_ERR, 32'hC000_0000);
+    reg_check(A_REF_ERR);
+    for (int slot = 2 * NC - 1; slot >= 0; slot--) begin
+      inject_overrun[slot] = 1'b1;
+      inject();
+      tick();
+      reg_check(A_REF_ERR);
+      check_equal("kept overrun", {m_ref_channel, m_ref_rank}, 3'(slot));
+
+      // A second overrun only sets overflow
+      inject_overrun[slot] = 1'b1;
+      inject();
+      tick();
+      reg_check(A_REF_ERR);
+      check_equal("overflow after a second overrun", m_ref_overflow, 1'b1);
+      reg_write(A_REF_ERR, 32'hC000_0000, 4'h7);
+      reg_check(A_REF_ERR);
+      reg_write(A_REF_ERR, 32'h4000_0000);
+      reg_check(A_REF_ERR);
+      reg_write(A_REF_ERR, 32'h8000_0000);
+      reg_check(A_REF_ERR);
+    end
+
+    // Every rank of every channel in one cycle
+    inject_overrun = '1;
+    inject();
+    tick();
+    reg_check(A_REF_ERR);
+    check_equal("rank and channel kept", {m_ref_channel, m_ref_rank}, 3'd0);
+    check_equal("overflow with several ranks", m_ref_overflow, 1'b1);
+
+    // An overrun in the cycle of the clear is kept, and one not kept in the
+    // cycle of an overflow clear leaves overflow set
+    inject_overrun[2*NC-1] = 1'b1;
+    inject_at_access = 1;
+    inject_pending = 1;
+    reg_write(A_REF_ERR, 32'h8000_0000);
+    clear_injection();
+    reg_check(A_REF_ERR);
+    check_equal("overrun logged in the clear cycle", m_ref_valid, 1'b1);
+    check_equal("overrun rank and channel", {m_ref_channel, m_ref_rank}, 3'(2 * NC - 1));
+    inject_overrun[0] = 1'b1;
+    inject_at_access = 1;
+    inject_pending = 1;
+    reg_write(A_REF_ERR, 32'h4000_0000);
+    clear_injection();
+    reg_check(A_REF_ERR);
+    check_equal("overflow set in the clear cycle", m_ref_overflow, 1'b1);
+    reg_write(A_REF_ERR, 32'hC000_0000);
+    reg_check(A_REF_ERR);
+    reg_check(A_IRQ_STATUS);
+    read_counters();
   endtask
 
   // switch_start pulses once per accepted start write; busy, cost and error
@@ -1295,7 +1393,7 @@ module tb_kmc_csr #(
   // Registers that events change, read only while no event is driven
   function automatic bit volatile(input logic [11:0] a);
     return is_counter(a) || a == A_IRQ_STATUS || a == A_STATUS || a == A_SWITCH_STATUS ||
-        a == A_ECC_ERR_ADDR || a == A_ECC_ERR_INFO;
+        a == A_ECC_ERR_ADDR || a == A_ECC_ERR_INFO || a == A_REF_ERR;
   endfunction
 
   // SEQUENCE
@@ -1314,6 +1412,7 @@ module tb_kmc_csr #(
     test_interrupts();
     test_irq_sources();
     test_error_log();
+    test_refresh_log();
     test_switch();
     test_counter_timing();
     test_counters();

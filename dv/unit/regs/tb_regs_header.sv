@@ -123,6 +123,7 @@ module tb_regs_header;
     expect_value("KMC_ECC_ERR_INFO", `KMC_REG_ECC_ERR_INFO);
     expect_value("KMC_ECC_SCRUB0", `KMC_REG_ECC_SCRUB0);
     expect_value("KMC_ECC_SCRUB1", `KMC_REG_ECC_SCRUB1);
+    expect_value("KMC_REF_ERR", `KMC_REG_REF_ERR);
     expect_value("KMC_CNT_RD", `KMC_REG_CNT0 + 4 * u_fw.CNT_RD);
     expect_value("KMC_CNT_WR", `KMC_REG_CNT0 + 4 * u_fw.CNT_WR);
     expect_value("KMC_CNT_REF", `KMC_REG_CNT0 + 4 * u_fw.CNT_REF);
@@ -162,7 +163,8 @@ module tb_regs_header;
     expect_bit("KMC_IRQ_ECC_UNCORRECTED", u_fw.IRQ_ECC_UNCORRECTED);
     expect_bit("KMC_IRQ_SWITCH_DONE", u_fw.IRQ_SWITCH_DONE);
     expect_bit("KMC_IRQ_SWITCH_ERROR", u_fw.IRQ_SWITCH_ERROR);
-    expect_value("KMC_IRQ_ALL", 32'h3F);
+    expect_bit("KMC_IRQ_REF_OVERRUN", u_fw.IRQ_REF_OVERRUN);
+    expect_value("KMC_IRQ_ALL", 32'h7F);
     expect_bit("KMC_SWITCH_CTRL_START", 0);
     expect_bit("KMC_SWITCH_STATUS_BUSY", u_fw.SWITCH_STATUS_BUSY);
     expect_bit("KMC_SWITCH_STATUS_ERROR", u_fw.SWITCH_STATUS_ERROR);
@@ -242,6 +244,12 @@ module tb_regs_header;
     expect_value("KMC_ECC_KIND_READ", `KMC_ECC_KIND_READ);
     expect_value("KMC_ECC_KIND_RMW", `KMC_ECC_KIND_RMW);
     expect_value("KMC_ECC_KIND_SCRUB", `KMC_ECC_KIND_SCRUB);
+
+    // Refresh error log
+    expect_bit("KMC_REF_ERR_VALID", u_fw.REF_ERR_VALID);
+    expect_bit("KMC_REF_ERR_OVERFLOW", u_fw.REF_ERR_OVERFLOW);
+    expect_bit("KMC_REF_ERR_RANK", u_fw.REF_ERR_RANK);
+    expect_value("KMC_REF_ERR_CHANNEL_MASK", 32'h3 << u_fw.REF_ERR_CHANNEL);
   endtask
 
   task automatic check_counter_index();
@@ -264,6 +272,7 @@ module tb_regs_header;
     expect_value("KMC_CNT_IDX_ECC_POISON", u_fw.CNT_ECC_POISON);
     expect_value("KMC_CNT_IDX_SCRUB_CORR", u_fw.CNT_SCRUB_CORR);
     expect_value("KMC_CNT_IDX_SCRUB_DROP", u_fw.CNT_SCRUB_DROP);
+    expect_value("KMC_CNT_IDX_REF_OVERRUN", u_fw.CNT_REF_OVERRUN);
     expect_value("KMC_CNT_IDX_PORT_RD(0)", u_fw.CNT_PORT_RD);
     expect_value("KMC_CNT_IDX_PORT_WR(0)", u_fw.CNT_PORT_WR);
     expect_value("KMC_CNT_IDX_PORT_RD(3)", u_fw.CNT_PORT_RD + 6);
