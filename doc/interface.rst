@@ -299,8 +299,8 @@ needs a service time S, the larger of two waits:
 The refresh interval of the granularity, divided by 4, must be at least
 S + 16 ticks. The 16 ticks cover the request pipeline and the row commands
 of the other rank and of an MR4 poll that can come first. Spacing alone is
-not enough, because an interval that holds tpbR2pbR but not the close of the next
-target lets debt climb without bound under row hits.
+not enough, because an interval that holds tpbR2pbR but not the close of
+the next target lets debt climb without bound under row hits.
 
 Debt saturates at +31. A refresh interval that elapses while the rank's
 debt is already at +31, with no refresh of the rank in the same cycle, is
