@@ -827,13 +827,19 @@ and a dirty bit per check byte.
   the check bytes of its whole words enter the cache, valid and dirty,
   once every read issued before it has read its check bytes, and before
   any read issued after it does.
-* A dirty entry that no queued request uses is written back when fewer
-  than 16 entries are free to take. The write-back is a write of the
-  check-byte line with a byte mask of the dirty bytes only, and the
-  scheduler treats it as capped from its insert, so it drains in either
-  direction.
-* An entry is taken for another line only when it is clean and no
-  queued, issued or deferred request uses it. While fewer than 4 entries
+* A dirty entry that no queued request uses is written back at once, so
+  the write-back usually finds the row of its data writes still open. Up
+  to four write-backs per channel are between their start and the read of
+  their check bytes from the cache, and any number can wait in the write
+  queue. The write-back is a write of the check-byte line with a byte mask
+  of the dirty bytes only. It shares the write queue with port writes and
+  is scheduled like them, by the watermarks, row hits and age caps.
+* Fills and write-backs of one check-byte line reach the DRAM in the order
+  they were made.
+* An entry is taken for another line only when it is clean, its last
+  write-back has read its check bytes, and no queued, issued or deferred
+  request uses it. Clean entries that nothing uses are the only ones
+  taken, and dirty ones wait for their write-back. While fewer than 4 entries
   can be taken, or the internal request queue is more than half full,
   ``rd_free`` and ``wr_free`` read zero and the arbiter grants nothing on
   that channel.
@@ -898,24 +904,33 @@ finished, so the interval is the least number of cycles between two scrub
 reads of a channel (0 gives back-to-back scrubs). Clearing scrub_enable
 stops new scrubs, and a scrub already started runs to its end.
 
-Each scrub costs one RD and one WR on the data bus, plus a check-byte fill
-when its check bytes are not in the cache. Scrub requests use the entries
-reserved for kmc_ecc and are never counted by the arbiter, so they only
-compete with port traffic for the scheduler.
+Each scrub costs one RD on the data bus, plus a check-byte fill when its
+check bytes are not in the cache. It puts a WR on the bus only when it
+writes corrected data back. A clean line and a dropped write-back issue no
+command at all. Scrub requests use the entries reserved for kmc_ecc and
+are never counted by the arbiter, so they only compete with port traffic
+for the scheduler.
+
+The scrub read shares the read-modify-write path of partial writes, which
+holds at most four read-modify-write reads per channel between their
+queueing and their merge. A scrub read that is ready goes ahead of every
+partial write whose read is not yet queued, so it waits for at most one of
+the four reads already in flight to merge, however many partial writes
+arrive. Under a continuous stream of partial writes the scrubber therefore
+keeps its pace, less the time those merges take.
 
 The outcome of a scrub depends on what its read found:
 
 =================================  ==============================  ==================
 read of the line                   write-back                      event
 =================================  ==============================  ==================
-every word clean                   none (the WR has no byte        none
-                                   enabled)
+every word clean                   none, no WR is issued           none
 corrected words, no uncorrectable  the whole corrected line with   ``ev_scrub_corr``
 word, no later write of the line   new check bytes
-corrected words, and a write of    dropped                         ``ev_scrub_drop``
+corrected words, and a write of    dropped, no WR is issued        ``ev_scrub_drop``
 the line inserted after the
 scrub read
-an uncorrectable word              dropped                         ``ev_scrub_drop``
+an uncorrectable word              dropped, no WR is issued        ``ev_scrub_drop``
 =================================  ==============================  ==================
 
 The two scrub events reach the register file, which has no counter for

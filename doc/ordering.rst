@@ -164,8 +164,9 @@ back.
   already holds, so a read forwarded from it returns that data. A read that
   meets a write-back not yet merged, or a dropped one, waits for it to
   issue.
-- A dropped write-back still issues, with every byte masked, so the reads
-  and writes ordered behind it are released as usual.
+- A dropped write-back, and the write-back of a clean line, never issue.
+  The entry leaves the queue at the merge, and the reads and writes ordered
+  behind it are released then, as if it had issued.
 
 Reserved entries
 ~~~~~~~~~~~~~~~~
@@ -175,6 +176,8 @@ slots) for kmc_ecc, and the arbiter never counts them. Of these, one read
 entry takes only ECC-line reads and one write entry takes only check-byte
 write-backs. Read-modify-write reads, scrub reads and scrub write-backs share
 the rest, so they can never hold every entry that a fill or a write-back needs.
+A check-byte write-back takes an ordinary write entry instead while at least
+two are free, so write-backs are not limited to the reserved entries.
 
 Decode errors
 ~~~~~~~~~~~~~

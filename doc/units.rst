@@ -89,6 +89,19 @@ is visible to the scheduler from G + 1.
   only in a cycle without a grant in the grant register and with a reserved
   entry of the right kind free. Internal writes never merge and never take
   merges.
+* With ``ecc_on`` high, a check-byte write-back (internal write of
+  ``int_kind`` 0) takes an open write entry instead when ``wr_free`` is at
+  least 2 in its insert cycle, and ``wr_free`` is one lower from the next
+  cycle. ``int_slot`` names the entry taken, open or reserved. A
+  check-byte write-back is not capped at insert, and other internal writes
+  are.
+* An internal write is retired when ``rmw_done_valid`` names its slot with
+  ``rmw_done_poison`` high in cycle D. The entry is not valid from D + 1,
+  was never ready and never issues, and no ``wr_done`` or B follows.
+  ``wrq_count`` is one lower from D + 1, and ``wr_free`` one higher if the
+  entry is an open one. A read or write waiting for its pick stops waiting
+  in D + 1, and an insert in D does not wait for it. Its dp slot is free
+  with the entry.
 
 The arbiter forces the write bit of ``grant_req`` to the FIFO kind and
 clears its urgent bit when the port's urgent_en is low. A head is aged when it has
@@ -211,6 +224,11 @@ of kmc_cmdq, and answers in the same cycle:
   read-modify-write read any but the last. An internal write is inserted
   not ready until ``int_done`` reports that kmc_ecc has written both halves
   of its data into the slot through ``ib_*``.
+* A check-byte write-back is queued with every mask bit set. kmc_ecc reads
+  the cache RAM for it after the pop, one half at a time in cycles without
+  a lookup, clears the dirty bits of that half in the same cycle, and sends
+  the half with those dirty bits as its ``ib_mask``. Up to four
+  write-backs are between their queueing and their second RAM read.
 
 The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
 
@@ -222,9 +240,9 @@ The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
   with ``wr_ecc`` set and the read-modify-write flag instead of the no-data
   flag, and sends no B for it. ``int_slot`` in the pop cycle names the
   slot.
-* The scrub read joins the read-modify-write queue of kmc_ecc when that
-  queue is empty, and is inserted as kind 3 with ``int_target`` naming the
-  write-back slot.
+* The scrub read goes ahead of the read-modify-write queue of kmc_ecc,
+  within its limit of four in flight, and is inserted as kind 3 with
+  ``int_target`` naming the write-back slot.
 * While ``scrub_valid`` is high, kmc_dp treats kind 3 beats for
   ``scrub_slot`` as scrub beats. The merge engine ignores the stale slot
   mask and writes the whole corrected line with a full mask. Their
@@ -232,10 +250,9 @@ The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
 * ``scrub_keep`` is valid with ``rmw_done`` of the scrub slot, and
   kmc_channel passes its inverse to kmc_cmdq as ``rmw_done_poison`` of
   that slot. For an internal entry kmc_cmdq reads poison as a drop. A kept
-  write-back gets a full mask. A dropped one gets an empty mask and the
-  no-data flag, and kmc_ecc writes both halves of the slot with an empty
-  mask through ``ib_*`` (after any check-byte write-back beats) before
-  ``int_done`` makes the entry pickable.
+  write-back gets a full mask. A dropped one, or the write-back of a clean
+  line, is retired by kmc_cmdq, and the scrubber releases its cache pin in
+  the same cycle.
 * A write grant in any cycle after the scrub read was popped from the
   internal queue, to the same line, drops the write-back.
 

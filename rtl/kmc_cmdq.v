@@ -151,6 +151,7 @@ module kmc_cmdq #(
   localparam [1:0] KIND_DATA = 2'd1;  // port read decoded with ECC
   localparam [1:0] KIND_FILL = 2'd2;  // check-byte line read
   localparam [1:0] KIND_RMW = 2'd3;  // data read merged under its own write entry
+  localparam [1:0] KIND_WRITE_BACK = 2'd0;  // internal write of check bytes
   localparam [1:0] KIND_SCRUB_WB = 2'd1;  // internal write filled by a scrub read
 
   // ROW-HIT UPDATE BY ONE ROW PICK
@@ -307,8 +308,13 @@ module kmc_cmdq #(
   wire rd_res_shared;
   wire wr_res_shared;
   wire int_scrub_wb = int_is_write & (int_kind == KIND_SCRUB_WB);
+  wire int_check_wb = int_is_write & (int_kind == KIND_WRITE_BACK);
+  // A check-byte write-back takes an open write entry while two are free,
+  // because the arbiter may be granting a write on the last one in this
+  // cycle. Otherwise it falls back to a reserved entry.
+  wire int_use_open = ecc_on & int_check_wb & (wr_free_reg > {{(WI - 1) {1'b0}}, 2'd1});
   assign int_ready = rst_n & ~grant_valid &
-        (int_is_write ? ((int_scrub_wb ? wr_res_shared : wr_res_avail) & ~pm_valid_reg) :
+        (int_is_write ? ((int_scrub_wb ? wr_res_shared : (int_use_open | wr_res_avail)) & ~pm_valid_reg) :
          (int_kind == KIND_FILL) ? rd_res_avail : rd_res_shared);
 
   wire int_fire = int_valid & int_ready;
@@ -352,6 +358,14 @@ module kmc_cmdq #(
         ({{(WRQ - 1) {1'b0}}, 1'b1} << int_done_slot) : {WRQ{1'b0}};
   wire [WRQ-1:0] wr_rmw_done = rmw_done_valid ?
         ({{(WRQ - 1) {1'b0}}, 1'b1} << rmw_done_slot) : {WRQ{1'b0}};
+
+  // RETIRE
+  // An internal write whose read-modify-write ends with poison set is a
+  // scrub write-back that must not be written. It leaves the queue in that
+  // cycle without a command, and whatever waited for its pick stops waiting.
+  wire retire_now = rmw_done_valid & rmw_done_poison & wr_internal_reg[rmw_done_slot] &
+        wr_valid_reg[rmw_done_slot];
+  wire [WRQ-1:0] wr_retire = retire_now ? wr_rmw_done : {WRQ{1'b0}};
 
 
   // FILL PICK
@@ -426,7 +440,8 @@ module kmc_cmdq #(
 
   // At most one unissued write per line is not superseded. An entry whose
   // pick is in the pick register now counts as issued.
-  wire [WRQ-1:0] wr_cand = wr_valid_reg & wr_match & ~wr_issued_reg & ~wr_picked & ~wr_superseded_reg;
+  wire [WRQ-1:0] wr_cand = wr_valid_reg & wr_match & ~wr_issued_reg & ~wr_picked & ~wr_superseded_reg &
+        ~wr_retire;
   wire cand_any = |wr_cand;
   wire cand_full = |(wr_cand & wr_full_reg);
   wire cand_merging = |(wr_cand & wr_merging);
@@ -474,7 +489,8 @@ module kmc_cmdq #(
   // A read-modify-write read waits only for the older write its own entry
   // is ordered behind
   wire [WI-1:0] rmw_waw_slot = wr_waw_slot_reg[int_target*WI+:WI];
-  wire rmw_waw = wr_waw_reg[int_target] & ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, rmw_waw_slot}));
+  wire rmw_waw = wr_waw_reg[int_target] & ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, rmw_waw_slot})) &
+        ~(retire_now & (rmw_done_slot == rmw_waw_slot));
   wire rd_wait_all = ins_is_rmw ? rmw_waw : rd_do_wait;
   wire [WI-1:0] rd_wait_slot_all = ins_is_rmw ? rmw_waw_slot : rd_wait_slot_new;
 
@@ -536,7 +552,8 @@ module kmc_cmdq #(
                 (wr_lcol_reg[j*LCOL_W+:LCOL_W] == fill_lcol);
     end
   end
-  wire [WRQ-1:0] fill_cand = wr_valid_reg & wr_match_fill & ~wr_issued_reg & ~wr_picked & ~wr_superseded_reg;
+  wire [WRQ-1:0] fill_cand = wr_valid_reg & wr_match_fill & ~wr_issued_reg & ~wr_picked & ~wr_superseded_reg &
+        ~wr_retire;
   reg [WI-1:0] fill_cand_slot;
   always @(*) begin
     fill_cand_slot = {WI{1'b0}};
@@ -548,7 +565,8 @@ module kmc_cmdq #(
   wire [RDQ-1:0] rd_extra = fill_companion ? ({{(RDQ - 1) {1'b0}}, 1'b1} << rd_res_index) : {RDQ{1'b0}};
   wire [RDQ-1:0] rd_alloc = ins_read ? ({{(RDQ - 1) {1'b0}}, 1'b1} << rd_alloc_index) : {RDQ{1'b0}};
   wire wr_ins_alloc = ins_write & ~wr_do_merge;
-  wire [WI-1:0] wr_alloc_index = race_lost ? pm_new_reg : ins_internal ? wr_res_index : wr_open_index;
+  wire [WI-1:0] int_alloc_index = int_use_open ? wr_open_index : wr_res_index;
+  wire [WI-1:0] wr_alloc_index = race_lost ? pm_new_reg : ins_internal ? int_alloc_index : wr_open_index;
   wire [WRQ-1:0] wr_alloc = (wr_ins_alloc | race_lost) ?
         ({{(WRQ - 1) {1'b0}}, 1'b1} << wr_alloc_index) : {WRQ{1'b0}};
 
@@ -592,7 +610,8 @@ module kmc_cmdq #(
     for (i = 0; i < RDQ; i = i + 1) begin
       rd_release[i] = rd_valid_reg[i] & (rd_picked[i] | rd_fwd_done[i]);
       rd_wait_kept[i] = rd_valid_reg[i] & ~rd_release[i] & rd_wait_reg[i] &
-          ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, rd_wait_slot_reg[i*WI+:WI]}));
+          ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, rd_wait_slot_reg[i*WI+:WI]})) &
+          ~(retire_now & (rmw_done_slot == rd_wait_slot_reg[i*WI+:WI]));
       if (rd_alloc[i]) begin
         rd_valid_next[i] = 1'b1;
         rd_wait_next[i]  = rd_wait_all;
@@ -657,7 +676,7 @@ module kmc_cmdq #(
                 {{(MERGE_W - 1) {1'b0}}, wr_merge_done[j]} -
                 {{(MERGE_W - 1) {1'b0}}, (race_lost && (pm_target_reg == j[WI-1:0]))};
       wr_written_next[j] = wr_written_reg[j] | wr_data_done[j];
-      wr_release[j] = wr_valid_reg[j] & wr_written_next[j] & ~|holds_tmp & ~wr_bsend_reg[j];
+      wr_release[j] = wr_valid_reg[j] & ((wr_written_next[j] & ~|holds_tmp & ~wr_bsend_reg[j]) | wr_retire[j]);
       if (wr_alloc[j]) begin
         wr_valid_next[j] = 1'b1;
         wr_issued_next[j] = 1'b0;
@@ -670,17 +689,15 @@ module kmc_cmdq #(
         wr_rmw_next[j] = ~race_lost & (ins_rmw | ins_scrub_wb);
         wr_bsend_next[j] = 1'b0;
       end else begin
-        // On a scrub write-back, poison means drop, and the entry waits for
-        // its emptied mask
-        wr_nodata_next[j] = (wr_nodata_reg[j] & ~wr_int_done[j]) |
-            (wr_rmw_done[j] & wr_internal_reg[j] & rmw_done_poison);
+        wr_nodata_next[j] = wr_nodata_reg[j] & ~wr_int_done[j];
         wr_rmw_next[j] = wr_rmw_reg[j] & ~wr_rmw_done[j];
         wr_bsend_next[j] = (wr_bsend_reg[j] & ~(bsend_fire && bsend_slot == j[WI-1:0])) |
             (wr_rmw_done[j] & ~wr_internal_reg[j]);
         wr_valid_next[j] = wr_valid_reg[j] & ~wr_release[j];
         wr_issued_next[j] = wr_issued_reg[j] | wr_picked[j];
         wr_waw_next[j] = wr_waw_reg[j] &
-                    ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, wr_waw_slot_reg[j*WI+:WI]}));
+                    ~(pick_write & (col_pick_index == {{(RI - WI) {1'b0}}, wr_waw_slot_reg[j*WI+:WI]})) &
+                    ~(retire_now & (rmw_done_slot == wr_waw_slot_reg[j*WI+:WI]));
         wr_war_next[j*RDQ+:RDQ] = wr_war_reg[j*RDQ+:RDQ] & ~rd_picked;
         wr_hit_next[j] = row_hit_update(
           wr_hit_reg[j],
@@ -714,19 +731,21 @@ module kmc_cmdq #(
   wire rd_pick_open = {1'b0, col_pick_index} < RD_OPEN[RI:0];
   wire rd_fwd_open = {1'b0, fwd_done_entry} < RD_OPEN[RI:0];
   wire wr_done_open = {1'b0, wr_done_slot} < WR_OPEN[WI:0];
+  wire retire_open = {1'b0, rmw_done_slot} < WR_OPEN[WI:0];
   wire wr_hold_open = {1'b0, fwd_done_slot} < WR_OPEN[WI:0];
 
   // A granted write holds a credit from G even when it merges, and gives
   // it back once the merge is confirmed in G + 1.
   wire [RI:0] rd_free_next = rd_free_reg - {{RI{1'b0}}, ins_read & ~ins_internal} +
         {{RI{1'b0}}, rd_pick_free & rd_pick_open} + {{RI{1'b0}}, rd_fwd_free & rd_fwd_open};
-  wire [WI:0] wr_free_next = wr_free_reg - {{WI{1'b0}}, ins_port_write} + {{WI{1'b0}}, pm_commit} +
+  wire [WI:0] wr_free_next = wr_free_reg - {{WI{1'b0}}, ins_port_write} + {{WI{1'b0}}, pm_commit} -
+        {{WI{1'b0}}, int_fire & int_use_open} + {{WI{1'b0}}, retire_now & retire_open} +
         {{WI{1'b0}}, wr_done_free & wr_done_open} + {{WI{1'b0}}, wr_hold_free & wr_hold_open};
   wire [RI:0] rd_count_next = rd_count_reg + {{RI{1'b0}}, ins_read} + {{RI{1'b0}}, fill_companion} -
         {{RI{1'b0}}, rd_pick_free} -
         {{RI{1'b0}}, rd_fwd_free};
   wire [WI:0] wr_count_next = wr_count_reg + {{WI{1'b0}}, |wr_alloc} - {{WI{1'b0}}, wr_done_free} -
-        {{WI{1'b0}}, wr_hold_free};
+        {{WI{1'b0}}, wr_hold_free} - {{WI{1'b0}}, retire_now};
 
   // BANK BUSY
   reg [NB-1:0] bank_busy_next;
@@ -992,7 +1011,7 @@ module kmc_cmdq #(
       .rst_n        (rst_n),
       .alloc_valid  (|wr_alloc),
       .alloc_index  (wr_alloc_index),
-      .alloc_capped (ins_internal & ~race_lost & ecc_on),
+      .alloc_capped (ins_internal & ~race_lost & ecc_on & ~int_check_wb),
       .extra_valid  (1'b0),
       .extra_index  ({WI{1'b0}}),
       .valid        (wr_valid_reg),
@@ -1047,7 +1066,7 @@ module kmc_cmdq #(
   assign fwd_ctag = fwd_ctag_reg;
 
   // ECC SIDE INFORMATION
-  assign int_slot = wr_res_index;
+  assign int_slot = int_alloc_index;
   assign ecc_fill_taken = fill_companion;
   assign fill_pick_valid = fill_pick_now;
   assign fill_pick_index = fill_pick_cidx;

@@ -104,6 +104,9 @@ module kmc_ecc #(
   localparam RMWQ_PTR_W = 2;
   localparam RMWQ_W = SLOT_W + CIDX_W + LINE_W;
   localparam RMW_LIMIT = 4;  // read-modify-writes between queue and merge
+  localparam WBQ_DEPTH = 4;  // write-backs between launch and their last RAM read
+  localparam WBQ_PTR_W = 2;
+  localparam WBQ_W = CIDX_W + SLOT_W;
   localparam [1:0] KIND_WRITE_BACK = 2'd0;
   localparam [1:0] KIND_SCRUB_WB = 2'd1;  // write entry filled by a scrub read
   localparam [1:0] KIND_FILL = 2'd2;
@@ -112,15 +115,6 @@ module kmc_ecc #(
   // Grants stop while fewer entries than this are free to allocate, which
   // covers the grant in the register and the one being decided
   localparam BLOCK_FREE = 4;
-  localparam CLEAN_LOW = 16;
-
-  localparam [2:0] CLEAN_IDLE = 3'd0;
-  localparam [2:0] CLEAN_SNAP0 = 3'd1;
-  localparam [2:0] CLEAN_SNAP1 = 3'd2;
-  localparam [2:0] CLEAN_PUSH = 3'd3;
-  localparam [2:0] CLEAN_QUEUED = 3'd4;
-  localparam [2:0] CLEAN_BEAT0 = 3'd5;
-  localparam [2:0] CLEAN_BEAT1 = 3'd6;
 
   integer k;
 
@@ -134,8 +128,8 @@ module kmc_ecc #(
   reg [       ENTRIES-1:0] fill_flight_reg;
   reg [       ENTRIES-1:0] touched_reg;  // hit or allocated in the last two cycles
   reg [       ENTRIES-1:0] touched_old_reg;
+  reg [       ENTRIES-1:0] wb_pending_reg;  // write-back launched, RAM not read yet
   reg [        CIDX_W-1:0] victim_reg;
-  reg [         CIDX_W:0] free_count_reg;
   reg                      block_reg;
 
   // GRANT LOOKUP
@@ -213,15 +207,8 @@ module kmc_ecc #(
   reg [RMWQ_PTR_W:0] rmwq_rd_ptr_reg;
   reg [2:0] rmw_flight_reg;
   wire [RMWQ_PTR_W:0] rmwq_count = rmwq_wr_ptr_reg - rmwq_rd_ptr_reg;
+  wire rmwq_empty = rmwq_count == {(RMWQ_PTR_W + 1) {1'b0}};
   wire [RMWQ_W-1:0] rmwq_head = rmwq_reg[rmwq_rd_ptr_reg[RMWQ_PTR_W-1:0]];
-  wire [SLOT_W-1:0] rmw_slot = rmwq_head[RMWQ_W-1-:SLOT_W];
-  wire [CIDX_W-1:0] rmw_cidx = rmwq_head[LINE_W+:CIDX_W];
-  wire [LINE_W-1:0] rmw_line = rmwq_head[LINE_W-1:0];
-  wire [2:0] rmw_sub = rmw_line[2:0];
-  wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
-  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*8+:8] & ~fill_queued_reg[rmw_cidx] &
-        ~fill_flight_reg[rmw_cidx];
-  wire rmw_ready = (rmwq_count != {(RMWQ_PTR_W + 1) {1'b0}}) & (rmw_flight_reg < RMW_LIMIT[2:0]);
 
   // SCRUBBER
   wire scrub_wb_valid;
@@ -231,15 +218,23 @@ module kmc_ecc #(
   wire [SLOT_W-1:0] scrub_read_slot;
   wire [CIDX_W-1:0] scrub_read_index;
   wire [LINE_W-1:0] scrub_read_line;
-  wire scrub_clear_valid;
-  wire scrub_clear_half;
+  wire scrub_unpin_valid;
+  wire [CIDX_W-1:0] scrub_unpin_index;
   wire scrub_wb_push;
-  wire clean_beat;
+  wire rmw_push;
 
-  // A scrub read joins the read-modify-write queue only while it is empty,
-  // so it never takes a place the grant block counts on
-  wire scrub_read_take = scrub_read_valid & ~rmw_req_valid &
-        (rmwq_count == {(RMWQ_PTR_W + 1) {1'b0}});
+  // A ready scrub read goes ahead of the queued partial writes, so it waits
+  // for at most one merge of the reads already in flight
+  wire [RMWQ_W-1:0] rmw_head = scrub_read_valid ? {scrub_read_slot, scrub_read_index, scrub_read_line} :
+        rmwq_head;
+  wire [SLOT_W-1:0] rmw_slot = rmw_head[RMWQ_W-1-:SLOT_W];
+  wire [CIDX_W-1:0] rmw_cidx = rmw_head[LINE_W+:CIDX_W];
+  wire [LINE_W-1:0] rmw_line = rmw_head[LINE_W-1:0];
+  wire [2:0] rmw_sub = rmw_line[2:0];
+  wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
+  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*8+:8] & ~fill_queued_reg[rmw_cidx] &
+        ~fill_flight_reg[rmw_cidx];
+  wire rmw_ready = (scrub_read_valid | ~rmwq_empty) & (rmw_flight_reg < RMW_LIMIT[2:0]);
 
   kmc_ecc_scrub #(
       .CIDX_W(CIDX_W),
@@ -266,7 +261,7 @@ module kmc_ecc #(
       .read_req_slot   (scrub_read_slot),
       .read_req_index  (scrub_read_index),
       .read_req_line   (scrub_read_line),
-      .read_req_taken  (scrub_read_take),
+      .read_req_taken  (scrub_read_valid & rmw_push),
       .read_inserted   (intq_pop & (head_kind == KIND_RMW) & scrub_valid & (head_slot == scrub_slot)),
       .write_ins_valid (grant_valid & grant_req[`KMC_REQ_WRITE]),
       .write_ins_line  (grant_line),
@@ -278,55 +273,45 @@ module kmc_ecc #(
       .scrub_slot_valid(scrub_valid),
       .scrub_slot      (scrub_slot),
       .scrub_keep      (scrub_keep),
-      .clear_valid     (scrub_clear_valid),
-      .clear_half      (scrub_clear_half),
-      .clear_ready     (ib_ready & ~clean_beat),
+      .unpin_valid     (scrub_unpin_valid),
+      .unpin_index     (scrub_unpin_index),
       .ev_scrub_corr   (ev_scrub_corr),
       .ev_scrub_drop   (ev_scrub_drop)
   );
 
-  // CLEANER
-  reg [2:0] clean_state_reg;
-  reg [CIDX_W-1:0] clean_index_reg;
-  reg [TAG_W-1:0] clean_tag_reg;
-  reg [LINE_BYTES-1:0] wb_mask_reg;
-  reg [2*`KMC_DATA_W-1:0] wb_data_reg;
-  reg [`KMC_WRQ_IDX_W-1:0] wb_slot_reg;
-  reg snap_done_reg;
-  reg snap_half_reg;
+  // WRITE-BACK LAUNCH
+  // Every dirty entry that no queued request uses is written back, several
+  // at a time. The write-back takes its write entry first and reads the
+  // RAM after, so a later fill of the line finds it in the write CAM.
   reg [CIDX_W-1:0] clean_cand_reg;
   reg clean_cand_valid_reg;
+  reg [WBQ_PTR_W:0] wb_count_reg;  // launched and not read out of the RAM
 
-  wire snap_read = ~look_valid & ((clean_state_reg == CLEAN_SNAP0) | (clean_state_reg == CLEAN_SNAP1));
-  wire snap_half = clean_state_reg == CLEAN_SNAP1;
   wire intq_room = intq_count < INTQ_DEPTH[INTQ_PTR_W:0];
-  wire clean_push = (clean_state_reg == CLEAN_PUSH) & ~snap_done_reg & ~fill_push & intq_room;
-  wire rmw_fill_push = rmw_ready & rmw_need_fill & ~fill_push & ~clean_push & intq_room;
-  wire rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & ~clean_push & intq_room;
+  wire rmw_fill_push = rmw_ready & rmw_need_fill & ~fill_push & intq_room;
+  assign rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & intq_room;
   wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
         {ENTRIES{1'b0}};
-  assign scrub_wb_push = scrub_wb_valid & ~fill_push & ~clean_push & ~rmw_fill_push & ~rmw_push & intq_room;
+  assign scrub_wb_push = scrub_wb_valid & ~fill_push & ~rmw_fill_push & ~rmw_push & intq_room;
   wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
         {ENTRIES{1'b0}};
-  wire clean_start = ecc_on & (clean_state_reg == CLEAN_IDLE) & clean_cand_valid_reg &
-        (free_count_reg < CLEAN_LOW[CIDX_W:0]);
+  wire wb_launch = ecc_on & clean_cand_valid_reg & (wb_count_reg < WBQ_DEPTH[WBQ_PTR_W:0]) &
+        ~fill_push & ~rmw_fill_push & ~rmw_push & ~scrub_wb_push & intq_room;
+  wire [ENTRIES-1:0] wb_launch_vec = wb_launch ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_cand_reg) :
+        {ENTRIES{1'b0}};
+  wire [TAG_W-1:0] clean_tag = tag_reg[clean_cand_reg*TAG_W+:TAG_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       intq_wr_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
       intq_rd_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
     end else begin
-      if (fill_push || clean_push || rmw_fill_push || rmw_push || scrub_wb_push) intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
+      if (fill_push || rmw_fill_push || rmw_push || scrub_wb_push || wb_launch) intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
       if (intq_pop) intq_rd_ptr_reg <= intq_rd_ptr_reg + 1'b1;
     end
     if (fill_push) begin
       intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
         KIND_FILL, req_tag[TAG_W-1:2], 3'b111, req_tag[1:0], use_index, {SLOT_W{1'b0}}
-      };
-    end else if (clean_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_WRITE_BACK, clean_tag_reg[TAG_W-1:2], 3'b111, clean_tag_reg[1:0], clean_index_reg,
-        {SLOT_W{1'b0}}
       };
     end else if (rmw_fill_push) begin
       intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
@@ -336,6 +321,10 @@ module kmc_ecc #(
       intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
     end else if (scrub_wb_push) begin
       intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}};
+    end else if (wb_launch) begin
+      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
+        KIND_WRITE_BACK, clean_tag[TAG_W-1:2], 3'b111, clean_tag[1:0], clean_cand_reg, {SLOT_W{1'b0}}
+      };
     end
   end
 
@@ -345,16 +334,14 @@ module kmc_ecc #(
       rmwq_rd_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
       rmw_flight_reg  <= 3'd0;
     end else begin
-      if (rmw_req_valid || scrub_read_take) rmwq_wr_ptr_reg <= rmwq_wr_ptr_reg + 1'b1;
-      if (rmw_push) rmwq_rd_ptr_reg <= rmwq_rd_ptr_reg + 1'b1;
+      if (rmw_req_valid) rmwq_wr_ptr_reg <= rmwq_wr_ptr_reg + 1'b1;
+      if (rmw_push && !scrub_read_valid) rmwq_rd_ptr_reg <= rmwq_rd_ptr_reg + 1'b1;
       rmw_flight_reg <= rmw_flight_reg + {2'b00, rmw_push} - {2'b00, rmw_done_valid};
     end
     if (rmw_req_valid) begin
       rmwq_reg[rmwq_wr_ptr_reg[RMWQ_PTR_W-1:0]] <= {
         rmw_req_slot, rmw_req_index, rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol
       };
-    end else if (scrub_read_take) begin
-      rmwq_reg[rmwq_wr_ptr_reg[RMWQ_PTR_W-1:0]] <= {scrub_read_slot, scrub_read_index, scrub_read_line};
     end
   end
 
@@ -370,12 +357,76 @@ module kmc_ecc #(
   assign int_req[`KMC_REQ_TAG] = head_cidx;
   assign int_req[`KMC_REQ_QOS] = {`KMC_QOS_W{1'b0}};
   assign int_req[`KMC_REQ_URGENT] = 1'b0;
-  assign int_req[`KMC_REQ_MASK] = head_clean ? wb_mask_reg : {`KMC_LINE_MASK_W{1'b0}};
+  // The byte mask of a write-back travels with its data beats
+  assign int_req[`KMC_REQ_MASK] = {`KMC_LINE_MASK_W{head_clean}};
+
+  // WRITE-BACK DATA
+  // A popped write-back waits here for two RAM reads in cycles without a
+  // lookup. Each read takes the dirty bytes of its half as the mask and
+  // clears them, and its beat leaves through a two-beat buffer.
+  reg [WBQ_W-1:0] wbq_reg[0:WBQ_DEPTH-1];
+  reg [WBQ_PTR_W:0] wbq_wr_ptr_reg;
+  reg [WBQ_PTR_W:0] wbq_rd_ptr_reg;
+  reg snap_half_reg;
+  reg snap_done_reg;
+  reg [SLOT_W-1:0] snap_slot_reg;
+  reg snap_beat_half_reg;
+  reg [HALF_BYTES-1:0] snap_mask_reg;
+  reg [SLOT_W+1+HALF_BYTES+`KMC_DATA_W-1:0] beat_reg[0:1];
+  reg [1:0] beat_wr_ptr_reg;
+  reg [1:0] beat_rd_ptr_reg;
+  wire [`KMC_DATA_W-1:0] ram_out;
+
+  wire wbq_empty = wbq_wr_ptr_reg == wbq_rd_ptr_reg;
+  wire [WBQ_W-1:0] wbq_head = wbq_reg[wbq_rd_ptr_reg[WBQ_PTR_W-1:0]];
+  wire [CIDX_W-1:0] snap_index = wbq_head[SLOT_W+:CIDX_W];
+  wire [SLOT_W-1:0] snap_slot = wbq_head[SLOT_W-1:0];
+  wire [1:0] beat_count = beat_wr_ptr_reg - beat_rd_ptr_reg;
+  wire beat_valid = beat_count != 2'd0;
+  wire [SLOT_W+1+HALF_BYTES+`KMC_DATA_W-1:0] beat_head = beat_reg[beat_rd_ptr_reg[0]];
+  wire beat_pop = beat_valid & ib_ready;
+  wire [1:0] beat_held = beat_count - {1'b0, beat_pop} + {1'b0, snap_done_reg};
+  wire snap_read = ~wbq_empty & ~look_valid & (beat_held < 2'd2);
+  wire snap_half = snap_half_reg;
+  wire wbq_push = intq_pop & head_clean;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wbq_wr_ptr_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
+      wbq_rd_ptr_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
+      wb_count_reg    <= {(WBQ_PTR_W + 1) {1'b0}};
+      snap_half_reg   <= 1'b0;
+      snap_done_reg   <= 1'b0;
+      beat_wr_ptr_reg <= 2'd0;
+      beat_rd_ptr_reg <= 2'd0;
+    end else begin
+      if (wbq_push) wbq_wr_ptr_reg <= wbq_wr_ptr_reg + 1'b1;
+      if (snap_read && snap_half) wbq_rd_ptr_reg <= wbq_rd_ptr_reg + 1'b1;
+      wb_count_reg <= wb_count_reg + {{WBQ_PTR_W{1'b0}}, wb_launch} - {{WBQ_PTR_W{1'b0}}, snap_read & snap_half};
+      if (snap_read) snap_half_reg <= ~snap_half_reg;
+      snap_done_reg <= snap_read;
+      if (snap_done_reg) beat_wr_ptr_reg <= beat_wr_ptr_reg + 1'b1;
+      if (beat_pop) beat_rd_ptr_reg <= beat_rd_ptr_reg + 1'b1;
+    end
+    if (wbq_push) wbq_reg[wbq_wr_ptr_reg[WBQ_PTR_W-1:0]] <= {head_cidx, int_slot};
+    if (snap_read) begin
+      snap_slot_reg <= snap_slot;
+      snap_beat_half_reg <= snap_half;
+      snap_mask_reg <= dirty_reg[snap_index*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES];
+    end
+    if (snap_done_reg) beat_reg[beat_wr_ptr_reg[0]] <= {snap_slot_reg, snap_beat_half_reg, snap_mask_reg, ram_out};
+  end
+
+  assign ib_valid = beat_valid;
+  assign ib_slot = beat_head[1+HALF_BYTES+`KMC_DATA_W+:SLOT_W];
+  assign ib_half = beat_head[HALF_BYTES+`KMC_DATA_W];
+  assign ib_mask = beat_head[`KMC_DATA_W+:HALF_BYTES];
+  assign ib_data = beat_head[`KMC_DATA_W-1:0];
 
   // CACHE RAM
   // One byte lane per byte of a half line gives the byte write enables the
   // RAM macros lack. Row {entry, half} holds 32 check bytes.
-  wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[2]} : {clean_index_reg, snap_half};
+  wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[2]} : {snap_index, snap_half};
   wire rd_enable = look_valid | snap_read;
   wire [ROW_ADDR_W-1:0] wr_addr = fill_valid ? {fill_index, fill_half} : {upd_index, upd_sub[2]};
   wire [LINE_BYTES-1:0] fill_valid_bytes = valid_reg[fill_index*LINE_BYTES+:LINE_BYTES];
@@ -384,7 +435,6 @@ module kmc_ecc #(
   wire upd_apply = upd_valid & ~fill_valid;
   wire [HALF_BYTES-1:0] wr_lanes = fill_valid ? fill_lanes : upd_apply ? upd_lanes : {HALF_BYTES{1'b0}};
   wire [`KMC_DATA_W-1:0] wr_data = fill_valid ? fill_data : {4{upd_check}};
-  wire [`KMC_DATA_W-1:0] ram_out;
 
   assign upd_ready = ~fill_valid;
 
@@ -427,7 +477,7 @@ module kmc_ecc #(
   // VALID, DIRTY AND PINS
   wire [ENTRIES-1:0] fill_vec = fill_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index) : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] upd_vec = upd_apply ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << upd_index) : {ENTRIES{1'b0}};
-  wire [ENTRIES-1:0] snap_vec = snap_read ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_index_reg) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] snap_vec = snap_read ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << snap_index) : {ENTRIES{1'b0}};
   wire [LINE_BYTES-1:0] fill_bytes = {{HALF_BYTES{fill_half}}, {HALF_BYTES{~fill_half}}};
   wire [LINE_BYTES-1:0] upd_bytes = {{(LINE_BYTES - 8) {1'b0}}, upd_words} << (upd_sub * 8);
   wire [LINE_BYTES-1:0] snap_bytes = {{HALF_BYTES{snap_half}}, {HALF_BYTES{~snap_half}}};
@@ -451,19 +501,20 @@ module kmc_ecc #(
           {{(PIN_W - 1) {1'b0}}, pin_wr_valid && pin_wr_index == k[CIDX_W-1:0]} -
           {{(PIN_W - 1) {1'b0}}, look_valid && look_index == k[CIDX_W-1:0]} -
           {{(PIN_W - 1) {1'b0}}, unpin_fwd_valid && unpin_fwd_index == k[CIDX_W-1:0]} -
-          {{(PIN_W - 1) {1'b0}}, upd_vec[k]};
+          {{(PIN_W - 1) {1'b0}}, upd_vec[k]} -
+          {{(PIN_W - 1) {1'b0}}, scrub_unpin_valid && scrub_unpin_index == k[CIDX_W-1:0]};
 
       // An entry may be taken when nothing queued, in flight or dirty uses it
       evictable[k] = ~touched_reg[k] & ~touched_old_reg[k] & ~use_vec[k] &
           (~tag_valid_reg[k] | (~|pin_reg[k*PIN_W+:PIN_W] & ~fill_queued_reg[k] & ~fill_flight_reg[k] &
-           ~|dirty_reg[k*LINE_BYTES+:LINE_BYTES] &
-           ~((clean_state_reg != CLEAN_IDLE) && clean_index_reg == k[CIDX_W-1:0])));
-      cleanable[k] = tag_valid_reg[k] & |dirty_reg[k*LINE_BYTES+:LINE_BYTES] &
-          ~|pin_reg[k*PIN_W+:PIN_W] & ~touched_reg[k] & ~touched_old_reg[k];
+           ~|dirty_reg[k*LINE_BYTES+:LINE_BYTES] & ~wb_pending_reg[k]));
+      cleanable[k] = tag_valid_reg[k] & |dirty_reg[k*LINE_BYTES+:LINE_BYTES] & ~wb_pending_reg[k] &
+          ~wb_launch_vec[k] & ~|pin_reg[k*PIN_W+:PIN_W] & ~touched_reg[k] & ~touched_old_reg[k];
     end
   end
 
-  // Free entries are taken first, then the lowest clean idle one
+  // Free entries are taken first, then the lowest clean idle one. Dirty
+  // entries are never taken, so they wait for their write-back.
   reg [CIDX_W-1:0] victim_next;
   reg [CIDX_W:0] free_count_next;
   reg [CIDX_W-1:0] clean_cand_next;
@@ -491,8 +542,8 @@ module kmc_ecc #(
       fill_flight_reg      <= {ENTRIES{1'b0}};
       touched_reg          <= {ENTRIES{1'b0}};
       touched_old_reg      <= {ENTRIES{1'b0}};
+      wb_pending_reg       <= {ENTRIES{1'b0}};
       victim_reg           <= {CIDX_W{1'b0}};
-      free_count_reg       <= {(CIDX_W + 1) {1'b0}};
       block_reg            <= 1'b0;
       clean_cand_valid_reg <= 1'b0;
     end else begin
@@ -507,8 +558,8 @@ module kmc_ecc #(
           ~(fill_half ? fill_vec : {ENTRIES{1'b0}});
       touched_reg <= use_vec;
       touched_old_reg <= touched_reg;
+      wb_pending_reg <= (wb_pending_reg | wb_launch_vec) & ~(snap_half ? snap_vec : {ENTRIES{1'b0}});
       victim_reg <= victim_next;
-      free_count_reg <= free_count_next;
       block_reg <= ecc_on & ((free_count_next < BLOCK_FREE[CIDX_W:0]) |
           (intq_count > INTQ_DEPTH[INTQ_PTR_W:0] - BLOCK_FREE[INTQ_PTR_W:0]) |
           (rmwq_count >= (RMWQ_DEPTH[RMWQ_PTR_W:0] >> 1)));
@@ -519,50 +570,5 @@ module kmc_ecc #(
       if (alloc_vec[k]) tag_reg[k*TAG_W+:TAG_W] <= req_tag;
     end
   end
-
-  // CLEANER STATE
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      clean_state_reg <= CLEAN_IDLE;
-      snap_done_reg   <= 1'b0;
-    end else begin
-      snap_done_reg <= snap_read;
-      case (clean_state_reg)
-        CLEAN_IDLE:   if (clean_start) clean_state_reg <= CLEAN_SNAP0;
-        CLEAN_SNAP0:  if (snap_read) clean_state_reg <= CLEAN_SNAP1;
-        CLEAN_SNAP1:  if (snap_read) clean_state_reg <= CLEAN_PUSH;
-        CLEAN_PUSH:   if (clean_push) clean_state_reg <= CLEAN_QUEUED;
-        CLEAN_QUEUED: if (intq_pop && head_clean) clean_state_reg <= CLEAN_BEAT0;
-        CLEAN_BEAT0:  if (ib_ready) clean_state_reg <= CLEAN_BEAT1;
-        CLEAN_BEAT1:  if (ib_ready) clean_state_reg <= CLEAN_IDLE;
-        default:      clean_state_reg <= CLEAN_IDLE;
-      endcase
-    end
-    if (clean_start) begin
-      clean_index_reg <= clean_cand_reg;
-      clean_tag_reg   <= tag_reg[clean_cand_reg*TAG_W+:TAG_W];
-    end
-    if (snap_read) begin
-      wb_mask_reg[snap_half*HALF_BYTES+:HALF_BYTES] <=
-          dirty_reg[clean_index_reg*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES];
-    end
-    snap_half_reg <= snap_half;
-    if (snap_done_reg) begin
-      wb_data_reg[snap_half_reg*`KMC_DATA_W+:`KMC_DATA_W] <= ram_out;
-    end
-    if (intq_pop && head_clean) begin
-      wb_slot_reg <= int_slot;
-    end
-  end
-
-  // A dropped scrub write-back gets an empty mask through the same port,
-  // after any check-byte write-back beats
-  assign clean_beat = (clean_state_reg == CLEAN_BEAT0) | (clean_state_reg == CLEAN_BEAT1);
-  wire clean_half = clean_state_reg == CLEAN_BEAT1;
-  assign ib_valid = clean_beat | scrub_clear_valid;
-  assign ib_half = clean_beat ? clean_half : scrub_clear_half;
-  assign ib_slot = clean_beat ? wb_slot_reg : scrub_slot;
-  assign ib_data = wb_data_reg[clean_half*`KMC_DATA_W+:`KMC_DATA_W];
-  assign ib_mask = clean_beat ? wb_mask_reg[clean_half*HALF_BYTES+:HALF_BYTES] : {HALF_BYTES{1'b0}};
 
 endmodule

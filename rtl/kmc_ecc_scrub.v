@@ -51,10 +51,9 @@ module kmc_ecc_scrub #(
     output wire [`KMC_WRQ_IDX_W-1:0] scrub_slot,
     output wire                      scrub_keep,
 
-    // MASK CLEAR OF A DROPPED WRITE-BACK
-    output wire clear_valid,
-    output wire clear_half,
-    input  wire clear_ready,
+    // CACHE PIN OF A RETIRED WRITE-BACK
+    output wire              unpin_valid,
+    output wire [CIDX_W-1:0] unpin_index,
 
     // EVENTS
     output wire ev_scrub_corr,
@@ -74,8 +73,6 @@ module kmc_ecc_scrub #(
   localparam [2:0] STATE_SLOT = 3'd3;
   localparam [2:0] STATE_READ = 3'd4;
   localparam [2:0] STATE_MERGE = 3'd5;
-  localparam [2:0] STATE_CLEAR0 = 3'd6;
-  localparam [2:0] STATE_CLEAR1 = 3'd7;
 
   // LINE POINTER
   reg [RANK_W-1:0] rank_reg;
@@ -141,9 +138,7 @@ module kmc_ecc_scrub #(
         STATE_ENTRY:  if (wb_req_taken) state_reg <= STATE_SLOT;
         STATE_SLOT:   if (wb_slot_valid) state_reg <= STATE_READ;
         STATE_READ:   if (read_req_taken) state_reg <= STATE_MERGE;
-        STATE_MERGE:  if (our_merge) state_reg <= keep ? STATE_IDLE : STATE_CLEAR0;
-        STATE_CLEAR0: if (clear_ready) state_reg <= STATE_CLEAR1;
-        STATE_CLEAR1: if (clear_ready) state_reg <= STATE_IDLE;
+        STATE_MERGE:  if (our_merge) state_reg <= STATE_IDLE;
         default:      state_reg <= STATE_IDLE;
       endcase
 
@@ -187,8 +182,10 @@ module kmc_ecc_scrub #(
   assign read_req_index = index_reg;
   assign read_req_line = line;
   assign scrub_slot_valid = state_reg == STATE_MERGE;
-  assign clear_valid = (state_reg == STATE_CLEAR0) | (state_reg == STATE_CLEAR1);
-  assign clear_half = state_reg == STATE_CLEAR1;
+  // A write-back that is not kept never issues, so nothing else releases
+  // the cache entry it pinned at the lookup
+  assign unpin_valid = our_merge & ~keep;
+  assign unpin_index = index_reg;
   assign scrub_slot = slot_reg;
   assign scrub_keep = keep;
   assign ev_scrub_corr = corr_reg;

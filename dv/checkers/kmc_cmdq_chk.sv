@@ -62,7 +62,12 @@ module kmc_cmdq_chk #(
     input logic ecc_on,
     input logic fill_companion,
     input logic [`KMC_RDQ_IDX_W-1:0] rd_res_index,
-    input logic [`KMC_RDQ_DEPTH*2-1:0] rd_kind_reg
+    input logic [`KMC_RDQ_DEPTH*2-1:0] rd_kind_reg,
+    input logic int_use_open,
+    input logic retire_now,
+    input logic [`KMC_WRQ_IDX_W-1:0] rmw_done_slot,
+    input logic [`KMC_WRQ_DEPTH-1:0] wr_rmw_reg,
+    input logic [`KMC_WRQ_DEPTH-1:0] wr_internal_reg
 );
 
   localparam RDQ = `KMC_RDQ_DEPTH;
@@ -119,6 +124,7 @@ module kmc_cmdq_chk #(
   logic internal_handshake;
   logic companion_reserved;
   logic last_entry_fills;
+  logic retire_unissued;
 
   always_comb begin
     int open_rd_free;
@@ -127,7 +133,7 @@ module kmc_cmdq_chk #(
     reserved_kept = !(ins_read && !ins_internal && int'(rd_alloc_index) >= RD_OPEN) &&
             !((|wr_alloc) && !ins_internal && !race_lost && int'(wr_alloc_index) >= WR_OPEN) &&
             !(ins_valid && ins_internal && ((ins_read && int'(rd_alloc_index) < RD_OPEN) ||
-                                             (ins_write && int'(wr_alloc_index) < WR_OPEN)));
+                                             (ins_write && !int_use_open && int'(wr_alloc_index) < WR_OPEN)));
     // A fill beside its read takes a free reserved entry, and the last
     // reserved read entry only ever holds check-byte fills
     companion_reserved = !fill_companion ||
@@ -196,6 +202,11 @@ module kmc_cmdq_chk #(
     writes_spaced = !(grant_write_last && grant_valid && grant_req[`KMC_REQ_WRITE]) &&
             !(pm_valid_reg && ins_write);
     internal_handshake = !(int_ready && grant_valid);
+    // Only an internal write still waiting for its read-modify-write data
+    // can be retired, so it has never been picked
+    retire_unissued = !retire_now || (wr_internal_reg[rmw_done_slot] && wr_rmw_reg[rmw_done_slot] &&
+        !wr_issued_reg[rmw_done_slot] && !(col_pick_valid && col_pick_write &&
+        col_pick_index[WI-1:0] == rmw_done_slot));
   end
 
   // CONCURRENT FORM
@@ -235,6 +246,8 @@ module kmc_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) companion_reserved);
   a_last_entry_fills :
   assert property (@(posedge clk) disable iff (!rst_n) last_entry_fills);
+  a_retire_unissued :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_unissued);
   a_int_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !int_ready);
 
@@ -259,6 +272,7 @@ module kmc_cmdq_chk #(
       f_internal_handshake : assert (internal_handshake);
       f_companion_reserved : assert (companion_reserved);
       f_last_entry_fills : assert (last_entry_fills);
+      f_retire_unissued : assert (retire_unissued);
     end else begin
       f_int_ready_reset : assert (!int_ready);
     end

@@ -25,7 +25,10 @@ module kmc_ecc_chk #(
     input logic look_valid,
     input logic [CIDX_W-1:0] look_index,
     input logic [2:0] look_sub,
-    input logic [2:0] clean_state_reg
+    input logic [(1<<CIDX_W)-1:0] wb_pending_reg,
+    input logic snap_read,
+    input logic snap_half,
+    input logic [CIDX_W-1:0] snap_index
 );
 
   localparam ENTRIES = 1 << CIDX_W;
@@ -53,7 +56,9 @@ module kmc_ecc_chk #(
 
   wire victim_free = !alloc || !tag_valid_reg[victim_reg] ||
         (pin_reg[victim_reg*PIN_W+:PIN_W] == '0 && !fill_queued_reg[victim_reg] &&
-         !fill_flight_reg[victim_reg] && dirty_reg[victim_reg*64+:64] == '0);
+         !fill_flight_reg[victim_reg] && dirty_reg[victim_reg*64+:64] == '0 && !wb_pending_reg[victim_reg]);
+  // The write-back RAM reads only entries whose write-back is under way
+  wire snap_pending = !snap_read || wb_pending_reg[snap_index];
   wire fill_only_invalid = !fill_valid ||
         ((wr_lanes & valid_reg[fill_index*64+fill_half*32+:32]) == '0);
   wire fill_expected = !fill_valid || fill_flight_reg[fill_index];
@@ -70,6 +75,7 @@ module kmc_ecc_chk #(
   a_fill_pick_expected : assert property (@(posedge clk) disable iff (!rst_n) fill_pick_expected);
   a_look_pinned : assert property (@(posedge clk) disable iff (!rst_n) look_pinned);
   a_look_filled : assert property (@(posedge clk) disable iff (!rst_n) (look_filled));
+  a_snap_pending : assert property (@(posedge clk) disable iff (!rst_n) snap_pending);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -82,6 +88,7 @@ module kmc_ecc_chk #(
       f_fill_pick_expected : assert (fill_pick_expected);
       f_look_pinned : assert (look_pinned);
       f_look_filled : assert (look_filled);
+      f_snap_pending : assert (snap_pending);
     end
   end
 
@@ -143,7 +150,7 @@ module kmc_ecc_scrub_chk (
     input logic raced_reg,
     input logic bad_reg,
     input logic fixed_reg,
-    input logic clear_valid,
+    input logic unpin_valid,
     input logic ev_scrub_corr,
     input logic ev_scrub_drop
 );
@@ -156,13 +163,14 @@ module kmc_ecc_scrub_chk (
   // that no later write reached
   wire keep_allowed = !(our_merge && keep) || (fixed_reg && !bad_reg && !raced_reg);
   wire merge_in_flight = !our_merge || state_reg == STATE_MERGE;
-  wire clear_after_drop = !clear_valid || !keep || state_reg != STATE_MERGE;
+  // The pin of a scrub is released here only when its write-back never issues
+  wire unpin_on_drop = !unpin_valid || (our_merge && !keep);
   wire one_event = !(ev_scrub_corr && ev_scrub_drop);
 
   a_data_column : assert property (@(posedge clk) disable iff (!rst_n) data_column);
   a_keep_allowed : assert property (@(posedge clk) disable iff (!rst_n) keep_allowed);
   a_merge_in_flight : assert property (@(posedge clk) disable iff (!rst_n) merge_in_flight);
-  a_clear_after_drop : assert property (@(posedge clk) disable iff (!rst_n) clear_after_drop);
+  a_unpin_on_drop : assert property (@(posedge clk) disable iff (!rst_n) unpin_on_drop);
   a_one_event : assert property (@(posedge clk) disable iff (!rst_n) one_event);
 
   always @(posedge clk) begin
@@ -170,7 +178,7 @@ module kmc_ecc_scrub_chk (
       f_data_column : assert (data_column);
       f_keep_allowed : assert (keep_allowed);
       f_merge_in_flight : assert (merge_in_flight);
-      f_clear_after_drop : assert (clear_after_drop);
+      f_unpin_on_drop : assert (unpin_on_drop);
       f_one_event : assert (one_event);
     end
   end

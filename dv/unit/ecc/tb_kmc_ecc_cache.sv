@@ -38,7 +38,7 @@ module tb_kmc_ecc_cache;
   logic int_wait;
   logic [WI-1:0] int_target;
   logic int_ready = 1'b0;
-  logic [WI-1:0] int_slot = WI'(31);
+  logic [WI-1:0] int_slot = '0;
   logic rmw_req_valid = 1'b0;
   logic [WI-1:0] rmw_req_slot = '0;
   logic [CIDX_W-1:0] rmw_req_index = '0;
@@ -220,14 +220,18 @@ module tb_kmc_ecc_cache;
   endtask
 
   // THE QUEUE SIDE OF THE INTERNAL PORT
-  // Every internal request is taken at once. A write-back is checked against
-  // the reference and its line becomes clean in DRAM.
-  logic [`KMC_REQ_W-1:0] wb_req;
-  bit wb_open = 0;
-  logic [511:0] wb_data;
-  logic [63:0] wb_mask;
-  int wb_halves;
+  // Every internal request is taken at once, each write on the next slot.
+  // Several write-backs can be open. Each is checked against the reference
+  // once both beats are in, and its line becomes clean in DRAM.
+  typedef struct {
+    logic [`KMC_REQ_W-1:0] req;
+    logic [511:0] data;
+    logic [63:0] mask;
+    int halves;
+  } write_back_t;
 
+  write_back_t open_wbs[int];
+  int most_open = 0;
   bit scrub_wb_seen = 0;
 
   always @(posedge clk) begin
@@ -235,39 +239,53 @@ module tb_kmc_ecc_cache;
       scrub_wb_seen <= 1;
       `CHECK(int_req[`KMC_REQ_MASK] == '0, "scrub write-back inserted with bytes enabled")
     end
-    if (rst_n && int_valid && int_ready && int_req[`KMC_REQ_WRITE] && int_kind == 2'd0) begin
-      wb_req <= int_req;
-      wb_open <= 1;
-      wb_halves <= 0;
+    if (rst_n && int_valid && int_ready && int_req[`KMC_REQ_WRITE]) begin
+      if (int_kind == 2'd0) begin
+        `CHECK(!open_wbs.exists(int'(int_slot)), $sformatf("second write-back in slot %0d", int_slot))
+        open_wbs[int'(int_slot)].req = int_req;
+        open_wbs[int'(int_slot)].data = '0;
+        open_wbs[int'(int_slot)].mask = '0;
+        open_wbs[int'(int_slot)].halves = 0;
+        if (open_wbs.size() > most_open) most_open = open_wbs.size();
+      end
+      int_slot <= int_slot + 1'b1;
     end
     if (rst_n && ib_valid && ib_ready) begin
-      `CHECK(ib_slot == int_slot, "write-back beat to another slot")
-      wb_data[ib_half*256+:256] <= ib_data;
-      wb_mask[ib_half*32+:32] <= ib_mask;
-      wb_halves <= wb_halves + 1;
+      `CHECK(open_wbs.exists(int'(ib_slot)), $sformatf("write-back beat to slot %0d without a write-back", ib_slot))
+      if (open_wbs.exists(int'(ib_slot))) begin
+        `CHECK(ib_half == open_wbs[int'(ib_slot)].halves[0], "write-back halves out of order")
+        open_wbs[int'(ib_slot)].data[ib_half*256+:256] = ib_data;
+        open_wbs[int'(ib_slot)].mask[ib_half*32+:32] = ib_mask;
+        open_wbs[int'(ib_slot)].halves++;
+      end
     end
   end
 
+  // The mask comes with the beats. An update after the RAM read of its half
+  // stays dirty for a later write-back, so the mask is checked as a part of
+  // the dirty bytes, and only its bytes become clean.
   always @(negedge clk) begin
-    if (wb_open && wb_halves == 2) begin
+    automatic int done[$];
+    foreach (open_wbs[s]) if (open_wbs[s].halves == 2) done.push_back(s);
+    foreach (done[i]) begin
+      write_back_t wb;
       longint k;
-      logic [63:0] mask;
-      k = key(wb_req[`KMC_REQ_RANK], wb_req[`KMC_REQ_BANK], wb_req[`KMC_REQ_ROW], wb_req[`KMC_REQ_LCOL] - 28);
-      mask = wb_req[`KMC_REQ_MASK];
+      wb = open_wbs[done[i]];
+      open_wbs.delete(done[i]);
+      k = key(wb.req[`KMC_REQ_RANK], wb.req[`KMC_REQ_BANK], wb.req[`KMC_REQ_ROW], wb.req[`KMC_REQ_LCOL] - 28);
       write_backs++;
       `CHECK(lines.exists(k), "write-back of a line never used")
-      `CHECK(wb_req[`KMC_REQ_LCOL] >= 28, "write-back outside the check-byte columns")
-      `CHECK(mask == wb_mask && mask == lines[k].dirty,
-             $sformatf("write-back mask %016h, beats %016h, dirty %016h", mask, wb_mask, lines[k].dirty))
+      `CHECK(wb.req[`KMC_REQ_LCOL] >= 28, "write-back outside the check-byte columns")
+      `CHECK(wb.req[`KMC_REQ_MASK] == '1, "write-back inserted without every byte enabled")
+      `CHECK(wb.mask != '0 && (wb.mask & ~lines[k].dirty) == '0,
+             $sformatf("write-back beats %016h, dirty %016h", wb.mask, lines[k].dirty))
       for (int b = 0; b < 64; b++) begin
-        if (mask[b]) begin
-          `CHECK(wb_data[b*8+:8] == lines[k].cached[b*8+:8], $sformatf("write-back byte %0d", b))
-          lines[k].dram[b*8+:8] = wb_data[b*8+:8];
+        if (wb.mask[b]) begin
+          `CHECK(wb.data[b*8+:8] == lines[k].cached[b*8+:8], $sformatf("write-back byte %0d", b))
+          lines[k].dram[b*8+:8] = wb.data[b*8+:8];
         end
       end
-      lines[k].dirty = '0;
-      wb_open = 0;
-      wb_halves = 0;
+      lines[k].dirty &= ~wb.mask;
     end
   end
 
@@ -347,6 +365,18 @@ module tb_kmc_ecc_cache;
     lookup(index, k, 1, "filled sub");
     read_valid(1, 2, 7, 0, "written sub after fill");
     read_valid(1, 2, 7, 4, "partly written sub after fill");
+
+    // WRITE-BACKS HELD BY THE QUEUE LEAVE BACK TO BACK
+    int_ready = 1'b0;
+    for (int n = 0; n < 6; n++) begin
+      k = key(1, n, 300 + n, 0);
+      grant(1, 1, n, 300 + n, 0, 0, index, waits, fill_now);
+      update(index, k, n % 8, 8'hFF);
+    end
+    repeat (10) @(posedge clk);
+    int_ready = 1'b1;
+    repeat (40) @(posedge clk);
+    `CHECK(most_open >= 2, $sformatf("at most %0d write-backs open at once", most_open))
 
     // MANY DIRTY LINES FORCE WRITE-BACKS AND EVICTIONS
     for (int n = 0; n < 40; n++) begin

@@ -179,12 +179,9 @@ module tb_kmc_ecc_scrub;
   pop_t scrub_wb_q[$];
   pop_t read_q[$];
   int fill_q[$];
+  longint fill_cycle_q[$];
   int next_slot = 0;
-  int clean_slot = -1;
-  bit clean_open = 1'b0;
-  int clean_beats = 0;
-  int clear_beats = 0;
-  int clear_slot = -1;
+  int clean_beats[int];  // beats seen per slot of a check-byte write-back
   int corr_events = 0;
   int drop_events = 0;
 
@@ -201,12 +198,10 @@ module tb_kmc_ecc_scrub;
         `CHECK(int_kind == KIND_WRITE_BACK || int_kind == KIND_SCRUB_WB,
                $sformatf("internal write of kind %0d", int_kind))
         if (int_kind == KIND_SCRUB_WB) scrub_wb_q.push_back(pop);
-        else begin
-          clean_slot = pop.slot;
-          clean_open = 1'b1;
-        end
+        else clean_beats[pop.slot] = 0;
       end else if (int_kind == KIND_FILL) begin
         fill_q.push_back(pop.index);
+        fill_cycle_q.push_back(pop.cycle);
       end else begin
         `CHECK(int_kind == KIND_RMW, $sformatf("internal read of kind %0d", int_kind))
         pop.slot = int'(int_target);
@@ -215,18 +210,15 @@ module tb_kmc_ecc_scrub;
       next_slot = (next_slot + 1) % 24;
       int_slot <= WI'(next_slot);
     end
+    // Only check-byte write-backs send beats. A scrub write-back gets its
+    // data from the merge, or is retired without any.
     if (rst_n && ib_valid && ib_ready) begin
-      if (clean_open && ib_slot == WI'(clean_slot)) begin
-        clean_beats = clean_beats + 1;
-        if (clean_beats == 2) begin
-          clean_open  = 1'b0;
-          clean_beats = 0;
-        end
+      if (clean_beats.exists(int'(ib_slot))) begin
+        `CHECK(ib_half == clean_beats[int'(ib_slot)][0], "write-back halves out of order")
+        clean_beats[int'(ib_slot)]++;
+        if (clean_beats[int'(ib_slot)] == 2) clean_beats.delete(int'(ib_slot));
       end else begin
-        `CHECK(ib_mask == '0, "scrub mask clear with bytes enabled")
-        `CHECK(ib_slot == WI'(clear_slot), $sformatf("mask clear of slot %0d, scrub slot %0d", ib_slot, clear_slot))
-        `CHECK(ib_half == clear_beats[0], "mask clear halves out of order")
-        clear_beats <= clear_beats + 1;
+        `CHECK(0, $sformatf("beat to slot %0d, which has no check-byte write-back", ib_slot))
       end
     end
     if (rst_n && ev_scrub_corr) corr_events <= corr_events + 1;
@@ -310,6 +302,7 @@ module tb_kmc_ecc_scrub;
     bit keep;
     bit drop;
     int wait_cycles;
+    int pins_before;
 
     wait_cycles = 0;
     while (scrub_wb_q.size() == 0 && wait_cycles < 2000) begin
@@ -331,13 +324,20 @@ module tb_kmc_ecc_scrub;
 
     wait_cycles = 0;
     while (read_q.size() == 0 && wait_cycles < 2000) begin
-      if (fill_q.size() != 0) pick_and_fill(fill_q.pop_front());
-      else @(posedge clk);
+      if (fill_q.size() != 0) begin
+        void'(fill_cycle_q.pop_front());
+        pick_and_fill(fill_q.pop_front());
+      end else @(posedge clk);
       wait_cycles++;
     end
     `CHECK(read_q.size() != 0, "no scrub read")
     if (read_q.size() == 0) return;
     rd = read_q.pop_front();
+    // The fill may leave the queue in the cycle before its read
+    while (fill_q.size() != 0 && fill_cycle_q[0] < rd.cycle) begin
+      void'(fill_cycle_q.pop_front());
+      pick_and_fill(fill_q.pop_front());
+    end
     `CHECK(rd.slot == wb.slot, $sformatf("scrub read into slot %0d, write-back in %0d", rd.slot, wb.slot))
     `CHECK(rd.index == wb.index, "scrub read and write-back on different cache entries")
     `CHECK(same_line(rd.line, wb.line), "scrub read of another line")
@@ -357,33 +357,27 @@ module tb_kmc_ecc_scrub;
 
     keep = (mode == MODE_CORRECTED) || (mode == MODE_WRITE_BEFORE);
     drop = (mode == MODE_UNCORRECTABLE) || (mode == MODE_RACE_AFTER);
-    clear_slot = wb.slot;
-    clear_beats = 0;
 
+    // A write-back that is not kept is retired by the queue and never
+    // issues, so the scrubber releases its cache entry at the merge
     @(negedge clk);
     rmw_done_valid = 1'b1;
     rmw_done_slot = WI'(wb.slot);
+    pins_before = int'(dut.pin_reg[wb.index*7+:7]);
     #1;
     `CHECK(scrub_keep == keep, $sformatf("mode %0d: scrub_keep %0d", mode, scrub_keep))
     @(posedge clk);
     #1;
     rmw_done_valid = 1'b0;
+    `CHECK(pins_before - int'(dut.pin_reg[wb.index*7+:7]) == (keep ? 0 : 1),
+           $sformatf("mode %0d: cache entry %0d pinned %0d times before the merge, %0d after", mode, wb.index,
+                     pins_before, dut.pin_reg[wb.index*7+:7]))
     if (keep) kept_count++;
     else if (drop) drop_count++;
     else clean_count++;
 
-    // A write-back that is not kept has its mask emptied first
-    if (!keep) begin
-      wait_cycles = 0;
-      while (clear_beats < 2 && wait_cycles < 100) begin
-        @(posedge clk);
-        wait_cycles++;
-      end
-      `CHECK(clear_beats == 2, $sformatf("mask clear of %0d halves", clear_beats))
-    end
     repeat (2) @(posedge clk);
-    `CHECK(clear_beats == (keep ? 0 : 2), "mask clear of a kept write-back")
-    issue_write(wb.index, wb.line.lcol % 8, keep ? 8'hFF : 8'h00);
+    if (keep) issue_write(wb.index, wb.line.lcol % 8, 8'hFF);
     expected = next_line(expected);
   endtask
 
@@ -427,8 +421,8 @@ module tb_kmc_ecc_scrub;
     scrub_wb_q.delete();
     read_q.delete();
     fill_q.delete();
-    clean_open = 1'b0;
-    clean_beats = 0;
+    fill_cycle_q.delete();
+    clean_beats.delete();
     #1 rst_n = 1'b1;
     expected.rank = 0;
     expected.bank = 0;
