@@ -152,9 +152,10 @@ model_secded: dv/model/kmc_secded.c dv/model/kmc_secded.h dv/model/kmc_secded_te
 
 # INLINE ECC AT THE TOP LEVEL
 TOP_TESTS += top_ecc_errors top_ecc_rmw_double top_dr9 top_dr10 top_sr1 top_dr11 top_sr2 top_sr4
+TOP_TESTS += top_sr5 top_sr6
 TOP_TESTS += top_perf_seq_ecc top_perf_random_ecc top_perf_mix_ecc
 
-.PHONY: top_ecc_errors top_ecc_rmw_double top_dr9 top_dr10 top_sr1 top_dr11 top_sr2 top_sr4
+.PHONY: top_ecc_errors top_ecc_rmw_double top_dr9 top_dr10 top_sr1 top_dr11 top_sr2 top_sr4 top_sr5 top_sr6
 .PHONY: top_perf_seq_ecc top_perf_random_ecc top_perf_mix_ecc
 
 top_ecc_errors: $(TB_FULL)
@@ -173,6 +174,10 @@ top_sr2: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=sr2 +seed=197 +verilator+seed+197 $(TB_RUN))
 top_sr4: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=sr4 +seed=198 +verilator+seed+198 $(TB_RUN))
+top_sr5: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr5 +seed=199 +verilator+seed+199 $(TB_RUN))
+top_sr6: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr6 +seed=200 +verilator+seed+200 $(TB_RUN))
 top_perf_seq_ecc: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=perf_seq_ecc +seed=187 +verilator+seed+187 $(TB_RUN))
 top_perf_random_ecc: $(TB_FULL)

@@ -287,8 +287,12 @@ module kmc_ecc #(
   reg clean_cand_valid_reg;
   reg [WBQ_PTR_W:0] wb_count_reg;  // launched and not read out of the RAM
 
+  // A grant read may make a fill of the same entry in this cycle, which
+  // fill_queued_reg does not show yet, so a read-modify-write fill waits
+  // for a cycle without one.
   wire intq_room = intq_count < INTQ_DEPTH[INTQ_PTR_W:0];
-  wire rmw_fill_push = rmw_ready & rmw_need_fill & ~fill_push & intq_room;
+  wire grant_read = grant_valid & ~grant_req[`KMC_REQ_WRITE];
+  wire rmw_fill_push = rmw_ready & rmw_need_fill & ~grant_read & intq_room;
   assign rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & intq_room;
   wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
         {ENTRIES{1'b0}};

@@ -111,6 +111,32 @@
   int     scrub_races;
   int     watch_row = -1;
   int     watch_row_reads;
+  int     watch_row_writes;
+
+  // SCRUB READS OF THE WATCHED ROW
+  // The scrubber walks the row in a fixed order, so an RD of the line it
+  // must read next is taken as its read unless an AXI access of that line
+  // was accepted shortly before. The pointer moves on either way, which
+  // keeps it in step. A scrub race is a write of the line accepted after
+  // its scrub RD and before the read data can return, so the write is
+  // queued before the scrub decides its write-back.
+  localparam int SCRUB_AMBIGUOUS = 200;
+  int     scrub_next_rank[NUM_CHANNELS];
+  int     scrub_next_bank[NUM_CHANNELS];
+  int     scrub_next_col[NUM_CHANNELS];
+  int     scrub_reads[NUM_CHANNELS];
+  int     scrub_window[NUM_CHANNELS];
+  longint scrub_read_at[longint];
+  longint scrub_read_lines[$];
+  int     scrub_write_races;
+  int     rmw_reads[NUM_CHANNELS];  // data RDs outside the watched row
+  int     rmw_reads_since[NUM_CHANNELS];
+  int     rmw_reads_most[NUM_CHANNELS];
+
+  function automatic bit recently_accessed(longint key);
+    return (track_ar.exists(key) && track_ar[key] + SCRUB_AMBIGUOUS > cycle) ||
+        (track_aw.exists(key) && track_aw[key] + SCRUB_AMBIGUOUS > cycle);
+  endfunction
 
   function automatic longint track_key(int channel, int rank, int bank, int row, int col);
     return (longint'(channel) << 40) | (longint'(rank) << 36) | (longint'(bank) << 32) |
@@ -158,6 +184,31 @@
                   if (open_rows[c][rank][bank] == watch_row && col < ECC_FIRST_CHECK_COL) watch_row_reads++;
                 end
               end
+              if (ecc_track && watch_row >= 0 && col < ECC_FIRST_CHECK_COL) begin
+                key = track_key(c, rank, bank, open_rows[c][rank][bank], col);
+                if (open_rows[c][rank][bank] != watch_row) begin
+                  if (kind == int'(`KMC_CMD_RD)) begin
+                    rmw_reads[c]++;
+                    rmw_reads_since[c]++;
+                  end
+                end else if (kind == int'(`KMC_CMD_WR)) begin
+                  watch_row_writes++;
+                end else if (rank == scrub_next_rank[c] && bank == scrub_next_bank[c] &&
+                             col == scrub_next_col[c]) begin
+                  if (!recently_accessed(key)) begin
+                    scrub_reads[c]++;
+                    scrub_read_at[key] = cycle;
+                    scrub_read_lines.push_back(key);
+                    if (rmw_reads_since[c] > rmw_reads_most[c]) rmw_reads_most[c] = rmw_reads_since[c];
+                    rmw_reads_since[c] = 0;
+                  end
+                  scrub_next_col[c] = (scrub_next_col[c] + 1) % ECC_FIRST_CHECK_COL;
+                  if (scrub_next_col[c] == 0) begin
+                    scrub_next_bank[c] = (scrub_next_bank[c] + 1) % 16;
+                    if (scrub_next_bank[c] == 0) scrub_next_rank[c] = 1 - scrub_next_rank[c];
+                  end
+                end
+              end
             end
           end
         end
@@ -165,10 +216,22 @@
     end
   end
 
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ecc_window
+    always @(posedge clk) scrub_window[c] = int'(g_channel[c].u_phy.read_latency);
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ecc_aw_monitor
     always @(posedge clk) begin
-      if (rst_n && ecc_track && s_axi_awvalid[p] && s_axi_awready[p])
-        track_aw[key_of(longint'(s_axi_awaddr[p*40+:40]) & ~longint'(63))] = cycle;
+      if (rst_n && ecc_track && s_axi_awvalid[p] && s_axi_awready[p]) begin
+        longint key;
+        key = key_of(longint'(s_axi_awaddr[p*40+:40]) & ~longint'(63));
+        if (scrub_read_at.exists(key) && cycle > scrub_read_at[key] &&
+            cycle < scrub_read_at[key] + longint'(scrub_window[int'(key >> 40)])) begin
+          scrub_write_races++;
+          scrub_read_at.delete(key);
+        end
+        track_aw[key] = cycle;
+      end
       if (rst_n && ecc_track && s_axi_arvalid[p] && s_axi_arready[p])
         track_ar[key_of(longint'(s_axi_araddr[p*40+:40]) & ~longint'(63))] = cycle;
     end
@@ -560,13 +623,41 @@
     drain();
   endtask
 
+  function automatic longint line_of_key(longint key);
+    return line_at(int'(key >> 40), int'((key >> 36) & 15), int'((key >> 32) & 15), int'((key >> 8) & 'hFFFFFF),
+                   int'(key & 'hFF));
+  endfunction
+
+  // A chasing port writes each line right after its scrub RD, so the write
+  // is queued while the scrub read data is still on its way
+  bit     chase_on;
+  longint chased[$];
+
+  task automatic chase_scrubs(int port);
+    while (chase_on) begin
+      @(posedge clk);
+      if (scrub_read_lines.size() == 0) continue;
+      if (pending(port) != 0 || aw_queue[port].size() != 0) begin
+        scrub_read_lines.delete();
+        continue;
+      end
+      chased.push_back(line_of_key(scrub_read_lines[$]));
+      void'(queue_write(port, range(0, 7), chased[$], 2, 5, BURST_INCR, STRB_FULL));
+      scrub_read_lines.delete();
+    end
+    traffic_running--;
+  endtask
+
   // TOP_DR10 AND TOP_SR1: WRITES TO THE LINES BEING SCRUBBED
   // Port 0 writes lines of the scrubbed row while the other ports read other
-  // rows, so scrub reads wait in the queue when the writes arrive.
+  // rows, so scrub reads wait in the queue when the writes arrive. In DR-10
+  // port 1 also chases the scrubber.
   task automatic scrub_race(bit with_errors);
     longint lines[$];
     traffic_t background;
     traffic_t writes;
+    int first_background;
+    longint chase_targets[$];
     ecc_boot();
     ecc_track = 1'b1;
     /* verilator unroll_disable */
@@ -583,25 +674,44 @@
       writes.read_pct = 20;
     end
     hot_lines = lines;
+    first_background = with_errors ? 2 : 1;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 64 && with_errors; i++) chase_targets.push_back(random_line_in_rows(ROW_SCRUB, 1));
     /* verilator unroll_disable */
     for (int round = 0; round < 4; round++) begin
       if (with_errors) begin
         int injected;
         ecc_quiet();
         inject_some(lines, 16, injected);
+        // Errors away from the hot lines give the chased scrubs corrected
+        // data that must be dropped
+        inject_some(chase_targets, 16, injected);
         scrub_resume();
+        scrub_read_lines.delete();
+        chase_on = 1'b1;
+        traffic_running++;
+        fork
+          chase_scrubs(1);
+        join_none
       end
       /* verilator unroll_disable */
-      for (int p = 1; p < NUM_PORTS; p++) start_traffic(p, background, 300 * scale, 6);
+      for (int p = first_background; p < NUM_PORTS; p++) start_traffic(p, background, 300 * scale, 6);
       start_traffic(0, writes, 400 * scale, 4);
+      while (traffic_running > (with_errors ? 1 : 0)) @(posedge clk);
+      chase_on = 1'b0;
       wait_traffic();
     end
     ecc_quiet();
     foreach (lines[i]) queue_read(i % NUM_PORTS, 7, lines[i], 2, 5, BURST_INCR);
+    foreach (chased[i]) queue_read(i % NUM_PORTS, 6, chased[i], 2, 5, BURST_INCR);
+    if (with_errors) foreach (chase_targets[i]) queue_read(i % NUM_PORTS, 5, chase_targets[i], 2, 5, BURST_INCR);
     drain();
     $display("[%0d] %0d data reads of the scrubbed row, %0d of them issued while a newer write of their line was queued",
              cycle, watch_row_reads, scrub_races);
+    $display("[%0d] %0d scrub reads seen, %0d writes of a line accepted between its scrub RD and the return of its data",
+             cycle, scrub_reads.sum(), scrub_write_races);
     if (!with_errors && scrub_races == 0) tb_error("no write reached a line while its scrub read was queued");
+    if (with_errors && scrub_write_races == 0) tb_error("no write of a line arrived while its scrub read was in flight");
   endtask
 
   task automatic prefill_lines(longint lines[$]);
@@ -702,6 +812,109 @@
     drain();
   endtask
 
+  // TOP_SR5: A SCRUB WRITES ONLY A CORRECTED LINE
+  // No port touches the scrubbed row, so every data-column RD and WR of it
+  // on the PHY is the scrubber's. After one pass, the WRs must match the
+  // lines the model gave a correctable error and no uncorrectable one, and
+  // those errors must be gone from the PHY model.
+  task automatic test_scrub_writes();
+    localparam int ROW_LINES = 2 * 16 * ECC_FIRST_CHECK_COL;
+    longint injected[$];
+    int injected_word[$];
+    bit correctable[longint];
+    bit uncorrectable[longint];
+    int expected;
+    int waited;
+    int fewest;
+    ecc_boot();
+    ecc_track = 1'b1;
+    watch_row = ROW_SCRUB;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 48; i++) begin
+      longint addr;
+      int word;
+      int flip;
+      bit done;
+      addr = random_line_in_rows(ROW_SCRUB, 1);
+      word = range(0, 7);
+      flip = range(0, 3) == 0 ? FLIP_DATA2 : range(0, 1) ? FLIP_DATA1 : FLIP_CHECK1;
+      inject(addr, word, flip, 1'b1, done);
+      if (!done) continue;
+      injected.push_back(addr);
+      injected_word.push_back(word);
+      if (flip == FLIP_DATA2) uncorrectable[addr] = 1'b1;
+      else correctable[addr] = 1'b1;
+    end
+    expected = 0;
+    foreach (correctable[a]) if (!uncorrectable.exists(a)) expected++;
+
+    u_fw.set_scrub(1'b1, SCRUB_FASTEST, ROW_SCRUB, ROW_SCRUB);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      fewest = scrub_reads[0];
+      /* verilator unroll_disable */
+      for (int c = 1; c < NUM_CHANNELS; c++) if (scrub_reads[c] < fewest) fewest = scrub_reads[c];
+    end while (fewest < ROW_LINES && waited < 400 * ROW_LINES);
+    if (fewest < ROW_LINES)
+      tb_error($sformatf("only %0d scrub reads of a channel in %0d cycles, a pass is %0d", fewest, waited, ROW_LINES));
+    ecc_quiet();
+
+    $display("[%0d] %0d scrub reads, %0d lines injected, %0d scrub WRs, %0d lines to write back", cycle,
+             scrub_reads.sum(), correctable.size() + uncorrectable.size(), watch_row_writes, expected);
+    if (watch_row_writes != expected)
+      tb_error($sformatf("%0d scrub WRs on the PHY, but %0d lines had only correctable errors", watch_row_writes,
+                         expected));
+    foreach (injected[i]) begin
+      int channel, rank, bank, row, lcol;
+      bit fixed;
+      void'(txn_decode(injected[i], channel, rank, bank, row, lcol));
+      phy_call(PHY_LIVE, channel, rank, bank, row, lcol, injected_word[i], 0);
+      fixed = !uncorrectable.exists(injected[i]);
+      if (phy_answer_live == fixed)
+        tb_error($sformatf("line 0x%010x word %0d: error %s after the scrub pass", injected[i], injected_word[i],
+                           fixed ? "still stored" : "overwritten"));
+    end
+    foreach (injected[i]) queue_read(i % NUM_PORTS, 3, injected[i], 2, 5, BURST_INCR);
+    drain();
+  endtask
+
+  // TOP_SR6: SCRUB READS UNDER A STREAM OF PARTIAL WRITES
+  // Every port writes sparse strobes to rows away from the scrubbed one, so
+  // each data RD outside that row is a read-modify-write read. The bound
+  // between two scrub RDs of a channel counts the four read-modify-write
+  // reads in flight when the earlier scrub read issues, four that can enter
+  // while its data returns, and four ahead of the next scrub read, plus
+  // four for the lookup of the next scrub, which needs a cycle without a
+  // grant.
+  localparam int SCRUB_RMW_BOUND = 16;
+  localparam int SCRUB_RMW_LEAST = 16;
+
+  task automatic test_scrub_rmw();
+    traffic_t partial;
+    ecc_boot();
+    ecc_track = 1'b1;
+    watch_row = ROW_SCRUB;
+    u_fw.set_scrub(1'b1, SCRUB_FASTEST, ROW_SCRUB, ROW_SCRUB);
+    partial = line_traffic(line_at(0, 0, 0, ROW_FAR, 0), 1 << 16, 0);
+    partial.strb_mode = STRB_SPARSE;
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, partial, 800 * scale, 8);
+    wait_traffic();
+    ecc_quiet();
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      $display("[%0d] channel %0d: %0d read-modify-write RDs, %0d scrub RDs, at most %0d RMW RDs between two scrub RDs",
+               cycle, c, rmw_reads[c], scrub_reads[c], rmw_reads_most[c]);
+      if (scrub_reads[c] < SCRUB_RMW_LEAST)
+        tb_error($sformatf("channel %0d: only %0d scrub reads under partial writes", c, scrub_reads[c]));
+      if (rmw_reads_most[c] > SCRUB_RMW_BOUND)
+        tb_error($sformatf("channel %0d: %0d read-modify-write RDs between two scrub RDs, bound %0d", c,
+                           rmw_reads_most[c], SCRUB_RMW_BOUND));
+    end
+  endtask
+
   // UTILIZATION WITH ECC
   // The streams skip the check-byte columns, which are holes to the ports.
   task automatic perf_stream_ecc(int port, int kind);
@@ -782,6 +995,8 @@
   `KMC_TOP_TEST("dr11", test_dr11())
   `KMC_TOP_TEST("sr2", test_sr2())
   `KMC_TOP_TEST("sr4", test_sr4())
+  `KMC_TOP_TEST("sr5", test_scrub_writes())
+  `KMC_TOP_TEST("sr6", test_scrub_rmw())
   `KMC_TOP_TEST("perf_seq_ecc", test_perf_ecc(0))
   `KMC_TOP_TEST("perf_random_ecc", test_perf_ecc(1))
   `KMC_TOP_TEST("perf_mix_ecc", test_perf_ecc(2))
