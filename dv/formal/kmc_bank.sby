@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 16
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -I. --top kmc_bank_formal kmc_defs.vh kmc_bank_timer.v kmc_bank.v kmc_bank_prop.sv kmc_bank_formal.sv
+prep -top kmc_bank_formal
+
+[files]
+rtl/kmc_defs.vh
+rtl/kmc_bank_timer.v
+rtl/kmc_bank.v
+dv/formal/kmc_bank_prop.sv
+dv/formal/kmc_bank_formal.sv
