@@ -9,6 +9,7 @@ module kmc_bank_prop #(
     input logic                              rst_n,
     input logic                              swap_done,
     input logic [           `KMC_RANKS*`KMC_BANKS-1:0] bank_open,
+    input logic [                      `KMC_RANKS-1:0] rank_sr,
     // Only the row timing fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [           `KMC_TSET_W-1:0] timing_active,
@@ -93,17 +94,19 @@ module kmc_bank_prop #(
   logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_next;
   logic [NB-1:0] active_next;
 
+  // A swap waits until every interval has run out, so no stamp placed under
+  // the old set is judged by the new one. The net forgets them at the swap.
   always_comb begin
-    act_age[0] = act_age_reg;
-    pre_age[0] = pre_age_reg;
-    rd_age[0] = rd_age_reg;
-    wr_age[0] = wr_age_reg;
-    prea_age[0] = prea_age_reg;
-    pde_age[0] = pde_age_reg;
-    pdx_age[0] = pdx_age_reg;
-    sre_age[0] = sre_age_reg;
-    srx_age[0] = srx_age_reg;
-    window[0] = window_reg;
+    act_age[0] = swap_done ? {NB{AGE_MAX}} : act_age_reg;
+    pre_age[0] = swap_done ? {NB{AGE_MAX}} : pre_age_reg;
+    rd_age[0] = swap_done ? {NB{AGE_MAX}} : rd_age_reg;
+    wr_age[0] = swap_done ? {NB{AGE_MAX}} : wr_age_reg;
+    prea_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : prea_age_reg;
+    pde_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pde_age_reg;
+    pdx_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pdx_age_reg;
+    sre_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : sre_age_reg;
+    srx_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : srx_age_reg;
+    window[0] = swap_done ? {(NUM_RANKS * WINDOW) {AGE_MAX}} : window_reg;
     active[0] = active_reg;
 
     for (int s = 0; s < SLOTS; s++) begin
@@ -256,12 +259,9 @@ module kmc_bank_prop #(
   end
 
   // SWAP OF TIMING SETS
-  // The swap is judged against the set it replaces, one cycle back. Only
-  // stamps placed since the previous swap count, because older ones ran out
-  // under the set before.
+  // The swap is judged against the set it replaces, one cycle back.
   logic [AGE_W-1:0] old_row_reg, old_rppb_reg, old_rpab_reg, old_faw_reg, old_rtp_reg, old_wr_reg;
   logic [AGE_W-1:0] old_cke_reg, old_xp_reg, old_sr_reg, old_xsr_reg;
-  logic [AGE_W-1:0] since_swap_reg;
   logic             swap_closed;
   logic             swap_expired;
 
@@ -276,34 +276,23 @@ module kmc_bank_prop #(
     old_xp_reg   <= t_xp;
     old_sr_reg   <= t_sr;
     old_xsr_reg  <= t_xsr;
-    if (!rst_n) since_swap_reg <= AGE_MAX;
-    else since_swap_reg <= swap_done ? AGE_W'(2) : older(older(since_swap_reg));
   end
 
-  function automatic logic early(input logic [AGE_W-1:0] age, input logic [AGE_W-1:0] need,
-                                 input logic [AGE_W-1:0] since);
-    return age < since && age < need;
-  endfunction
-
   always_comb begin
-    swap_closed  = !swap_done || active_reg == '0;
+    // kmc_bank leaves the closing to the switch sequencer, which swaps
+    // only with every rank in self-refresh, so the arc is judged there.
+    swap_closed  = !swap_done || !(&rank_sr[NUM_RANKS-1:0]) || active_reg == '0;
     swap_expired = 1'b1;
     if (swap_done) begin
       for (int i = 0; i < NB; i++)
-        if (early(act_age_reg[i], old_row_reg, since_swap_reg) ||
-            early(pre_age_reg[i], old_rppb_reg, since_swap_reg) ||
-            early(rd_age_reg[i], old_rtp_reg, since_swap_reg) ||
-            early(wr_age_reg[i], old_wr_reg, since_swap_reg))
+        if (act_age_reg[i] < old_row_reg || pre_age_reg[i] < old_rppb_reg || rd_age_reg[i] < old_rtp_reg ||
+            wr_age_reg[i] < old_wr_reg)
           swap_expired = 1'b0;
       for (int r = 0; r < NUM_RANKS; r++) begin
-        if (early(prea_age_reg[r], old_rpab_reg, since_swap_reg) ||
-            early(pde_age_reg[r], old_cke_reg, since_swap_reg) ||
-            early(pdx_age_reg[r], old_xp_reg, since_swap_reg) ||
-            early(sre_age_reg[r], old_sr_reg, since_swap_reg) ||
-            early(srx_age_reg[r], old_xsr_reg, since_swap_reg))
+        if (prea_age_reg[r] < old_rpab_reg || pde_age_reg[r] < old_cke_reg || pdx_age_reg[r] < old_xp_reg ||
+            sre_age_reg[r] < old_sr_reg || srx_age_reg[r] < old_xsr_reg)
           swap_expired = 1'b0;
-        for (int w = 0; w < WINDOW; w++)
-          if (early(window_reg[r][w], old_faw_reg, since_swap_reg)) swap_expired = 1'b0;
+        for (int w = 0; w < WINDOW; w++) if (window_reg[r][w] < old_faw_reg) swap_expired = 1'b0;
       end
     end
   end

@@ -1,11 +1,11 @@
 UNIT_TESTS += bank_unit
 
 $(BUILD)/bank/Vtb_kmc_bank: rtl/kmc_bank.v rtl/kmc_bank_timer.v dv/checkers/kmc_bank_chk.sv \
-  dv/unit/bank/tb_kmc_bank.sv dv/unit/bank/kmc_proto_ref.svh
+  dv/formal/kmc_bank_prop.sv dv/unit/bank/tb_kmc_bank.sv dv/unit/bank/kmc_proto_ref.svh
 	@mkdir -p $(BUILD)/bank
 	$(VERILATOR) $(SIMFLAGS) -CFLAGS -O1 --output-split 20000 -Idv/unit/bank --Mdir $(BUILD)/bank --top-module tb_kmc_bank \
 	  -o Vtb_kmc_bank rtl/kmc_bank_timer.v rtl/kmc_bank.v dv/checkers/kmc_bank_chk.sv \
-	  dv/unit/bank/tb_kmc_bank.sv > $(BUILD)/bank/build.log 2>&1 || (tail -40 $(BUILD)/bank/build.log; false)
+	  dv/formal/kmc_bank_prop.sv dv/unit/bank/tb_kmc_bank.sv > $(BUILD)/bank/build.log 2>&1 || (tail -40 $(BUILD)/bank/build.log; false)
 
 .PHONY: bank_unit
 bank_unit: $(BUILD)/bank/Vtb_kmc_bank

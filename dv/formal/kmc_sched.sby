@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 16
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -I. --top kmc_sched_formal kmc_defs.vh kmc_bank_timer.v kmc_bank.v kmc_sched_pick.v kmc_sched.v kmc_bank_prop.sv kmc_sched_prop.sv kmc_sched_formal.sv
+prep -top kmc_sched_formal
+
+[files]
+rtl/kmc_defs.vh
+rtl/kmc_bank_timer.v
+rtl/kmc_bank.v
+rtl/kmc_sched_pick.v
+rtl/kmc_sched.v
+dv/formal/kmc_bank_prop.sv
+dv/formal/kmc_sched_prop.sv
+dv/formal/kmc_sched_formal.sv
