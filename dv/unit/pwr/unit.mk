@@ -2,7 +2,7 @@ UNIT_TESTS += pwr_unit pwr_unit_single
 .PHONY: pwr_unit pwr_unit_single
 
 PWR_SOURCES := rtl/kmc_pwr_channel.v rtl/kmc_pwr.v dv/checkers/kmc_pwr_chk.sv \
-               dv/checkers/kmc_pwr_channel_chk.sv dv/unit/pwr/tb_kmc_pwr.sv
+               dv/checkers/kmc_pwr_channel_chk.sv dv/formal/kmc_pwr_channel_prop.sv dv/unit/pwr/tb_kmc_pwr.sv
 
 $(BUILD)/pwr/full/Vtb_kmc_pwr: $(PWR_SOURCES) rtl/kmc_defs.vh
 	@mkdir -p $(BUILD)/pwr/full

@@ -1,0 +1,166 @@
+`include "kmc_defs.vh"
+
+module kmc_pwr_channel_prop #(
+    parameter int SETTLE = 11
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [                     15:0] pd_idle,
+    input logic [                     15:0] sr_idle,
+    input logic                             pd_enable,
+    input logic                             sr_enable,
+    input logic                             init_done,
+    input logic                             wake,
+    input logic                             job_wake,
+    input logic                             job_close,
+    input logic                             job_sleep,
+    input logic                             job_exit,
+    input logic                             job_keep,
+    input logic [           `KMC_RANKS-1:0] rank_pending,
+    input logic [           `KMC_RANKS-1:0] rank_pd,
+    input logic [           `KMC_RANKS-1:0] rank_sr,
+    input logic [           `KMC_RANKS-1:0] ref_owed,
+    input logic [           `KMC_RANKS-1:0] ref_due,
+    input logic [           `KMC_RANKS-1:0] poll_waiting,
+    input logic [            `KMC_SLOTS-1:0] phy_cmd_valid,
+    input logic [`KMC_SLOTS*`KMC_CMD_W-1:0] phy_cmd_type,
+    input logic                             phy_rd_valid,
+    input logic                             phy_wr_valid,
+    input logic                             init_valid,
+    input logic                             maint_valid,
+    input logic [           `KMC_CMD_W-1:0] maint_type,
+    input logic [          `KMC_RANK_W-1:0] maint_rank,
+    input logic                             maint_ready
+);
+
+  localparam int NR = `KMC_RANKS;
+  localparam int COUNT_W = 18;
+
+  // ENTRY BEHIND ITS PREA
+  // An idle entry is presented right after its PREA was taken, with the
+  // request kept up in between, so that no ACT can reach the rank.
+  wire own = maint_valid && !init_valid;
+  wire own_entry = own && (maint_type == `KMC_CMD_PDE || maint_type == `KMC_CMD_SRE);
+  logic prev_own;
+  logic prev_taken;
+  logic [`KMC_CMD_W-1:0] prev_type;
+  logic [`KMC_RANK_W-1:0] prev_rank;
+
+  always_ff @(posedge clk) begin
+    prev_own   <= rst_n && own;
+    prev_taken <= maint_ready;
+    prev_type  <= maint_type;
+    prev_rank  <= maint_rank;
+  end
+
+  wire behind_prea = prev_own && prev_rank == maint_rank &&
+      ((prev_type == `KMC_CMD_PREA && prev_taken) || (prev_type == maint_type && !prev_taken));
+  wire entry_chained = !own_entry || behind_prea || (job_sleep && maint_type == `KMC_CMD_SRE);
+
+  // REACHABILITY AFTER TRAFFIC STOPS
+  // The count runs while the channel is quiet and restarts on any traffic
+  // command or returning beat. Cycles in which our own command waits for the
+  // scheduler are not counted, because that wait is set by the timing set.
+  wire [`KMC_CMD_W-1:0] slot0_type = phy_cmd_type[0+:`KMC_CMD_W];
+  wire [`KMC_CMD_W-1:0] slot1_type = phy_cmd_type[`KMC_CMD_W+:`KMC_CMD_W];
+  wire traffic = (phy_cmd_valid[1] && (slot1_type == `KMC_CMD_RD || slot1_type == `KMC_CMD_WR)) ||
+      (phy_cmd_valid[0] && (slot0_type == `KMC_CMD_ACT || slot0_type == `KMC_CMD_MRR)) ||
+      phy_rd_valid || phy_wr_valid;
+  wire rd_command = (phy_cmd_valid[1] && slot1_type == `KMC_CMD_RD) ||
+      (phy_cmd_valid[0] && slot0_type == `KMC_CMD_MRR);
+  wire wr_command = phy_cmd_valid[1] && slot1_type == `KMC_CMD_WR;
+  logic [9:0] rd_owed_reg;  // beats of issued reads and writes still to come
+  logic [9:0] wr_owed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_owed_reg <= '0;
+      wr_owed_reg <= '0;
+    end else begin
+      rd_owed_reg <= rd_owed_reg + (rd_command ? 10'd2 : 10'd0) - ((phy_rd_valid && rd_owed_reg != '0) ? 10'd1 : 10'd0);
+      wr_owed_reg <= wr_owed_reg + (wr_command ? 10'd2 : 10'd0) - ((phy_wr_valid && wr_owed_reg != '0) ? 10'd1 : 10'd0);
+    end
+  end
+
+  wire channel_quiet = init_done && !wake && !traffic && rd_owed_reg == '0 && wr_owed_reg == '0 && !init_valid &&
+      !(job_wake || job_close || job_sleep || job_exit || job_keep);
+  wire waiting = own && !maint_ready;
+  wire [16:0] pd_bound = 17'(pd_idle == 16'd0 ? 16'd1 : pd_idle) + 17'(SETTLE);
+  wire [16:0] sr_bound = 17'(sr_idle == 16'd0 ? 16'd1 : sr_idle) + 17'(SETTLE);
+  logic [15:0] pd_idle_reg;
+  logic [15:0] sr_idle_reg;
+  logic [1:0] enable_reg;
+  logic [NR-1:0] pd_reach_ok;
+  logic [NR-1:0] sr_reach_ok;
+  logic [NR-1:0] pd_seen;
+  logic [NR-1:0] sr_seen;
+
+  always_ff @(posedge clk) begin
+    pd_idle_reg <= pd_idle;
+    sr_idle_reg <= sr_idle;
+    enable_reg  <= {pd_enable, sr_enable};
+  end
+
+  for (genvar r = 0; r < NR; r++) begin : g_rank
+    logic [COUNT_W-1:0] count_reg;
+    logic pd_reached_reg;
+    logic sr_reached_reg;
+    wire restart = !channel_quiet || rank_pending[r] || ref_owed[r] || ref_due[r] || poll_waiting[r] ||
+        pd_idle != pd_idle_reg || sr_idle != sr_idle_reg || {pd_enable, sr_enable} != enable_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || restart) begin
+        count_reg      <= '0;
+        pd_reached_reg <= 1'b0;
+        sr_reached_reg <= 1'b0;
+      end else begin
+        if (!waiting && count_reg != '1) count_reg <= count_reg + 1'b1;
+        pd_reached_reg <= pd_reached_reg || rank_pd[r] || rank_sr[r];
+        sr_reached_reg <= sr_reached_reg || rank_sr[r];
+      end
+    end
+
+    // Power-down is owed only while self-refresh is off, because a rank
+    // that is to enter self-refresh may leave power-down for it.
+    assign pd_reach_ok[r] = restart || !pd_enable || sr_enable || count_reg != COUNT_W'(pd_bound) ||
+        pd_reached_reg || rank_pd[r] || rank_sr[r];
+    assign sr_reach_ok[r] = restart || !sr_enable || count_reg != COUNT_W'(sr_bound) || sr_reached_reg ||
+        rank_sr[r];
+    assign pd_seen[r] = !restart && pd_enable && !sr_enable && !pd_reached_reg && rank_pd[r] &&
+        count_reg > 17'(2);
+    assign sr_seen[r] = !restart && sr_enable && !sr_reached_reg && rank_sr[r] && count_reg > 17'(2);
+  end
+
+  wire pd_reachable = &pd_reach_ok;
+  wire sr_reachable = &sr_reach_ok;
+
+  // Concurrent form for simulation
+`ifndef FORMAL
+  p_entry_chained: assert property (@(posedge clk) disable iff (!rst_n) entry_chained);
+  p_pd_reachable: assert property (@(posedge clk) disable iff (!rst_n) pd_reachable);
+  p_sr_reachable: assert property (@(posedge clk) disable iff (!rst_n) sr_reachable);
+
+  p_seen_entry: cover property (@(posedge clk) disable iff (!rst_n) own_entry && behind_prea);
+  p_seen_pd: cover property (@(posedge clk) disable iff (!rst_n) |pd_seen);
+  p_seen_sr: cover property (@(posedge clk) disable iff (!rst_n) |sr_seen);
+`endif
+
+  // Immediate form for formal
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_entry_chained: assert (entry_chained);
+      f_pd_reachable: assert (pd_reachable);
+      f_sr_reachable: assert (sr_reachable);
+`ifdef FORMAL
+      f_seen_entry: cover (own_entry && behind_prea);
+      f_seen_pd: cover (|pd_seen);
+      f_seen_sr: cover (|sr_seen);
+`endif
+    end
+  end
+
+endmodule
+
+`ifndef FORMAL
+bind kmc_pwr_channel kmc_pwr_channel_prop u_kmc_pwr_channel_prop (.*);
+`endif
