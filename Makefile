@@ -6,7 +6,7 @@ VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
 SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl
 
-.PHONY: all ci lint elab test model mutants equiv synth clean
+.PHONY: all ci lint elab test model mutants equiv formal synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. Tests and
@@ -55,6 +55,20 @@ TOP_TESTS  :=
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
+
+# FORMAL PROOFS
+# Each unit has a prove task (k-induction, or PDR where its .sby says so)
+# and a cover task for the preconditions. sby exits non-zero on a failed,
+# undecided or timed-out task, which fails the target.
+FORMAL_UNITS := kmc_bank kmc_sched kmc_ref kmc_pwr_channel
+
+formal: $(addprefix formal-,$(FORMAL_UNITS))
+
+formal-%: dv/formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	@if sby -f -j 1 --prefix $(BUILD)/formal/$* $< prove cover > $(BUILD)/formal/$*.log 2>&1; \
+	  then echo "$*: PASS"; else grep -h "summary\|DONE\|ERROR" $(BUILD)/formal/$*.log | tail -20; \
+	  echo "$*: FAIL"; false; fi
 
 # ORDERING MODELS
 model:

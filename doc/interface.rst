@@ -692,6 +692,33 @@ Note that the idle latency of the ports holds only for awake ranks. From
 power-down a read waits for tXP after the PDX, and from self-refresh for
 tSR and tXSR.
 
+Power-down and self-refresh are reached within a bound once traffic stops.
+The count starts in the cycle after the last ACT, RD or WR of the channel
+is on its PHY, with every port quiet: no ARVALID, AWVALID or WVALID, and
+every accepted request answered. Any ACT, RD or WR, or a port that stops
+being quiet, starts it again, and so does a change of PWR0, PWR1 or REF0.
+With P the postponement limit of REF0 and the timing set in force, every
+rank of the channel must then be in power-down or self-refresh, when
+pd_enable is set, within
+
+``B_pd = max(pd_idle, 1) + S`` cycles,
+
+and in self-refresh, when sr_enable or sw_sr_request is set, within
+
+``B_sr = max(sr_idle, 1) + S`` cycles, where
+
+``S = WL + 2 + (P + 1) * ceil(max(tRFCab, tpbR2pbR) / 2) + ceil((tWR + tRPab + tMRR + tCKE + tXP + tXSR) / 2) + 64``.
+
+The terms are, in order: the last write data and its recovery, up to P + 1
+refreshes owed at the postponement limit, the waits of PREA, MRR, PDE, PDX
+and SRX on the way, and 64 cycles for the command pipeline and the
+arbitration between the ranks of a channel. Values in ticks are rounded up
+to cycles. Of the 64 cycles, kmc_pwr_channel itself may take 11 beyond the
+idle time, not counting cycles in which its command waits for the
+scheduler. That share is proved at unit level with two ranks, for idle
+times up to 3 cycles (power-down) and 6 cycles (self-refresh). The whole
+bound is checked in simulation by the testbench.
+
 Periodic training
 -----------------
 

@@ -2,6 +2,7 @@
 TB_SOURCES := dv/model/txn.c dv/model/petri.c dv/model/kmc_secded.c \
               dv/tb/kmc_axi_master.sv dv/tb/kmc_apb_driver.sv dv/tb/kmc_firmware.sv \
               dv/tb/kmc_phy_model.sv $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb_top.sv
+TB_SOURCES += $(sort $(wildcard dv/formal/kmc_*_prop.sv))
 TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/kmc_tests_pwr.sv \
               dv/tb/kmc_tests_csr.sv dv/tb/kmc_tests_ecc.sv dv/model/txn.h dv/model/petri.h \
               dv/model/kmc_secded.h rtl/kmc_defs.vh

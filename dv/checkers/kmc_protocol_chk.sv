@@ -15,12 +15,13 @@ module kmc_protocol_chk #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [           `KMC_TSET_W-1:0] timing,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Reachability bounds in cycles, given by the testbench from PWR0, PWR1 and the timing set
+    // PWR0 and REF0 fields for the reachability bounds
     input logic                              quiet     = 1'b0,  // ports idle, nothing open
     input logic                              pd_enable = 1'b0,
     input logic                              sr_enable = 1'b0,
-    input logic [                      31:0] pd_bound  = '1,
-    input logic [                      31:0] sr_bound  = '1
+    input logic [                      15:0] pd_idle   = '1,
+    input logic [                      15:0] sr_idle   = '1,
+    input logic [                       3:0] postpone  = '1
 );
 
   // AGES AND STAMP PLACES
@@ -476,6 +477,26 @@ module kmc_protocol_chk #(
   // Protocols with Timed Petri Nets, section on formal analysis) keeps power-down and
   // self-refresh reachable. Here every rank must have entered them within the bound once the
   // ports are quiet and the last ACT, RD or WR has issued.
+  // The bounds of the specification (Power-down and self-refresh), in cycles.
+  function automatic logic [31:0] half_up(input logic [31:0] ticks);
+    return (ticks + 1) >> 1;
+  endfunction
+
+  logic [31:0] settle;
+  logic [31:0] pd_bound;
+  logic [31:0] sr_bound;
+
+  always_comb begin
+    logic [31:0] refresh;
+    refresh = 32'(timing[`KMC_T_RFCAB]);
+    if (32'(timing[`KMC_T_PBR2PBR]) > refresh) refresh = 32'(timing[`KMC_T_PBR2PBR]);
+    settle = 32'(timing[`KMC_T_WL]) + 32'd2 + (32'(postpone) + 32'd1) * half_up(refresh) +
+        half_up(32'(timing[`KMC_T_WR]) + 32'(timing[`KMC_T_RPAB]) + 32'(timing[`KMC_T_MRR]) +
+                32'(timing[`KMC_T_CKE]) + 32'(timing[`KMC_T_XP]) + 32'(timing[`KMC_T_XSR])) + 32'd64;
+    pd_bound = 32'(pd_idle == '0 ? 16'd1 : pd_idle) + settle;
+    sr_bound = 32'(sr_idle == '0 ? 16'd1 : sr_idle) + settle;
+  end
+
   logic [31:0] quiet_cycles_reg;
   logic [31:0] pd_bound_reg;
   logic [31:0] sr_bound_reg;

@@ -3,9 +3,11 @@ prove
 cover
 
 [options]
+timeout 600
 prove: mode prove
 prove: depth 16
 cover: mode cover
+cover: vcd off
 cover: depth 20
 
 [engines]

@@ -96,6 +96,9 @@ module kmc_bank_prop #(
 
   // A swap waits until every interval has run out, so no stamp placed under
   // the old set is judged by the new one. The net forgets them at the swap.
+  // The slot loop reads view s before it writes view s + 1, which Verilator
+  // reports as an order hazard although no element is read before it is set.
+  /* verilator lint_off ALWCOMBORDER */
   always_comb begin
     act_age[0] = swap_done ? {NB{AGE_MAX}} : act_age_reg;
     pre_age[0] = swap_done ? {NB{AGE_MAX}} : pre_age_reg;
@@ -164,6 +167,7 @@ module kmc_bank_prop #(
       end
     end
   end
+  /* verilator lint_on ALWCOMBORDER */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

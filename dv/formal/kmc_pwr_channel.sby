@@ -3,8 +3,10 @@ prove
 cover
 
 [options]
+timeout 600
 prove: mode prove
 cover: mode cover
+cover: vcd off
 cover: depth 30
 
 [engines]

@@ -127,8 +127,8 @@ module kmc_pwr_channel_prop #(
     assign sr_reach_ok[r] = restart || !sr_enable || count_reg != COUNT_W'(sr_bound) || sr_reached_reg ||
         rank_sr[r];
     assign pd_seen[r] = !restart && pd_enable && !sr_enable && !pd_reached_reg && rank_pd[r] &&
-        count_reg > 17'(2);
-    assign sr_seen[r] = !restart && sr_enable && !sr_reached_reg && rank_sr[r] && count_reg > 17'(2);
+        count_reg > COUNT_W'(2);
+    assign sr_seen[r] = !restart && sr_enable && !sr_reached_reg && rank_sr[r] && count_reg > COUNT_W'(2);
   end
 
   wire pd_reachable = &pd_reach_ok;

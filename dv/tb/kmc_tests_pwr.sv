@@ -141,24 +141,12 @@
     return (ticks + 1) / 2;
   endfunction
 
-  // Cycles a rank may need, once the ports are quiet and its last ACT, RD or WR has issued,
-  // beyond the programmed idle time: write data and recovery, the refreshes it may owe at the
-  // postponement limit, and the PREA, PDX and exits on the way.
-  function automatic int settle_cycles();
-    int set = timing_active;
-    int refresh = u_fw.timing[set].rfcab;
-    int postpone = int'(u_fw.ref0[7:4]);
-    if (u_fw.timing[set].pbr2pbr > refresh) refresh = u_fw.timing[set].pbr2pbr;
-    return u_fw.timing[set].wl + 2 + (postpone + 1) * half_up(refresh) +
-        half_up(u_fw.timing[set].wr + u_fw.timing[set].rpab + u_fw.timing[set].mrr +
-                u_fw.timing[set].cke + u_fw.timing[set].xp + u_fw.timing[set].xsr) + 64;
-  endfunction
-
   function automatic void set_reach(bit enable);
     reach_pd_enable = enable && u_fw.pwr1_active[0];
     reach_sr_enable = enable && (u_fw.pwr1_active[1] || u_fw.pwr1_active[2]);
-    reach_pd_bound = int'(u_fw.pwr0_active[15:0]) + settle_cycles();
-    reach_sr_bound = int'(u_fw.pwr0_active[31:16]) + settle_cycles();
+    reach_pd_idle = u_fw.pwr0_active[15:0];
+    reach_sr_idle = u_fw.pwr0_active[31:16];
+    reach_postpone = u_fw.ref0[7:4];
   endfunction
 
   task automatic set_power(int pd_idle, int sr_idle, bit pd_enable, bit sr_enable, bit sw_sr);

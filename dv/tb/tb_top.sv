@@ -251,8 +251,9 @@ module tb_top #(
   logic       ports_quiet;
   bit         reach_pd_enable;
   bit         reach_sr_enable;
-  int         reach_pd_bound = -1;
-  int         reach_sr_bound = -1;
+  bit  [15:0] reach_pd_idle;
+  bit  [15:0] reach_sr_idle;
+  bit  [ 3:0] reach_postpone;
 
   // PHY MONITOR STATE
   typedef struct {
@@ -335,8 +336,9 @@ module tb_top #(
         .quiet    (ports_quiet),
         .pd_enable(reach_pd_enable),
         .sr_enable(reach_sr_enable),
-        .pd_bound (reach_pd_bound),
-        .sr_bound (reach_sr_bound)
+        .pd_idle  (reach_pd_idle),
+        .sr_idle  (reach_sr_idle),
+        .postpone (reach_postpone)
     );
 
     always @(phy_update) begin

@@ -1,6 +1,6 @@
 UNIT_TESTS += unit_ref
 
-REF_SOURCES := rtl/kmc_ref.v dv/checkers/kmc_ref_chk.sv dv/unit/ref/tb_kmc_ref.sv
+REF_SOURCES := rtl/kmc_ref.v dv/checkers/kmc_ref_chk.sv dv/formal/kmc_ref_prop.sv dv/unit/ref/tb_kmc_ref.sv
 
 unit_ref:
 	@mkdir -p $(BUILD)/ref

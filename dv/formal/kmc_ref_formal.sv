@@ -1,0 +1,119 @@
+// Formal harness of kmc_ref with short refresh intervals and a scheduler that grants only what is asked.
+`include "kmc_defs.vh"
+
+module kmc_ref_formal (
+    input wire                             clk,
+    input wire [          `KMC_TSET_W-1:0] timing_active,
+    input wire [          `KMC_TSET_W-1:0] timing_target,
+    input wire [        `KMC_REFCFG_W-1:0] ref_cfg,
+    input wire [           `KMC_RANKS-1:0] freeze,
+    input wire [`KMC_RANKS*`KMC_BANKS-1:0] bank_busy,
+    input wire                             step_target,
+    input wire                             swap_done,
+    input wire [           `KMC_RANKS-1:0] pay,
+    input wire [           `KMC_RANKS-1:0] ref_grant,
+    input wire                             mrr_grant,
+    input wire                             mrr_valid,
+    input wire [          `KMC_CTAG_W-1:0] mrr_ctag,
+    input wire [           `KMC_MRD_W-1:0] mrr_data
+);
+
+  localparam NR = `KMC_RANKS;
+
+  // RESET
+  reg [1:0] reset_count = 2'd0;
+  always @(posedge clk) if (reset_count != 2'd2) reset_count <= reset_count + 2'd1;
+  wire rst_n = reset_count == 2'd2;
+
+  wire step_ready;
+  wire [NR-1:0] ref_owed;
+  wire [NR-1:0] ref_due;
+  wire [NR-1:0] poll_waiting;
+  wire ev_postponed;
+  wire ev_pullin;
+  wire [NR-1:0] ref_req;
+  wire [NR-1:0] ref_urgent;
+  wire [NR*`KMC_CMD_W-1:0] ref_type;
+  wire [NR*`KMC_BANK_W-1:0] ref_bank;
+  wire mrr_req;
+  wire [`KMC_RANK_W-1:0] mrr_rank;
+
+  kmc_ref dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .timing_active(timing_active),
+      .ref_cfg      (ref_cfg),
+      .freeze       (freeze),
+      .bank_busy    (bank_busy),
+      .timing_target(timing_target),
+      .step_target  (step_target),
+      .swap_done    (swap_done),
+      .pay          (pay),
+      .step_ready   (step_ready),
+      .ref_owed     (ref_owed),
+      .ref_due      (ref_due),
+      .poll_waiting (poll_waiting),
+      .ev_postponed (ev_postponed),
+      .ev_pullin    (ev_pullin),
+      .ref_req      (ref_req),
+      .ref_urgent   (ref_urgent),
+      .ref_type     (ref_type),
+      .ref_bank     (ref_bank),
+      .ref_grant    (ref_grant),
+      .mrr_req      (mrr_req),
+      .mrr_rank     (mrr_rank),
+      .mrr_grant    (mrr_grant),
+      .mrr_valid    (mrr_valid),
+      .mrr_ctag     (mrr_ctag),
+      .mrr_data     (mrr_data)
+  );
+
+  kmc_ref_prop prop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .timing_active(timing_active),
+      .ref_cfg      (ref_cfg),
+      .freeze       (freeze),
+      .swap_done    (swap_done),
+      .ref_owed     (ref_owed),
+      .ref_due      (ref_due),
+      .ref_req      (ref_req),
+      .ref_urgent   (ref_urgent),
+      .ref_type     (ref_type),
+      .ref_bank     (ref_bank),
+      .ref_grant    (ref_grant)
+  );
+
+  // INTERFACE RULES
+  reg [`KMC_TSET_W-1:0] prev_timing;
+  reg prev_mrr_req;
+
+  always @(posedge clk) begin
+    prev_timing  <= timing_active;
+    prev_mrr_req <= mrr_req;
+  end
+
+  always @(posedge clk) begin
+    // The scheduler grants a refresh only while it is requested, and an MRR
+    // only while a poll waits
+    assume ((ref_grant & ~ref_req) == {NR{1'b0}});
+    assume (!mrr_grant || mrr_req);
+    // MR4 data returns only for a poll that was granted, owner bit set
+    assume (!mrr_valid || !mrr_ctag[0] || prev_mrr_req);
+    // The active set changes only at a swap, and refresh intervals are short
+    if (rst_n) assume (swap_done || timing_active == prev_timing);
+    assume (timing_active[`KMC_T_REFI] <= 16'd16 && timing_active[`KMC_T_REFIPB] <= 16'd16 &&
+            timing_active[`KMC_T_REFIP2B] <= 16'd16);
+  end
+
+`ifdef COVER
+  // The cover traces use one fixed setting, per-bank refresh every 8 ticks
+  // with a postponement limit of 2 and no MR4 polling, to keep them short.
+  always @(posedge clk) begin
+    assume (timing_active[`KMC_T_REFGRAN] == `KMC_REFGRAN_PB && timing_active[`KMC_T_REFIPB] == 16'd8);
+    assume (ref_cfg[`KMC_REF_ENABLE] && ref_cfg[`KMC_REF_POSTPONE] == 4'd2 && ref_cfg[`KMC_REF_PULLIN] == 4'd0);
+    assume (!ref_cfg[`KMC_REF_MR4_EN] && !swap_done && !step_target && !mrr_valid);
+  end
+`endif
+
+endmodule

@@ -42,7 +42,8 @@ It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
 (Yosys with slang: no latch, loop, undriven or multiply driven net),
 `make test` (unit and top-level tests) and `make mutants` (deliberate test
 bugs applied to copies of the RTL). `make model` runs the Murphi ordering
-models outside continuous integration (Debian package rumur).
+models outside continuous integration (Debian package rumur). `make formal`
+runs the SymbiYosys proofs below.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with boolector, Python 3, g++ and GNU make.
 
@@ -167,6 +168,34 @@ changes only the choice of cache entry, which the specification leaves
 open, because the cache still fills each line whose check bytes are not
 valid.
 
+### Formal proofs
+
+`make formal` proves the arcs of the timed Petri net (DRAMPyML: A Formal
+Description of DRAM Protocols with Timed Petri Nets, sections on the Petri
+net model and its analyses) on four units at reduced size. Each unit has a
+harness in `dv/formal/` and a property module `dv/formal/kmc_<unit>_prop.sv`
+that holds every property twice: as concurrent SVA, bound into the unit in
+every simulation that compiles the module, and as the immediate assertion
+that SymbiYosys reads. Every property has a cover of its precondition, and
+the cover task must reach all of them. A failed, undecided or timed-out task
+(600 s) fails the target.
+
+| unit | size | engine | properties |
+|---|---|---|---|
+| kmc_bank | rank 0, banks 0 and 1, timings up to 12 ticks (tFAW 20) | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRPpb and tRPab, tRC, tRRD, at most four ACTs in tFAW, no PDE or SRE with a bank open, a swap only with every interval of the set it replaces run out, and with every bank closed when the rank is in self-refresh |
+| kmc_sched with kmc_bank | two read and two write entries, rank 0, banks 0 and 1 | k-induction, depth 16 | every row and column pick under its ready flag and outside the masks, no ACT or column pick while the switch hold is up, and all kmc_bank properties on the PHY slots of the loop |
+| kmc_ref | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, command type from the set in force, rotation one target per grant |
+| kmc_pwr_channel | both ranks, pd_idle up to 3, sr_idle up to 6, PHY data 2 cycles after the command | PDR | an idle PDE or SRE is presented only right behind the PREA of its rank, and power-down and self-refresh are reached within the idle time plus 11 cycles of quiet, not counting grant waits |
+
+The harnesses assume only interface rules on the unit's inputs, each named
+in a comment. The main ones are the scheduler's pick rules (for kmc_bank),
+timing sets written only while inactive, a swap asked only with the rank in
+self-refresh, one job step at a time held until done, and grants only of
+what is asked. Helper assertions state that banks outside the reduced set
+stay closed and that a rank in power-down or self-refresh has no bank open.
+The same properties run in `bank_unit`, `sched_unit`, `unit_ref`,
+`pwr_unit`, `pwr_unit_single` and in both top-level testbenches.
+
 ## Known issues
 
 Failing tests stay in the suite. A test named at the start of a line below
@@ -211,14 +240,21 @@ does not fail `make test`, and its line gives the reason.
   before their write, not only reads of the same line.
 - top_dr10 passes without showing a scrub race on its own (its race count
   includes read-modify-write and AXI reads). top_sr1 shows the race.
-- The reachability bound of power-down and self-refresh checked by the
-  protocol checker is derived in the testbench. The specification states
-  no bound.
 - The ECC paths of kmc_cmdq are covered at the top level only, because the
   cmdq unit testbench runs with ECC off.
 - The coverage and formal targets are not in continuous integration yet.
-  The immediate-assertion forms of the checkers, including those of
-  kmc_pwr and kmc_ecc, have not been run in SymbiYosys.
+  The immediate-assertion forms of the checkers in `dv/checkers`, including
+  those of kmc_pwr and kmc_ecc, have not been run in SymbiYosys. Only the
+  property modules of `dv/formal` have.
+- The formal proofs leave out refresh, MRW and MRR commands on kmc_bank and
+  kmc_sched, and the column relations (tCCD, tWTR, tRTW, tRTP and tWR on
+  PRE). The reachability bound is proved only for kmc_pwr_channel's own
+  share. Refresh debt, the scheduler's grant waits and the rest of the
+  bound of the specification are checked in simulation only.
+- In kmc_bank, a swap with a bank open is legal at the unit interface and is
+  prevented by the switch sequencer alone, so the closed-bank rule of the
+  swap is proved only under the assumption that the rank is in
+  self-refresh.
 - Refresh debt saturates at +31. Intervals owed beyond that, possible only
   with timing sets that break the refresh rule of the specification, are
   not counted.
