@@ -1,4 +1,3 @@
-// Formal harness of kmc_bank at one rank and two banks with short timings.
 `include "kmc_defs.vh"
 
 module kmc_bank_formal (

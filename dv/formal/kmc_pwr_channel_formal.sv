@@ -1,4 +1,3 @@
-// Formal harness of kmc_pwr_channel with a scheduler and PHY of bounded behaviour.
 `include "kmc_defs.vh"
 
 module kmc_pwr_channel_formal (

@@ -1,4 +1,3 @@
-// Formal harness of kmc_ref with short refresh intervals and a scheduler that grants only what is asked.
 `include "kmc_defs.vh"
 
 module kmc_ref_formal (

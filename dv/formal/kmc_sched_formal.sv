@@ -1,4 +1,3 @@
-// Formal harness of kmc_sched driving kmc_bank, two queue entries of each kind on two banks of one rank.
 `include "kmc_defs.vh"
 
 module kmc_sched_formal (
