@@ -193,8 +193,9 @@ timing sets written only while inactive, a swap asked only with the rank in
 self-refresh, one job step at a time held until done, and grants only of
 what is asked. Helper assertions state that banks outside the reduced set
 stay closed and that a rank in power-down or self-refresh has no bank open.
-The same properties run in `bank_unit`, `sched_unit`, `unit_ref`,
-`pwr_unit`, `pwr_unit_single` and in both top-level testbenches.
+The concurrent forms are bound into the units in `bank_unit`,
+`sched_unit`, `unit_ref`, `pwr_unit`, `pwr_unit_single` and both top-level
+testbenches.
 
 ## Known issues
 
@@ -251,6 +252,10 @@ does not fail `make test`, and its line gives the reason.
   PRE). The reachability bound is proved only for kmc_pwr_channel's own
   share. Refresh debt, the scheduler's grant waits and the rest of the
   bound of the specification are checked in simulation only.
+- With two banks and tFAW up to 20 ticks, five ACTs cannot come close
+  enough for the four-activate window to bind, so a tFAW flag one tick
+  loose is not caught by the kmc_bank proof. At tFAW up to 30 it is caught,
+  but the unchanged design is then undecided at induction depth 16.
 - In kmc_bank, a swap with a bank open is legal at the unit interface and is
   prevented by the switch sequencer alone, so the closed-bank rule of the
   swap is proved only under the assumption that the rank is in
