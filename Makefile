@@ -3,28 +3,29 @@ JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
 BUILDS     := full single
 VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
-COVERAGE   ?= --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
+COVERAGE   ?=
+COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
 SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl $(COVERAGE)
 
-.PHONY: all ci lint elab test coverage model mutants equiv synth clean
+.PHONY: all ci lint elab test coverage coverage-report model mutants equiv formal synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
 # run one after the other, each with JOBS parallel jobs and each to its end,
-# so that one failure does not hide another. make formal joins CI_STAGES
-# once it exists.
-CI_STAGES   := coverage mutants
+# so that one failure does not hide another. Coverage builds its own
+# instrumented testbenches and is not a stage yet.
+CI_STAGES   := test formal mutants
 MUTANT_JOBS ?= $(JOBS)
 
 ci:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci.*.rc
 	@start=$$(date +%s); \
-	  $(MAKE) -j$(JOBS) JOBS=$(JOBS) lint elab; echo $$? > $(BUILD)/ci.static.rc; \
+	  $(MAKE) -j$(JOBS) JOBS=2 lint elab; echo $$? > $(BUILD)/ci.static.rc; \
 	  for stage in $(CI_STAGES); do \
 	    begin=$$(date +%s); \
-	    $(MAKE) -j$(JOBS) JOBS=$(JOBS) MUTANT_JOBS=$(MUTANT_JOBS) $$stage; echo $$? > $(BUILD)/ci.$$stage.rc; \
+	    $(MAKE) -j$(JOBS) JOBS=2 MUTANT_JOBS=$(MUTANT_JOBS) $$stage; echo $$? > $(BUILD)/ci.$$stage.rc; \
 	    echo "$$stage took $$(( $$(date +%s) - begin )) s"; \
 	  done; \
 	  echo "make ci took $$(( $$(date +%s) - start )) s"
@@ -87,7 +88,10 @@ UNIT_FULL      := $(filter-out %_single,$(UNIT_TESTS))
 
 cover_data = $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(1)))
 
-coverage: $(UNIT_TESTS) $(TOP_TESTS)
+coverage:
+	$(MAKE) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report
+
+coverage-report: $(UNIT_TESTS) $(TOP_TESTS)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
 	@status=0; \
@@ -101,6 +105,20 @@ coverage: $(UNIT_TESTS) $(TOP_TESTS)
 	  done; \
 	  test=$$(cat $(COVER_DIR)/test.rc); echo "tests exit $$test, coverage exit $$status"; \
 	  [ "$$test" -eq 0 ] && [ "$$status" -eq 0 ]
+
+# FORMAL PROOFS
+# Each unit has a prove task (k-induction, or PDR where its .sby says so)
+# and a cover task for the preconditions. sby exits non-zero on a failed,
+# undecided or timed-out task, which fails the target.
+FORMAL_UNITS := kmc_bank kmc_sched kmc_ref kmc_pwr_channel
+
+formal: $(addprefix formal-,$(FORMAL_UNITS))
+
+formal-%: dv/formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	@if sby -f -j 1 --prefix $(BUILD)/formal/$* $< prove cover > $(BUILD)/formal/$*.log 2>&1; \
+	  then echo "$*: PASS"; else grep -h "summary\|DONE\|ERROR" $(BUILD)/formal/$*.log | tail -20; \
+	  echo "$*: FAIL"; false; fi
 
 # ORDERING MODELS
 model:
