@@ -14,12 +14,16 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. --top kmc_sched_formal kmc_defs.vh kmc_bank_timer.v kmc_bank.v kmc_sched_pick.v kmc_sched.v kmc_bank_prop.sv kmc_sched_prop.sv kmc_sched_formal.sv
+read_slang -DFORMAL -I. --top kmc_sched_formal kmc_defs.vh kmc_bank_timer.v kmc_bank_tset.v kmc_bank_state.v kmc_bank_rank.v kmc_bank_slots.v kmc_bank.v kmc_sched_pick.v kmc_sched.v kmc_bank_prop.sv kmc_sched_prop.sv kmc_sched_formal.sv
 prep -top kmc_sched_formal
 
 [files]
 rtl/kmc_defs.vh
 rtl/kmc_bank_timer.v
+rtl/kmc_bank_tset.v
+rtl/kmc_bank_state.v
+rtl/kmc_bank_rank.v
+rtl/kmc_bank_slots.v
 rtl/kmc_bank.v
 rtl/kmc_sched_pick.v
 rtl/kmc_sched.v
