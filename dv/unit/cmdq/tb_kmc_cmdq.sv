@@ -75,16 +75,16 @@ module tb_kmc_cmdq #(
   logic [RI-1:0] fwd_entry, fwd_done_entry;
   logic [`KMC_CTAG_W-1:0] fwd_ctag;
 
-  // Inline ECC hooks, held idle here
+  // Inline ECC hooks, driven only with +ecc_on
   logic ecc_on = 1'b0;
-  logic ecc_block = 1'b0;
-  logic ecc_wait = 1'b0;
-  logic [4:0] ecc_index = '0;
-  logic ecc_fill_now = 1'b0;
+  logic ecc_block;
+  logic ecc_wait;
+  logic [4:0] ecc_index;
+  logic ecc_fill_now;
   logic ecc_fill_taken;
-  logic [1:0] int_kind = '0;
+  logic [1:0] int_kind;
   logic int_wait = 1'b0;
-  logic [WI-1:0] int_target = '0;
+  logic [WI-1:0] int_target;
   logic rmw_req_valid;
   logic [WI-1:0] rmw_req_slot;
   logic [4:0] rmw_req_index;
@@ -92,13 +92,13 @@ module tb_kmc_cmdq #(
   logic [`KMC_BANK_W-1:0] rmw_req_bank;
   logic [ROW_W-1:0] rmw_req_row;
   logic [`KMC_LCOL_W-1:0] rmw_req_lcol;
-  logic rmw_done_valid = 1'b0;
-  logic [WI-1:0] rmw_done_slot = '0;
-  logic rmw_done_poison = 1'b0;
+  logic rmw_done_valid;
+  logic [WI-1:0] rmw_done_slot;
+  logic rmw_done_poison;
   logic [WI-1:0] rd_issue_target;
   logic [WI-1:0] int_slot;
-  logic int_done_valid = 1'b0;
-  logic [WI-1:0] int_done_slot = '0;
+  logic int_done_valid;
+  logic [WI-1:0] int_done_slot;
   logic fill_pick_valid;
   logic [4:0] fill_pick_index;
   logic pin_wr_valid;
@@ -147,6 +147,8 @@ module tb_kmc_cmdq #(
     end
 
   // LINES
+  // Keys below NL are data lines. Key NL + k is the check-byte line (line column 28) of the
+  // row that holds data lines k and k + 16, and k is also their check-byte cache index.
   function automatic logic [`KMC_RANK_W-1:0] line_rank(int n);
     return n[0];
   endfunction
@@ -157,7 +159,13 @@ module tb_kmc_cmdq #(
     return {{(ROW_W - 1) {1'b0}}, n[3]};
   endfunction
   function automatic logic [`KMC_LCOL_W-1:0] line_lcol(int n);
-    return {4'b0, n[4]};
+    return n >= NL ? 5'd28 : {4'b0, n[4]};
+  endfunction
+  function automatic int check_line_of(int n);
+    return NL + n % 16;
+  endfunction
+  function automatic int cache_index_of(int n);
+    return n % 16;
   endfunction
   function automatic int rb_of(int n);
     return {line_rank(n), line_bank(n)};
@@ -185,7 +193,9 @@ module tb_kmc_cmdq #(
 
   function automatic int line_of_fields(logic rank, logic [3:0] bank, logic [ROW_W-1:0] row,
                                         logic [4:0] lcol);
-    if (bank[3:2] != 0 || row[ROW_W-1:1] != 0 || lcol[4:1] != 0) return -1;
+    if (bank[3:2] != 0 || row[ROW_W-1:1] != 0) return -1;
+    if (lcol == 5'd28) return NL + int'({row[0], bank[1:0], rank});
+    if (lcol[4:1] != 0) return -1;
     return {lcol[0], row[0], bank[1:0], rank};
   endfunction
 
@@ -213,6 +223,12 @@ module tb_kmc_cmdq #(
     int port;
     int tag;
     longint when;
+    int kind;         // read: 0 port, 2 fill, 3 read-modify-write or scrub; write: WB_*
+    int target;
+    bit fill_taken;
+    int companion;    // serial of the fill inserted beside a port read
+    int fill_serial;  // fill a port read waits for, -1 for none
+    int slot;         // int_slot of an internal write pop
   } insert_t;
 
   insert_t ins_now, ins_last, ins_prev;
@@ -227,6 +243,9 @@ module tb_kmc_cmdq #(
     longint born;
     logic [`KMC_CTAG_W-1:0] ctag;
     longint free_at;
+    int kind;
+    int target;
+    int fill_serial;  // own serial for a fill, awaited fill for a port read
   } read_rec_t;
 
   typedef struct {
@@ -239,6 +258,9 @@ module tb_kmc_cmdq #(
     int merges;
     int holds;
     longint free_at;
+    int kind;
+    bit rmw_pending;
+    bit data_pending;  // internal data not yet written (int_done)
   } write_rec_t;
 
   read_rec_t rd_rec[RDQ];
@@ -266,6 +288,88 @@ module tb_kmc_cmdq #(
   dp_event_t wrdone_q[$];
   dp_event_t fwd_q[$];
   int dp_delay_max = 6;
+
+  // INLINE ECC MODEL
+  // With +ecc_on the testbench plays kmc_ecc and the merge engine: it answers the lookup of
+  // every grant, inserts read-modify-write reads, scrubs and check-byte write-backs through the
+  // internal port in order, and returns rmw_done and int_done.
+  localparam int RD_PORT = 0;
+  localparam int RD_FILL = 2;
+  localparam int RD_RMW = 3;
+  localparam int WB_PORT = 0;
+  localparam int WB_CHECK = 1;  // check-byte write-back, int_kind 0
+  localparam int WB_SCRUB = 2;  // scrub write-back, int_kind 1
+
+  typedef struct {
+    bit write;
+    int kind;
+    int line;
+    line_mask_t mask;
+    int target;
+  } int_item_t;
+
+  typedef struct {
+    int port;
+    int tag;
+    logic [`KMC_RESP_W-1:0] resp;
+    longint from;
+    longint last;
+  } b_due_t;
+
+  typedef struct {
+    bit active;
+    int line;
+    int slot;
+    longint read_popped;
+    bit dropped;
+    line_data_t data;
+  } scrub_t;
+
+  bit ecc_mode = 0;
+  bit no_scrub = 0;
+  int trace_line = -1;  // +trace_line=n prints every event of line n
+  int_item_t int_queue[$];
+  int fill_pending[int];  // cache index to the serial of its fill, not yet picked
+  longint fill_picked_at[int];
+  int fill_serial_next = 0;
+  dp_event_t rmw_q[$];
+  dp_event_t intdone_q[$];
+  b_due_t b_due[$];
+  scrub_t scrub;
+  int slot_port[WRQ];
+  int slot_tag[WRQ];
+  line_data_t rmw_snapshot[WRQ];  // line as its read-modify-write read found it
+  int ecc_block_left = 0;
+  bit rd_issue_due;
+  read_rec_t rd_issue_rec;
+  bit wr_issue_due;
+  int wr_issue_line;
+
+  // Cover counts of the ECC run
+  int fills_taken = 0;
+  int fill_waits = 0;
+  int rmw_reads = 0;
+  int scrubs_kept = 0;
+  int scrubs_dropped = 0;
+  int check_writebacks = 0;
+  int block_cycles = 0;
+  int order_checks = 0;
+  int block_run = 0;
+  int scrub_capped = 0;
+
+  function automatic bit partial_word(line_mask_t mask);
+    for (int w = 0; w < 8; w++) if (mask[w*8+:8] != 8'h00 && mask[w*8+:8] != 8'hff) return 1;
+    return 0;
+  endfunction
+
+  // Reserved read entries sure to be free in the next cycle, after the insert of this edge
+  function automatic int reserved_reads_free();
+    int free = 0;
+    for (int e = RD_OPEN; e < RDQ; e++) if (!rdq_valid[e]) free++;
+    if (int_valid && int_ready && !int_req[`KMC_REQ_WRITE]) free--;
+    if (grant_valid && ecc_fill_taken) free--;
+    return free;
+  endfunction
 
   // STIMULUS CONTROL
   bit random_grants = 0;
@@ -392,6 +496,26 @@ module tb_kmc_cmdq #(
     wr_done_valid <= 1'b0;
     fwd_done_valid <= 1'b0;
     bank_open <= '0;
+    int_queue.delete();
+    fill_pending.delete();
+    rmw_q.delete();
+    intdone_q.delete();
+    b_due.delete();
+    scrub = '{default: 0};
+    ecc_block_left = 0;
+    rd_issue_due = 0;
+    wr_issue_due = 0;
+    ecc_block <= 1'b0;
+    ecc_wait <= 1'b0;
+    ecc_index <= '0;
+    ecc_fill_now <= 1'b0;
+    int_kind <= '0;
+    int_target <= '0;
+    rmw_done_valid <= 1'b0;
+    rmw_done_slot <= '0;
+    rmw_done_poison <= 1'b0;
+    int_done_valid <= 1'b0;
+    int_done_slot <= '0;
   endtask
 
   function automatic int pop_due(ref dp_event_t q[$]);
@@ -403,6 +527,51 @@ module tb_kmc_cmdq #(
     end
     return -1;
   endfunction
+
+  // ORDER OF REQUESTS TO ONE LINE
+  // An entry showing ready must have no older unissued write of its line, and a write no older
+  // read of it still to be picked. A read-modify-write read goes under its own write, and a
+  // forwarding read reads the write buffer, so neither orders anything.
+  function automatic bit older_write_open(int line, longint born, int except);
+    for (int j = 0; j < WRQ; j++)
+    if (j != except && wr_rec[j].active && !wr_rec[j].issued && wr_rec[j].line == line &&
+        wr_rec[j].born < born)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic bit older_read_open(int line, longint born);
+    for (int j = 0; j < RDQ; j++)
+    if (rd_rec[j].active && !rd_rec[j].fwd && rd_rec[j].free_at == 0 && rd_rec[j].line == line &&
+        rd_rec[j].born < born)
+      return 1;
+    return 0;
+  endfunction
+
+  task automatic check_order();
+    for (int e = 0; e < RDQ; e++) begin
+      if (rd_rec[e].active && rdq_ready[e] && !(col_pick_valid && !col_pick_write && col_pick_index == e)) begin
+        // A read-modify-write or scrub read is ordered by the age of its own write
+        bit rmw = rd_rec[e].kind == RD_RMW && wr_rec[rd_rec[e].target].active;
+        order_checks++;
+        `CHECK(!older_write_open(rd_rec[e].line, rmw ? wr_rec[rd_rec[e].target].born : rd_rec[e].born,
+                                 rmw ? rd_rec[e].target : -1),
+               $sformatf("read entry %0d (kind %0d, line %0d) ready with an older unissued write of its line",
+                         e, rd_rec[e].kind, rd_rec[e].line))
+      end
+    end
+    for (int s = 0; s < WRQ; s++) begin
+      if (wr_rec[s].active && wrq_ready[s] && !(col_pick_valid && col_pick_write && col_pick_index == s)) begin
+        order_checks++;
+        `CHECK(!older_write_open(wr_rec[s].line, wr_rec[s].born, s),
+               $sformatf("write slot %0d (kind %0d, line %0d) ready with an older unissued write of its line",
+                         s, wr_rec[s].kind, wr_rec[s].line))
+        `CHECK(!older_read_open(wr_rec[s].line, wr_rec[s].born),
+               $sformatf("write slot %0d (kind %0d, line %0d) ready with an older read of its line to pick",
+                         s, wr_rec[s].kind, wr_rec[s].line))
+      end
+    end
+  endtask
 
   // MAIN LOOP
   logic [RDQ-1:0] rdq_valid_last;
@@ -437,6 +606,25 @@ module tb_kmc_cmdq #(
     logic [WRQ-1:0] wr_new;
     int new_count;
 
+    // ISSUE REGISTERS OF LAST CYCLE'S PICKS
+    if (rd_issue_due) begin
+      n = rd_issue_rec.line;
+      `CHECK(rd_issue_kind == 2'(rd_issue_rec.kind == RD_PORT ? (ecc_mode ? 1 : 0) : rd_issue_rec.kind),
+             $sformatf("rd_issue_kind %0d for a read of kind %0d", rd_issue_kind, rd_issue_rec.kind))
+      `CHECK(line_of_fields(rd_issue_rank, rd_issue_bank, rd_issue_row, rd_issue_lcol) == n,
+             "rd_issue line")
+      if (ecc_mode && rd_issue_rec.kind != RD_RMW)
+        `CHECK(rd_issue_index == 5'(cache_index_of(n)), $sformatf("rd_issue_index %0d for a read of kind %0d, line %0d",
+                                                                 rd_issue_index, rd_issue_rec.kind, n))
+      if (rd_issue_rec.kind == RD_RMW) `CHECK(rd_issue_target == WI'(rd_issue_rec.target), "rd_issue_target")
+    end
+    rd_issue_due = 0;
+    if (wr_issue_due) begin
+      `CHECK(wr_issue_ecc == ecc_mode, "wr_issue_ecc of a port write")
+      if (ecc_mode) `CHECK(wr_issue_index == 5'(cache_index_of(wr_issue_line)), "wr_issue_index")
+    end
+    wr_issue_due = 0;
+
     // INSERT OF THIS CYCLE
     ins_prev = ins_last;
     ins_last = ins_now;
@@ -453,8 +641,42 @@ module tb_kmc_cmdq #(
       ins_now.port = grant_valid ? grant_port : 0;
       ins_now.tag = req[`KMC_REQ_TAG];
       ins_now.when = cycle;
+      ins_now.kind = grant_valid ? RD_PORT : req[`KMC_REQ_WRITE] ? (int_kind == 2'd1 ? WB_SCRUB : WB_CHECK)
+          : int'(int_kind);
+      ins_now.target = int_target;
+      ins_now.companion = -1;
+      ins_now.fill_serial = -1;
       n = ins_now.line;
-      if (ins_now.write) begin
+
+      // Lookup answers and internal pops
+      if (grant_valid && !ins_now.write) begin
+        `CHECK(ecc_fill_taken == (ecc_mode && ecc_fill_now), "fill beside the read taken exactly when asked")
+        if (ecc_fill_taken) begin
+          ins_now.fill_taken = 1;
+          ins_now.companion = fill_serial_next++;
+          fill_pending[cache_index_of(n)] = ins_now.companion;
+          fills_taken++;
+        end
+      end
+      if (ecc_mode && grant_valid && ins_now.write && scrub.active && scrub.read_popped > 0 &&
+          scrub.line == n)
+        scrub.dropped = 1;
+      if (int_fire && ecc_mode) begin
+        int_item_t head = int_queue.pop_front();
+        `CHECK(head.line == n && head.write == ins_now.write, "internal pop matches the queue head")
+        if (ins_now.kind == WB_SCRUB) begin
+          scrub.slot = int_slot;
+          int_queue.push_back('{0, RD_RMW, n, '0, int'(int_slot)});
+        end
+        if (!ins_now.write && scrub.active && ins_now.target == scrub.slot && n == scrub.line)
+          scrub.read_popped = cycle;
+        if (ins_now.write) ins_now.slot = int_slot;
+      end
+      // Internal writes make no version: check-byte lines are not modelled, and a kept scrub
+      // write-back writes back what the line holds.
+      if (n >= NL) begin
+        ins_now.data = {16{$urandom()}};
+      end else if (ins_now.write && (grant_valid || !ecc_mode)) begin
         ins_now.data = {16{$urandom()}};
         versions[n].push_back(apply_bytes(versions[n][$], ins_now.data, ins_now.mask));
         version_merged[n].push_back(1'b0);
@@ -466,6 +688,31 @@ module tb_kmc_cmdq #(
       last_progress = cycle;
     end
     grant_write_last = grant_valid && grant_req[`KMC_REQ_WRITE];
+    if (!(grant_valid && !grant_req[`KMC_REQ_WRITE])) `CHECK(!ecc_fill_taken, "fill taken without a read grant")
+
+    // Internal port rule: no grant in the register and a reserved entry of the kind free
+    if (ecc_block) block_run++;
+    else block_run = 0;
+    if (ecc_mode && int_valid) begin
+      bit free = 0;
+      if (!int_req[`KMC_REQ_WRITE]) begin
+        for (e = RD_OPEN; e < RDQ - (int_kind == 2'd3 ? 1 : 0); e++) if (!rdq_valid[e]) free = 1;
+      end else begin
+        for (s = WR_OPEN; s < WRQ - (int_kind == 2'd1 ? 1 : 0); s++) if (!wrq_valid[s]) free = 1;
+      end
+      // Ready needs both. Both must give ready once the block has emptied the grant register.
+      `CHECK(int_ready ? !grant_valid && free : !(free && block_run >= 2), $sformatf(
+             "int_ready %0d with grant %0d and a free reserved entry %0d (write %0d, kind %0d, reserved valid rd %b wr %b)",
+             int_ready, grant_valid, free, int_req[`KMC_REQ_WRITE], int_kind, rdq_valid[RDQ-1:RD_OPEN],
+             wrq_valid[WRQ-1:WR_OPEN]))
+    end
+
+    if (ins_now.valid && ins_now.line == trace_line)
+      $display("TRACE %0d insert write %0d internal %0d kind %0d version %0d mask %h wait %0d fill %0d",
+               cycle, ins_now.write, ins_now.internal, ins_now.kind, ins_now.version, ins_now.mask,
+               ecc_wait, ins_now.fill_taken);
+    if (col_pick_valid && (col_pick_write ? wr_rec[col_pick_index[WI-1:0]].line : rd_rec[col_pick_index].line) == trace_line)
+      $display("TRACE %0d pick write %0d index %0d", cycle, col_pick_write, col_pick_index);
 
     // COLUMN PICK OF THIS CYCLE
     if (col_pick_valid && col_pick_write) begin
@@ -474,22 +721,88 @@ module tb_kmc_cmdq #(
              ));
       `CHECK(wr_rec[s].merges == 0, $sformatf("write slot %0d picked with a merge pending", s));
       `CHECK(wr_rec[s].holds == 0, $sformatf("write slot %0d picked with forward holds", s));
+      `CHECK(!wr_rec[s].rmw_pending && !wr_rec[s].data_pending, $sformatf(
+             "write slot %0d picked before its read-modify-write or internal data", s))
       wr_rec[s].issued = 1;
       n = wr_rec[s].line;
       if (ins_last.valid && !ins_last.write && ins_last.line == n) read_races_seen++;
-      memory[n] = apply_bytes(memory[n], slot_data[s], slot_mask[s]);
+      if (n < NL) memory[n] = apply_bytes(memory[n], slot_data[s], slot_mask[s]);
+      if (wr_rec[s].kind == WB_PORT) begin
+        wr_issue_due  = 1;
+        wr_issue_line = n;
+      end
       wrdone_q.push_back('{cycle + $urandom_range(2, dp_delay_max + 2), s, 0});
       last_progress = cycle;
     end
     if (col_pick_valid && !col_pick_write) begin
       e = col_pick_index;
       `CHECK(rd_rec[e].active && !rd_rec[e].fwd, $sformatf("read pick of entry %0d not queued", e));
-      if (rd_rec[e].active) check_read_data(e, memory[rd_rec[e].line], "picked");
+      n = rd_rec[e].line;
+      if (rd_rec[e].active && rd_rec[e].kind == RD_PORT && n < NL)
+        check_read_data(e, memory[n], "picked");
+      if (rd_rec[e].active) begin
+        rd_issue_due = 1;
+        rd_issue_rec = rd_rec[e];
+      end
+      if (rd_rec[e].kind == RD_FILL) begin
+        fill_picked_at[rd_rec[e].fill_serial] = cycle;
+        if (fill_pending.exists(cache_index_of(n)) && fill_pending[cache_index_of(n)] == rd_rec[e].fill_serial)
+          fill_pending.delete(cache_index_of(n));
+      end
+      if (n == trace_line || (rd_rec[e].kind == RD_RMW && wr_rec[rd_rec[e].target].line == trace_line))
+        $display("TRACE %0d read pick entry %0d kind %0d target %0d", cycle, e, rd_rec[e].kind, rd_rec[e].target);
+      if (rd_rec[e].kind == RD_RMW && ecc_mode) begin
+        s = rd_rec[e].target;
+        if (scrub.active && s == scrub.slot && n == scrub.line) scrub.data = memory[n];
+        else rmw_snapshot[s] = memory[n];
+        rmw_q.push_back('{cycle + $urandom_range(3, 6), s, 0});
+        rmw_reads++;
+      end
       rd_rec[e].free_at = cycle + 1;
       last_progress = cycle;
     end
 
+    if (ins_now.valid && !ins_now.write && !ins_now.internal && ecc_mode && ecc_wait) begin
+      if (ins_now.fill_taken) ins_now.fill_serial = ins_now.companion;
+      else if (fill_pending.exists(cache_index_of(ins_now.line)))
+        ins_now.fill_serial = fill_pending[cache_index_of(ins_now.line)];
+      if (ins_now.fill_serial >= 0) fill_waits++;
+    end
+
     // DATAPATH EVENTS OF THIS CYCLE
+    if (rmw_done_valid) begin
+      s = rmw_done_slot;
+      if (wr_rec[s].line == trace_line)
+        $display("TRACE %0d rmw_done slot %0d kind %0d poison %0d", cycle, s, wr_rec[s].kind, rmw_done_poison);
+      `CHECK(wr_rec[s].active && wr_rec[s].rmw_pending, $sformatf("rmw_done for slot %0d with no read-modify-write", s))
+      wr_rec[s].rmw_pending = 0;
+      if (wr_rec[s].kind == WB_SCRUB) begin
+        `CHECK(scrub.active && s == scrub.slot, "rmw_done of a scrub write-back not in flight")
+        if (rmw_done_poison) begin
+          slot_mask[s] = '0;
+          wr_rec[s].data_pending = 1;
+          intdone_q.push_back('{cycle + $urandom_range(1, 4), s, 0});
+          scrubs_dropped++;
+        end else begin
+          slot_mask[s] = '1;
+          slot_data[s] = scrub.data;
+          scrubs_kept++;
+        end
+        scrub.active = 0;
+      end else begin
+        b_due.push_back('{slot_port[s], slot_tag[s], rmw_done_poison ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY,
+                          cycle, cycle + 16});
+
+        // Words written in part are completed with the read data
+        slot_data[s] = apply_bytes(rmw_snapshot[s], slot_data[s], slot_mask[s]);
+        for (int w = 0; w < 8; w++) if (slot_mask[s][w*8+:8] != 8'h00) slot_mask[s][w*8+:8] = 8'hff;
+      end
+    end
+    if (int_done_valid) begin
+      s = int_done_slot;
+      `CHECK(wr_rec[s].active && wr_rec[s].data_pending, $sformatf("int_done for slot %0d not waiting", s))
+      wr_rec[s].data_pending = 0;
+    end
     if (merge_done_valid) begin
       s = merge_done_slot;
       wr_rec[s].merges--;
@@ -519,21 +832,39 @@ module tb_kmc_cmdq #(
     for (e = 0; e < RDQ; e++) begin
       if (rd_new[e]) begin
         new_count++;
+        `CHECK(!rd_rec[e].active, $sformatf("read entry %0d allocated twice", e));
+
+        // Fill inserted beside its port read
+        if (ins_last.valid && ins_last.fill_taken && e >= RD_OPEN) begin
+          rd_rec[e] = '{default: 0};
+          rd_rec[e].active = 1;
+          rd_rec[e].line = check_line_of(ins_last.line);
+          rd_rec[e].internal = 1;
+          rd_rec[e].born = ins_last.when;
+          rd_rec[e].kind = RD_FILL;
+          rd_rec[e].fill_serial = ins_last.companion;
+          `CHECK(line_of_fields(
+                 rdq_rank[e], rdq_bank[e*4+:4], rdq_row[e*ROW_W+:ROW_W], rdq_lcol[e*5+:5]
+                 ) == rd_rec[e].line, "fill entry names the check-byte line of its read");
+          continue;
+        end
+
         `CHECK(ins_last.valid && !ins_last.write, $sformatf(
                "read entry %0d appeared without an insert", e));
         `CHECK(ins_last.internal == (e >= RD_OPEN), $sformatf("read entry %0d in the wrong range", e
                ));
-        `CHECK(!rd_rec[e].active, $sformatf("read entry %0d allocated twice", e));
-        rd_rec[e] = '{
-            1,
-            ins_last.line,
-            ins_last.version,
-            0,
-            ins_last.internal,
-            ins_last.when,
-            {ins_last.port[`KMC_PORT_W-1:0], ins_last.tag[`KMC_TAG_W-1:0]},
-            0
-        };
+        if (ins_last.internal && ins_last.kind == RD_RMW)
+          `CHECK(e != RDQ - 1, "read-modify-write read in the last reserved read entry")
+        rd_rec[e] = '{default: 0};
+        rd_rec[e].active = 1;
+        rd_rec[e].line = ins_last.line;
+        rd_rec[e].version = ins_last.version;
+        rd_rec[e].internal = ins_last.internal;
+        rd_rec[e].born = ins_last.when;
+        rd_rec[e].ctag = {ins_last.port[`KMC_PORT_W-1:0], ins_last.tag[`KMC_TAG_W-1:0]};
+        rd_rec[e].kind = ins_last.internal ? ins_last.kind : RD_PORT;
+        rd_rec[e].target = ins_last.target;
+        rd_rec[e].fill_serial = ins_last.internal ? -1 : ins_last.fill_serial;
         last_rd_entry = e;
         `CHECK(rdq_ctag[e*`KMC_CTAG_W+:`KMC_CTAG_W] == rd_rec[e].ctag, "read ctag");
         `CHECK(line_of_fields(
@@ -541,23 +872,40 @@ module tb_kmc_cmdq #(
                ) == ins_last.line, "read entry fields");
       end
     end
-    `CHECK(new_count == (ins_last.valid && !ins_last.write), "one read entry per read insert");
+    `CHECK(new_count == (ins_last.valid && !ins_last.write) + ins_last.fill_taken,
+           "one read entry per read insert, two with a fill");
 
     // First beat of a granted write names its slot
     if (ins_last.valid && ins_last.write && !ins_last.internal) begin
+      bit partial = ecc_mode && partial_word(ins_last.mask);
       `CHECK(wbuf_valid, "wbuf_valid missing in G + 1");
-      `CHECK(
-          wdone_valid && wdone_port == ins_last.port[`KMC_PORT_W-1:0] &&
-                  wdone_tag == ins_last.tag[`KMC_TAG_W-1:0] && wdone_resp == `KMC_RESP_OKAY,
-          "wdone in G + 1");
+      if (!partial) b_due.push_back('{ins_last.port, ins_last.tag, `KMC_RESP_OKAY, cycle, cycle});
+      if (ins_last.line == trace_line)
+        $display("TRACE %0d write G+1 slot %0d merge %0d wdone %0d rmw_req %0d partial %0d", cycle,
+                 wbuf_slot, wbuf_merge, wdone_valid, rmw_req_valid, partial);
       s = wbuf_slot;
+      if (ecc_mode) begin
+        if (partial) `CHECK(!wbuf_merge, "write with a partial word merged with ECC on")
+        `CHECK(rmw_req_valid == (partial && !wbuf_merge), $sformatf(
+               "rmw_req_valid %0d for a write with partial words %0d", rmw_req_valid, partial))
+        if (rmw_req_valid)
+          `CHECK(rmw_req_slot == wbuf_slot && rmw_req_index == 5'(cache_index_of(ins_last.line)) &&
+                 line_of_fields(rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol) == ins_last.line,
+                 "rmw_req slot, index and line")
+        if (!wbuf_merge)
+          `CHECK(pin_wr_valid && pin_wr_index == 5'(cache_index_of(ins_last.line)), $sformatf(
+                 "pin_wr %0d index %0d for a new write of line %0d in slot %0d (mask %h)", pin_wr_valid,
+                 pin_wr_index, ins_last.line, wbuf_slot, ins_last.mask))
+        if (partial && !wbuf_merge) int_queue.push_back('{0, RD_RMW, ins_last.line, '0, int'(wbuf_slot)});
+      end
       last_wr_slot = s;
       last_wbuf_merge = wbuf_merge;
       n = ins_last.line;
       if (wbuf_merge) begin
         merges_seen++;
-        `CHECK(wr_rec[s].active && !wr_rec[s].issued && wr_rec[s].line == n, $sformatf(
-               "merge into slot %0d that is not an unissued write of the line", s));
+        `CHECK(wr_rec[s].active && !wr_rec[s].issued && wr_rec[s].line == n && !wr_rec[s].internal,
+               $sformatf("merge into slot %0d that is not an unissued port write of the line", s));
+        `CHECK(!wr_rec[s].rmw_pending, $sformatf("merge into slot %0d with its read-modify-write outstanding", s));
         `CHECK(wr_rec[s].holds == 0, "merge into a write with forward holds");
         `CHECK(!(col_pick_valid && col_pick_write && col_pick_index == s),
                "merge into an entry picked now");
@@ -578,7 +926,7 @@ module tb_kmc_cmdq #(
       `CHECK(wbuf_valid && wbuf_slot == last_wr_slot && wbuf_merge == last_wbuf_merge,
              "wbuf in G + 2");
     end else begin
-      `CHECK(!wbuf_valid && !wdone_valid, "wbuf or wdone without a write");
+      `CHECK(!wbuf_valid, "wbuf without a write");
     end
 
     new_count = 0;
@@ -593,9 +941,24 @@ module tb_kmc_cmdq #(
         end else begin
           `CHECK(ins_last.valid && ins_last.write && ins_last.internal && s >= WR_OPEN, $sformatf(
                  "write slot %0d appeared without an insert", s));
+          if (ecc_mode) `CHECK(s == ins_last.slot, $sformatf("new internal write in slot %0d, int_slot of the pop named %0d", s, ins_last.slot))
+          if (ins_last.kind == WB_SCRUB) `CHECK(s != WRQ - 1, "scrub write-back in the last reserved write entry")
           w = ins_last;
         end
-        wr_rec[s] = '{1, w.line, w.internal, cycle - 1, 0, 0, 0, 0, 0};
+        wr_rec[s] = '{default: 0};
+        wr_rec[s].active = 1;
+        wr_rec[s].line = w.line;
+        wr_rec[s].internal = w.internal;
+        wr_rec[s].born = cycle - 1;
+        wr_rec[s].kind = w.internal ? w.kind : WB_PORT;
+        wr_rec[s].rmw_pending = ecc_mode && (w.internal ? w.kind == WB_SCRUB : partial_word(w.mask));
+        wr_rec[s].data_pending = ecc_mode && w.internal && w.kind == WB_CHECK;
+        if (wr_rec[s].data_pending) begin
+          intdone_q.push_back('{cycle + $urandom_range(1, 8), s, 0});
+          check_writebacks++;
+        end
+        slot_port[s] = w.port;
+        slot_tag[s] = w.tag;
         slot_data[s] = w.data;
         slot_mask[s] = w.mask;
         `CHECK(line_of_fields(
@@ -613,12 +976,14 @@ module tb_kmc_cmdq #(
       e = fwd_entry;
       s = fwd_slot;
       forwards_seen++;
-      `CHECK(rd_rec[e].active && rd_rec[e].born == cycle - 1, "fwd_entry is not the new read");
+      `CHECK(rd_rec[e].active && rd_rec[e].born == cycle - 1 && rd_rec[e].kind == RD_PORT,
+             "fwd_entry is not the new port read");
       `CHECK(fwd_ctag == rd_rec[e].ctag, "fwd_ctag");
       `CHECK(
           wr_rec[s].active && !wr_rec[s].issued && wr_rec[s].line == rd_rec[e].line &&
               &slot_mask[s] && wr_rec[s].merges == 0,
-          $sformatf("forward from slot %0d that is not a complete unissued write of the line", s));
+          $sformatf("forward from slot %0d (kind %0d, mask %h, merges %0d, issued %0d) that is not a complete unissued write of the line",
+                    s, wr_rec[s].kind, slot_mask[s], wr_rec[s].merges, wr_rec[s].issued));
       rd_rec[e].fwd   = 1;
       fwd_source[e]   = s;
       fwd_snapshot[e] = slot_data[s];
@@ -647,10 +1012,14 @@ module tb_kmc_cmdq #(
         `CHECK(rdq_hit[e] == (bank_open[rb_of(n)] && bank_row[rb_of(n)*ROW_W+:ROW_W] == line_row(n
                )), $sformatf("rdq_hit[%0d]", e));
         if (rd_rec[e].fwd) `CHECK(!rdq_ready[e], "forwarding read is ready");
+        if (rd_rec[e].fill_serial >= 0 && rd_rec[e].kind == RD_PORT)
+          `CHECK(!rdq_ready[e] || (fill_picked_at.exists(rd_rec[e].fill_serial) &&
+                                   cycle > fill_picked_at[rd_rec[e].fill_serial]),
+                 $sformatf("read entry %0d ready before the column pick of its fill", e))
         if (cycle - rd_rec[e].born <= RD_CAP) `CHECK(!rdq_capped[e], "read capped early");
         if (cycle - rd_rec[e].born > RD_CAP + CAP_SLACK) `CHECK(rdq_capped[e], "read not capped");
         for (int j = 0; j < RDQ; j++) begin
-          if (j != e && rd_rec[j].active) begin
+          if (j != e && rd_rec[j].active && rd_rec[j].born != rd_rec[e].born) begin
             `CHECK(rdq_older[e*RDQ+j] == (rd_rec[j].born < rd_rec[e].born), "read age matrix");
           end
         end
@@ -662,11 +1031,20 @@ module tb_kmc_cmdq #(
         n = wr_rec[s].line;
         `CHECK(wrq_hit[s] == (bank_open[rb_of(n)] && bank_row[rb_of(n)*ROW_W+:ROW_W] == line_row(n
                )), $sformatf("wrq_hit[%0d]", s));
-        if (wr_rec[s].issued || wr_rec[s].merges != 0 || wr_rec[s].holds != 0) begin
+        if (wr_rec[s].issued || wr_rec[s].merges != 0 || wr_rec[s].holds != 0 ||
+            wr_rec[s].rmw_pending || wr_rec[s].data_pending) begin
           `CHECK(!wrq_ready[s] || (col_pick_valid && col_pick_write && col_pick_index == s),
-                 $sformatf("write slot %0d ready while issued, merging or held", s));
+                 $sformatf("write slot %0d ready while issued, merging, held or waiting for data", s));
         end
-        if (cycle - wr_rec[s].born <= WR_CAP) `CHECK(!wrq_capped[s], "write capped early");
+        if (ecc_mode && wr_rec[s].kind == WB_CHECK)
+          `CHECK(wrq_capped[s], $sformatf("check-byte write-back in slot %0d not capped from its insert", s))
+        else if (wr_rec[s].kind == WB_SCRUB && cycle == wr_rec[s].born + 1 && wrq_capped[s]) begin
+          // One error for the first, the rest are counted
+          if (scrub_capped++ == 0)
+            fail($sformatf("scrub write-back in slot %0d capped at its insert", s));
+        end else if (cycle - wr_rec[s].born <= WR_CAP && wr_rec[s].kind != WB_SCRUB)
+          `CHECK(!wrq_capped[s], $sformatf("write slot %0d (kind %0d, born %0d) capped early", s,
+                                           wr_rec[s].kind, wr_rec[s].born));
         if (cycle - wr_rec[s].born > WR_CAP + CAP_SLACK) `CHECK(wrq_capped[s], "write not capped");
         for (int j = 0; j < WRQ; j++) begin
           if (j != s && wr_rec[j].active) begin
@@ -677,12 +1055,39 @@ module tb_kmc_cmdq #(
     end
     `CHECK(rdq_count == $countones(rdq_valid) && wrq_count == $countones(wrq_valid),
            "occupancy counts");
-    `CHECK(rd_free == RD_OPEN - $countones(rdq_valid[RD_OPEN-1:0]), "rd_free");
-    // A merge holds its credit until the pick check of G + 1
-    `CHECK(wr_free == WR_OPEN - $countones(wrq_valid[WR_OPEN-1:0]
-           ) - ((ins_last.valid && ins_last.write && !ins_last.internal && !wr_new[wbuf_slot]) ? 1 :
-                0),
-           "wr_free");
+    if (ecc_block) begin
+      `CHECK(rd_free == 0 && wr_free == 0, "free counts zero while ecc_block is high")
+      block_cycles++;
+    end else begin
+      `CHECK(rd_free == RD_OPEN - $countones(rdq_valid[RD_OPEN-1:0]), "rd_free");
+      // A merge holds its credit until the pick check of G + 1
+      `CHECK(wr_free == WR_OPEN - $countones(wrq_valid[WR_OPEN-1:0]
+             ) - ((ins_last.valid && ins_last.write && !ins_last.internal && !wr_new[wbuf_slot]) ? 1 :
+                  0),
+             "wr_free");
+    end
+    check_order();
+
+    // Write responses, due in G + 1 or after the read-modify-write
+    if (wdone_valid) begin
+      int found = -1;
+      // Two writes of one port and tag may be in flight, so the one due soonest is taken
+      foreach (b_due[i])
+      if (b_due[i].port == int'(wdone_port) && b_due[i].tag == int'(wdone_tag) &&
+          b_due[i].resp == wdone_resp && b_due[i].from <= cycle &&
+          (found < 0 || b_due[i].last < b_due[found].last))
+        found = i;
+      `CHECK(found >= 0, $sformatf("wdone port %0d tag %0d resp %0d not expected", wdone_port,
+                                   wdone_tag, wdone_resp))
+      if (trace_line >= 0) $display("TRACE %0d wdone port %0d tag %0d resp %0d", cycle, wdone_port, wdone_tag, wdone_resp);
+      if (found >= 0) b_due.delete(found);
+    end
+    foreach (b_due[i]) if (b_due[i].last < cycle) begin
+      fail($sformatf("wdone of port %0d tag %0d missing since cycle %0d (line of the last insert %0d)",
+                     b_due[i].port, b_due[i].tag, b_due[i].from, ins_prev.line));
+      b_due.delete(i);
+      break;
+    end
     begin
       logic [NB-1:0] busy = '0;
       for (e = 0; e < RDQ; e++) if (rd_rec[e].active) busy[rb_of(rd_rec[e].line)] = 1'b1;
@@ -706,12 +1111,15 @@ module tb_kmc_cmdq #(
     bit grant_read_now = grant_valid && !grant_req[`KMC_REQ_WRITE];
     bit grant_write_now = grant_valid && grant_req[`KMC_REQ_WRITE];
 
-    // Grants
+    // Grants, with the ECC lookup answers of the same cycle
     grant_valid <= 1'b0;
+    ecc_wait <= 1'b0;
+    ecc_fill_now <= 1'b0;
     if (dir_grant_seq != dir_grant_taken) begin
       grant_valid <= 1'b1;
       grant_req   <= dir_req;
       grant_port  <= dir_port;
+      ecc_index   <= 5'(cache_index_of(line_of_req(dir_req)));
       dir_grant_taken = dir_grant_seq;
     end else if (rst_n && !do_reset && random_grants && $urandom_range(0, 99) < grant_percent) begin
       bit write = $urandom_range(0, 99) < write_percent;
@@ -721,16 +1129,59 @@ module tb_kmc_cmdq #(
           0, 99
       ) < full_percent ? '1 : {$urandom(), $urandom()} | 64'h1;
       if (write ? wr_ok : rd_ok) begin
+        int n = $urandom_range(0, NL - 1);
+        int index = cache_index_of(n);
         grant_valid <= 1'b1;
         grant_port <= $urandom_range(0, 3);
-        grant_req <= make_req(
-            write, $urandom_range(0, NL - 1), mask, $urandom_range(0, 31), $urandom_range(0, 3) == 0
-        );
+        grant_req <= make_req(write, n, mask, $urandom_range(0, 31), $urandom_range(0, 3) == 0);
+        ecc_index <= 5'(index);
+
+        // A read waits for a fill already on its way, or brings one when a reserved entry is
+        // sure to be free. A pending fill is marked at once, so no second one is asked for.
+        if (ecc_mode && !write) begin
+          if (fill_pending.exists(index)) begin
+            ecc_wait <= $urandom_range(0, 99) < 70;
+          end else if (reserved_reads_free() > 0 && $urandom_range(0, 99) < 50) begin
+            ecc_wait <= 1'b1;
+            ecc_fill_now <= 1'b1;
+            fill_pending[index] = -2;
+          end
+        end
       end
     end
 
+    // Free counts held at zero by kmc_ecc
+    if (ecc_mode && random_grants && rst_n && !do_reset) begin
+      if (ecc_block_left > 0) ecc_block_left--;
+      else if ($urandom_range(0, 99) < 2) ecc_block_left = $urandom_range(1, 20);
+      ecc_block <= ecc_block_left > 0;
+    end else begin
+      ecc_block_left = 0;
+      ecc_block <= 1'b0;
+    end
+
     // Internal requests
-    if (dir_internal) begin
+    if (ecc_mode) begin
+      if (random_internal && rst_n && !do_reset) begin
+        if ($urandom_range(0, 99) < 2)
+          int_queue.push_back('{1, WB_CHECK, NL + $urandom_range(0, 15), {$urandom(), $urandom()} | 64'h1, 0});
+        if (!scrub.active && !no_scrub && $urandom_range(0, 99) < 1) begin
+          scrub = '{default: 0};
+          scrub.active = 1;
+          scrub.slot = -1;
+          scrub.line = $urandom_range(0, NL - 1);
+          int_queue.push_back('{1, WB_SCRUB, scrub.line, '0, 0});
+        end
+      end
+      int_valid <= 1'b0;
+      if (int_queue.size() != 0 && rst_n && !do_reset) begin
+        int_item_t head = int_queue[0];
+        int_valid <= 1'b1;
+        int_req <= make_req(head.write, head.line, head.mask, 0, 0);
+        int_kind <= head.write ? (head.kind == WB_SCRUB ? 2'd1 : 2'd0) : 2'(head.kind);
+        int_target <= WI'(head.target);
+      end
+    end else if (dir_internal) begin
       int_valid <= dir_int_valid;
       int_req   <= dir_int_req;
     end else if (random_internal && rst_n && !do_reset) begin
@@ -797,6 +1248,29 @@ module tb_kmc_cmdq #(
         fwd_done_entry <= fwd_q[idx].entry;
         fwd_q.delete(idx);
       end
+
+      // The scrub write-back is dropped after a later write of its line, or for an
+      // uncorrectable word
+      rmw_done_valid <= 1'b0;
+      int_done_valid <= 1'b0;
+      idx = pop_due(rmw_q);
+      if (idx >= 0) begin
+        int slot = rmw_q[idx].slot;
+        rmw_done_valid  <= 1'b1;
+        rmw_done_slot   <= WI'(slot);
+        rmw_done_poison <= wr_rec[slot].kind == WB_SCRUB ? scrub.dropped || $urandom_range(0, 99) < 15
+            : $urandom_range(0, 99) < 5;
+        rmw_q.delete(idx);
+      end
+      idx = pop_due(intdone_q);
+      if (idx >= 0) begin
+        int_done_valid <= 1'b1;
+        int_done_slot  <= WI'(intdone_q[idx].slot);
+        intdone_q.delete(idx);
+      end
+    end else begin
+      rmw_done_valid <= 1'b0;
+      int_done_valid <= 1'b0;
     end
   endtask
 
@@ -850,7 +1324,8 @@ module tb_kmc_cmdq #(
     int waited = 0;
     random_picks = 1;
     while ((rdq_count != 0 || wrq_count != 0 || merge_q.size() != 0 || wrdone_q.size() != 0 ||
-                fwd_q.size() != 0) && waited < limit) begin
+                fwd_q.size() != 0 || int_queue.size() != 0 || rmw_q.size() != 0 ||
+                intdone_q.size() != 0) && waited < limit) begin
       tick();
       waited++;
     end
@@ -1131,6 +1606,12 @@ module tb_kmc_cmdq #(
     automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    ecc_mode = $test$plusargs("ecc_on");
+    if (ecc_mode && ECC_PRESENT == 0) $fatal(1, "TEST FAILED: +ecc_on needs ECC_PRESENT");
+    ecc_on = ecc_mode;
+    no_scrub = $test$plusargs("no_scrub");
+    void'($value$plusargs("trace_line=%d", trace_line));
+    if ($test$plusargs("full_words")) full_percent = 100;
     rd_age_cap = RD_CAP;
     wr_age_cap = WR_CAP;
     for (int n = 0; n < NL; n++) memory[n] = {16{$urandom()}};
@@ -1139,30 +1620,33 @@ module tb_kmc_cmdq #(
     do_reset = 0;
     tick(2);
 
-    case_forward();
-    case_partial_wait();
-    case_merge();
-    case_hold_waw();
-    case_war();
-    case_other_lines();
-    case_merge_race(0);
-    case_merge_race(1);
-    case_wait_then_merge();
-    case_reread(16);
-    case_forward_race(0);
-    case_forward_race(1);
-    case_wait_race();
-    case_war_race();
-    if (ECC_PRESENT) case_waw_race();
-    if (ECC_PRESENT) case_internal();
-    expect_memory();
+    // The directed cases assume ECC off, where partial words merge
+    if (!ecc_mode) begin
+      case_forward();
+      case_partial_wait();
+      case_merge();
+      case_hold_waw();
+      case_war();
+      case_other_lines();
+      case_merge_race(0);
+      case_merge_race(1);
+      case_wait_then_merge();
+      case_reread(16);
+      case_forward_race(0);
+      case_forward_race(1);
+      case_wait_race();
+      case_war_race();
+      if (ECC_PRESENT) case_waw_race();
+      if (ECC_PRESENT) case_internal();
+      expect_memory();
+    end
 
     // Random traffic with backpressure and datapath delays
     run_random(15000);
     expect_memory();
     dp_delay_max  = 1;
     write_percent = 60;
-    full_percent  = 20;
+    if (!$test$plusargs("full_words")) full_percent = 20;
     run_random(10000);
     expect_memory();
 
@@ -1189,10 +1673,18 @@ module tb_kmc_cmdq #(
     run_random(2000);
     expect_memory();
 
-    `CHECK(forwards_seen > 20 && merges_seen > 20 && races_seen >= 2,
+    `CHECK(forwards_seen > 20 && merges_seen > 20 && (races_seen >= 2 || ecc_mode),
            "random run reached forwards and merges");
-    $display("checks %0d, forwards %0d, merges %0d, merge races %0d, read races %0d", checks,
-             forwards_seen, merges_seen, races_seen, read_races_seen);
+    $display("checks %0d, forwards %0d, merges %0d, merge races %0d, read races %0d, order checks %0d",
+             checks, forwards_seen, merges_seen, races_seen, read_races_seen, order_checks);
+    if (ecc_mode) begin
+      $display("ECC: fills %0d, fill waits %0d, read-modify-write reads %0d, scrubs kept %0d dropped %0d, check-byte write-backs %0d, blocked cycles %0d, scrub write-backs capped at insert %0d",
+               fills_taken, fill_waits, rmw_reads, scrubs_kept, scrubs_dropped, check_writebacks,
+               block_cycles, scrub_capped);
+      `CHECK(fills_taken > 20 && fill_waits > 20 && rmw_reads > 20 && scrubs_kept > 2 &&
+             scrubs_dropped > 2 && check_writebacks > 20 && block_cycles > 50,
+             "ECC run reached fills, read-modify-writes, scrubs, write-backs and blocks")
+    end
     if (errors != 0 || checks == 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

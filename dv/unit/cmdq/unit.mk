@@ -20,3 +20,10 @@ cmdq_full: $(BUILD)/cmdq/full/Vtb_kmc_cmdq
 
 cmdq_single: $(BUILD)/cmdq/single/Vtb_kmc_cmdq
 	$(call run_test,cmdq_single,$< +verilator+rand+reset+2 +verilator+seed+22 +seed=22)
+
+# The full build again with ecc_on tied high, so the testbench plays kmc_ecc
+UNIT_TESTS += cmdq_full_ecc
+.PHONY: cmdq_full_ecc
+
+cmdq_full_ecc: $(BUILD)/cmdq/full/Vtb_kmc_cmdq
+	$(call run_test,cmdq_full_ecc,$< +verilator+rand+reset+2 +verilator+seed+23 +seed=23 +ecc_on)
