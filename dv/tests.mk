@@ -3,7 +3,7 @@ TB_SOURCES := dv/model/txn.c dv/model/petri.c dv/model/kmc_secded.c \
               dv/tb/kmc_axi_master.sv dv/tb/kmc_apb_driver.sv dv/tb/kmc_firmware.sv \
               dv/tb/kmc_phy_model.sv $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb_top.sv
 TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/kmc_tests_pwr.sv \
-              dv/tb/kmc_tests_csr.sv dv/tb/kmc_tests_ecc.sv dv/model/txn.h dv/model/petri.h \
+              dv/tb/kmc_tests_csr.sv dv/tb/kmc_tests_ecc.sv dv/tb/kmc_tests_reset.sv dv/model/txn.h dv/model/petri.h \
               dv/model/kmc_secded.h rtl/kmc_defs.vh
 TB_FLAGS   := $(SIMFLAGS) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
@@ -179,3 +179,27 @@ top_perf_random_ecc: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=perf_random_ecc +seed=188 +verilator+seed+188 $(TB_RUN))
 top_perf_mix_ecc: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=perf_mix_ecc +seed=189 +verilator+seed+189 $(TB_RUN))
+
+# RESET ALONE IN EACH MODE
+TOP_TESTS += top_reset_traffic top_reset_switch top_reset_train top_reset_sr
+TOP_TESTS += top_reset_traffic_single top_reset_switch_single top_reset_train_single top_reset_sr_single
+
+.PHONY: top_reset_traffic top_reset_switch top_reset_train top_reset_sr
+.PHONY: top_reset_traffic_single top_reset_switch_single top_reset_train_single top_reset_sr_single
+
+top_reset_traffic: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=reset_traffic +seed=221 +verilator+seed+221 $(TB_RUN))
+top_reset_switch: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=reset_switch +seed=222 +verilator+seed+222 $(TB_RUN))
+top_reset_train: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=reset_train +seed=223 +verilator+seed+223 $(TB_RUN))
+top_reset_sr: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=reset_sr +seed=224 +verilator+seed+224 $(TB_RUN))
+top_reset_traffic_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=reset_traffic +seed=225 +verilator+seed+225 $(TB_RUN))
+top_reset_switch_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=reset_switch +seed=226 +verilator+seed+226 $(TB_RUN))
+top_reset_train_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=reset_train +seed=227 +verilator+seed+227 $(TB_RUN))
+top_reset_sr_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=reset_sr +seed=228 +verilator+seed+228 $(TB_RUN))

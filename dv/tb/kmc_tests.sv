@@ -1332,7 +1332,8 @@
              "switch_live", "switch_ref_postponed", "sr_exit_switch", "train_in_pd", "switch_in_train",
              "train_in_switch", "switch_pd_sr", "switch_twice", "switch_reset", "switch_cost",
              "latency_pd", "dr15", "sr3", "commit_live", "irq", "ecc_errors", "ecc_rmw_double", "dr9",
-             "dr10", "sr1", "dr11", "sr2", "sr4", "perf_seq_ecc", "perf_random_ecc", "perf_mix_ecc"};
+             "dr10", "sr1", "dr11", "sr2", "sr4", "perf_seq_ecc", "perf_random_ecc", "perf_mix_ecc",
+             "reset_traffic", "reset_switch", "reset_train", "reset_sr"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);
@@ -1383,3 +1384,5 @@
 
 `include "kmc_tests_csr.sv"
 `include "kmc_tests_ecc.sv"
+
+`include "kmc_tests_reset.sv"
