@@ -473,7 +473,8 @@ REF_ERR holds the channel and rank of one refresh overrun. It follows the
 rules of the ECC error log:
 
 * The first overrun is logged and REF_ERR.valid is set. The entry then
-  holds until software writes 1 to REF_ERR.valid.
+  holds until software writes 1 to REF_ERR.valid. The rank and channel
+  fields keep the last logged overrun after that clear.
 * When several ranks overrun in one cycle, the lowest channel is kept, and
   within it the lowest rank.
 * Every overrun that is not kept sets REF_ERR.overflow, which is cleared by

@@ -284,6 +284,7 @@
   endtask
 
   task automatic test_ref_overrun();
+    traffic_t t;
     bit [31:0] value;
     longint counted;
     longint settled;
@@ -333,11 +334,16 @@
     u_fw.write_reg(u_fw.REG_REF_ERR, 32'((1 << u_fw.REF_ERR_VALID) | (1 << u_fw.REF_ERR_OVERFLOW)));
     u_fw.write_reg(`KMC_REG_IRQ_STATUS, 32'(1 << u_fw.IRQ_REF_OVERRUN));
     idle(4000);
-    u_fw.check_reg(u_fw.REG_REF_ERR, 32'h0);
+    u_fw.check_reg(u_fw.REG_REF_ERR, 32'h0, 32'((1 << u_fw.REF_ERR_VALID) | (1 << u_fw.REF_ERR_OVERFLOW)));
     u_fw.check_reg(`KMC_REG_IRQ_STATUS, 32'h0, 32'(1 << u_fw.IRQ_REF_OVERRUN));
     u_fw.check_reg(REG_OVERRUN_COUNT, 32'(settled));
     if (irq !== 1'b0) tb_error("after cooling: irq high with nothing pending");
     overrun_watch = 1'b0;
+
+    // Traffic after the overload
+    t = line_traffic(0, 1 << 16, 50);
+    start_traffic(0, t, 200, 8);
+    wait_traffic();
   endtask
 
   `KMC_TOP_TEST("urgent_ranks", test_urgent_ranks())
