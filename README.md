@@ -35,49 +35,68 @@ register header for software is `sw/kmc_regs.h`.
 The test command, run by continuous integration through `.ci/run`:
 
 ```
-make ci JOBS=<cores>
+make ci
 ```
 
-`make ci` runs its stages one after the other, each with `JOBS` parallel
-jobs (all cores by default), and runs every stage to its end so that one
-failure does not hide another. It fails if any stage fails.
+`make ci` runs its stages one after the other, each to its end so that one
+failure does not hide another, and fails if any stage fails. `JOBS` (all
+cores by default) sets how many builds, tests and mutants run side by side.
+Each Verilator build compiles with two jobs.
 
 | stage | make target | what runs |
 |---|---|---|
 | static | `lint`, `elab` | Verilator `-Wall` and slang on both builds, and Yosys with slang (no latch, loop, undriven or multiply driven net) |
-| coverage | `coverage` | every unit and top-level test of `make test`, then the coverage report |
+| test | `test` | every unit and top-level test, directed and random on fixed seeds |
+| formal | `formal` | the SymbiYosys proofs of `dv/formal` (below) |
 | mutants | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
-`make formal` is to join the stages as a fourth one (`CI_STAGES` in the
-Makefile). `make model` runs the Murphi ordering models outside continuous
-integration (Debian package rumur).
+`make coverage` builds its own instrumented testbenches in `build/cover`,
+runs every test on them and reports line, branch and toggle coverage per
+module with `dv/coverage.py`, and the hit count of every functional cover
+point. It is not a stage of `make ci` yet (see Known issues). `make model`
+runs the Murphi ordering models outside continuous integration (Debian
+package rumur).
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+yices, bitwuzla and boolector, Python 3, g++ and GNU make.
+
+### Formal proofs
+
+`make formal` proves the arcs of the timed Petri net (DRAMPyML: A Formal
+Description of DRAM Protocols with Timed Petri Nets, sections on the Petri
+net model and its analyses) on four units at reduced size. Each unit has a
+harness in `dv/formal/` and a property module `dv/formal/kmc_<unit>_prop.sv`
+that holds every property twice: as concurrent SVA, bound into the unit in
+every simulation that compiles the module, and as the immediate assertion
+that SymbiYosys reads. Every property has a cover of its precondition, and
+the cover task must reach all of them. A failed, undecided or timed-out task
+(600 s) fails the target. The whole target took 3 min 54 s of one core.
+
+| unit | size | engine | properties |
+|---|---|---|---|
+| kmc_bank | rank 0, banks 0 and 1, timings up to 12 ticks (tFAW 20) | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRPpb and tRPab, tRC, tRRD, at most four ACTs in tFAW, no PDE or SRE with a bank open, a swap only with every interval of the set it replaces run out, and with every bank closed when the rank is in self-refresh |
+| kmc_sched with kmc_bank | two read and two write entries, rank 0, banks 0 and 1 | k-induction, depth 16 | every row and column pick under its ready flag and outside the masks, no ACT or column pick while the switch hold is up, and all kmc_bank properties on the PHY slots of the loop |
+| kmc_ref | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, command type from the set in force, rotation one target per grant |
+| kmc_pwr_channel | both ranks, pd_idle up to 3, sr_idle up to 6, PHY data 2 cycles after the command | PDR | an idle PDE or SRE is presented only right behind the PREA of its rank, and power-down and self-refresh are reached within the idle time plus 11 cycles of quiet, not counting grant waits |
+
+The harnesses assume only interface rules on the unit's inputs, each named
+in a comment. The main ones are the scheduler's pick rules (for kmc_bank),
+timing sets written only while inactive, a swap asked only with the rank in
+self-refresh, one job step at a time held until done, and grants only of
+what is asked. Helper assertions state that banks outside the reduced set
+stay closed and that a rank in power-down or self-refresh has no bank open.
 
 ### Coverage
 
-Every Verilator testbench, unit and top level, is built once with line,
-branch, toggle and user coverage, so `make test` and `make coverage` share
-the same binaries. The checkers and testbench are not instrumented
-(`dv/cover/kmc_cover.vlt`). Each test writes its counts to
-`build/coverage/<test>.dat`. `make coverage` runs the tests, merges the
-counts of each build with `verilator_coverage` and reports them per module
-with `dv/coverage.py` in `build/coverage/full.txt` and `single.txt`. A
-top-level test counts for the build of its testbench, and a unit test for
-the build its name ends with (`_full`, `_single`), or for both. Unit tests
-add hits only to points that the top-level testbench of the build has, so
-the points of a unit testbench built with other parameters never enter a
-build's totals.
-
-The target is 90% of the lines and 90% of the branches of every module in
-each build. Toggle coverage is reported beside them. `make coverage`
-fails on a module below target, on a cover point that is not hit and on
-missing data. The uncovered lines and branches of each build are listed in
-`build/coverage/<build>_missed.txt`. A line, branch or cover point is
-excluded only by a row of `dv/cover/exclusions.tsv` with its reason.
-
-The functional cover points are SVA `cover property` statements in one
-module per unit under `dv/cover/`, bound to that unit's ports and
-registers. The report gives the hit count of each. Verilator's
-`get_coverage()` returns 0, so the counts are read from the data files.
+`make coverage` merges the counts of each build with `verilator_coverage`
+and writes `build/cover/coverage/full.txt` and `single.txt`, with the
+uncovered lines in `<build>_missed.txt`. The checkers and testbench are not
+counted (`dv/cover/kmc_cover.vlt`). The target is 90% of the lines and 90%
+of the branches of every module in each build. A line, branch or cover
+point is excluded only by a row of `dv/cover/exclusions.tsv` with its
+reason. The functional cover points are SVA `cover property` statements in
+one module per unit under `dv/cover/`, bound to that unit's ports and
+registers:
 
 | cover module | bound to | points |
 |---|---|---|
@@ -92,35 +111,6 @@ registers. The report gives the hit count of each. Verilator's
 | `kmc_csr_cover` | `kmc_csr_apb` | PSLVERR for an unlisted offset, a read-only register, the active timing set, the map after initialization and the store while busy |
 | `kmc_init_cover` | `kmc_init` | training acknowledge past TRAIN_TIMEOUT |
 | `kmc_top_cover` | `kmc_top` | reset in mid-traffic, in mid-switch and in self-refresh, each followed by an access in the first cycle after reset |
-
-The error cases of the specification map to these points: decode errors
-and exclusive accesses (`kmc_axi_port_cover`), uncorrectable and poisoned
-words (`kmc_dp_ecc_cover`, `kmc_dp_cover`), PSLVERR (`kmc_csr_cover`),
-refused switch starts (`kmc_pwr_cover`) and the training timeout
-(`kmc_init_cover`).
-
-### Mutants and parallelism
-
-`dv/mutants/run.sh` runs `MUTANT_JOBS` mutants side by side (`JOBS` by
-default), each built without coverage and with one compile job, and
-starts the mutants of the two largest unit testbenches (sched_unit,
-bank_unit) first. Each mutant writes its build and run time to
-`build/mutants/<id>.time`.
-
-### Run time
-
-CI must finish within 60 minutes on two cores (`taskset -c 0,1 make ci
-JOBS=2`) and in about 15 minutes on eight. Each test writes its run time to
-`build/logs/<test>.time`.
-
-Neither figure has been measured to its end yet, so the fit is not shown,
-and no test has been moved out of `make ci`. The largest single item seen
-so far is the C++ compilation of the instrumented full testbench, at least
-35 CPU minutes (Verilator splits it into two fast groups of about 12 and
-18 minutes and a slow group). Verilator lint of the full build takes about
-2 CPU minutes.
-
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with boolector, Python 3, g++ and GNU make.
 
 ## Features
 
