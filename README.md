@@ -136,7 +136,9 @@ Built, wired into both builds and tested at unit and top level:
   command order, forwarding from the write buffer.
 - All-bank, per-bank and per-2-bank refresh with postponement, pull-in,
   per-target ages in refresh intervals and MR4 rate changes, carried across
-  a frequency switch and a change of granularity.
+  a frequency switch and a change of granularity. An interval owed past the
+  debt saturation raises a refresh-overrun error (counter, REF_ERR log and
+  interrupt).
 - Idle precharge power-down and self-refresh per rank, with the power-down
   exit started by the ports' ARVALID or AWVALID, software self-refresh,
   periodic training on the PHY's request, and the frequency-switch sequencer
@@ -144,8 +146,11 @@ Built, wired into both builds and tested at unit and top level:
   (kmc_pwr).
 - Inline SEC-DED (72,64) ECC in the full build (kmc_ecc): check bytes in
   line columns 28 to 31 of each row, a 32-line check-byte cache per channel
-  with per-byte valid and dirty bits, read-modify-write of partial words with
-  poison, per-beat SLVERR, error log and counters, and a scrubber.
+  with per-byte valid and dirty bits, up to four check-byte write-backs in
+  flight per channel through the write CAM, read-modify-write of partial
+  words with poison, per-beat SLVERR, error log and counters, and a
+  scrubber whose clean or dropped write-backs leave the queue without a
+  command.
 - Microcode initialization with MRW tables, training handshake and PHY
   ready wait, and the APB register file with shadow and commit, event and
   error counters, W1C interrupts and an error log.
