@@ -27,7 +27,8 @@ edge   register                                    unit
 =====  ==========================================  ============
 
 Read return: PHY data registered in kmc_dp (1), return register of kmc_dp
-(2), ROB write or bypass (3), R valid (4).
+(2), ROB write and slot ready register (3), RAM read with stage 1 driving
+R valid (4).
 
 Port to arbiter
 ---------------

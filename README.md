@@ -169,16 +169,16 @@ the figure.
 | AR accept to ACT with the rank in power-down | none stated | 10 | top_latency_pd |
 | PHY read data to R beat, no ECC | at most 4 cycles | 4 | top_latency, top_latency_single |
 | PHY read data to R beat, ECC | at most 6 cycles | 6 | top_latency_ecc |
-| sequential 64-byte reads, per-bank refresh | 90% | 97.9% | top_perf_seq |
-| sequential 64-byte reads, all-bank refresh | 90% | 96.6% | top_perf_seq_ab |
-| sequential 64-byte reads, ECC (useful share 87.4%) | 90% | 90.6% | top_perf_seq_ecc |
+| sequential 64-byte reads, per-bank refresh | 90% | 96.7% | top_perf_seq |
+| sequential 64-byte reads, all-bank refresh | 90% | 96.2% | top_perf_seq_ab |
+| sequential 64-byte reads, ECC (useful share 87.4%) | 90% | 91.9% | top_perf_seq_ecc |
 | random reads over all banks of both ranks, per-bank refresh | 65% | 86.1% | top_perf_random |
-| random reads, all-bank refresh | 65% | 79.2% | top_perf_random_ab |
-| random reads, ECC (useful share 50.0%) | 65% | 66.0% | top_perf_random_ecc |
-| random 2:1 read/write mix, per-bank refresh | 55% | 73.2% | top_perf_mix |
-| random 2:1 read/write mix, all-bank refresh | 55% | 67.6% | top_perf_mix_ab |
-| random 2:1 read/write mix, ECC (useful share 50.0%) | 55% | 26.7% (missed) | top_perf_mix_ecc |
-| frequency switch cost beyond PHY lock and tXSR | at most 600 cycles | 123 | top_switch_cost |
+| random reads, all-bank refresh | 65% | 79.6% | top_perf_random_ab |
+| random reads, ECC (useful share 50.0%) | 65% | 66.1% | top_perf_random_ecc |
+| random 2:1 read/write mix, per-bank refresh | 55% | 73.1% | top_perf_mix |
+| random 2:1 read/write mix, all-bank refresh | 55% | 67.5% | top_perf_mix_ab |
+| random 2:1 read/write mix, ECC (useful share 50.0%) | 55% | 57.0% | top_perf_mix_ecc |
+| frequency switch cost beyond PHY lock and tXSR | at most 600 cycles | 120 | top_switch_cost |
 
 From power-down the ACT also waits for the PDX and tXP (9 ticks in the
 example timing set). The exit starts on ARVALID, so the request pipeline
@@ -225,8 +225,8 @@ The reorder buffer releases beats from registers. A return sets its
 present bit and the registered slot ready vector, the queue round robin
 reads only registers, and stage 1 drives R directly while the R queue is
 empty, so a return still reaches RVALID three edges later (checked by
-`axi_port_full` and `axi_port_single`). The top-level latency tests have
-not been rerun on this change. The worst paths of the unit now run from
+`axi_port_full` and `axi_port_single`, and by the PHY data to R figures of
+`top_latency`, `top_latency_single` and `top_latency_ecc`). The worst paths of the unit now run from
 the queue counts through the round robin into stage 1, the queue heads and
 the queue counts, between +23.6 and +40 ps at WC.
 
@@ -254,71 +254,96 @@ full build is far above that, because it holds four reorder buffers of
 78,000 gates before mapping and two schedulers, so it can only be laid out
 unit by unit.
 
-Mutants (`make mutants`): 30 deliberate test bugs, drawn with
+Mutants (`make mutants`): deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
-Rows 12 and 16 left the table because their lines are gone, and kmc_pwr
-and kmc_ecc drew four rows each. Each row is applied to a copy of the RTL
-and run against its test. Survivors of rows 6, 10, 14, 15 and 20 are proved equivalent by SymbiYosys
-miters at full size (`make equiv`, rerun by `make mutants`). Two rows are
+Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
+39 were drawn over the files that the register file and bank splits
+created. Each row is applied to a copy of the RTL and run against its
+test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
+SymbiYosys miters (`make equiv`, rerun by `make mutants`). Two rows are
 waived. Row 13 is equivalent by analysis (the reserved-entry index is read
 only while a reserved entry is free), but its miter no longer finishes in
 8 minutes since the command queue gained the ECC insert paths. Row 29
 changes only the choice of cache entry, which the specification leaves
 open, because the cache still fills each line whose check bytes are not
-valid.
+valid. Row 36 came out of the draw with the same line and fault as row 5.
 
 ## Known issues
 
 Failing tests stay in the suite. A test named at the start of a line below
 does not fail `make test`, and its line gives the reason.
 
-- `top_perf_mix_ecc` misses its target: 26.7% against 55% for the random
-  2:1 mix with ECC. Every random line misses the check-byte cache, and each
-  channel has one check-byte write-back in flight at a time.
-- `top_urgent_ranks` fails. With per-bank refresh at the 4x MR4 rate and
-  row hits on every bank, rank 1 met its deadline on a tie with rank 0 (worst
-  gap 0.63 of the deadline), but the refresh counts fell behind the
-  interval count by up to 32 commands (seed 134, cycle 41648), past the debt
-  saturation of 31. The all-bank part stops earlier on a testbench
-  question: the Petri net ages banks from DRAM reset, while refresh starts
-  when initialization ends. Urgent refresh still serves rank 0 first on a
-  tie.
-- `top_switch_ref_postponed` fails because the test does not bring refresh
-  debt up to the postponement limit before it requests the switch (refresh
-  fits between the ACTs of its traffic). The switch itself and the
-  nanosecond deadline check pass in that run.
+- `top_sr5` fails. In its window the scrubber read 770 of the 896 lines of
+  a pass on one channel, so 3 of the 28 lines with only correctable errors
+  were not yet rewritten (25 scrub WRs on the PHY). Whether the scrub rate
+  or the test window is short has not been worked out.
+- `top_switch_ref_postponed` has not passed. The test now reads refresh
+  debt and the write-queue count from the design and holds channel 0 in
+  training until debt is at P and the write queue is above the high
+  watermark. In its last run it waited past 16 minutes without an ending,
+  so the window it looks for may never open; the cycle watchdog ends it.
+- `top_ref_overrun` has not passed. Its last run failed on two test
+  faults: it expected REF_ERR to read zero after the clear of valid (the
+  log keeps its fields, as the specification now says) and it checked no
+  AXI transaction. Both are corrected and the test has not been rerun.
+- `cmdq_full_ecc` fails. Its queue model still expects check-byte
+  write-backs only in reserved entries and capped from insert, rules that
+  the pipelined write-back changed (see Command queue in `doc/units.rst`).
+  It also reports two findings that are open: a write that takes a new
+  entry because its merge target is in the pick register gets no
+  `pin_wr`, so its check-byte cache entry is not pinned (seed 23, cycles
+  5887 and 12957), and scrub write-backs are capped from insert, which the
+  specification states for check-byte write-backs only (seed 23, cycle 18).
+- `make coverage` has not been run to its end, so there is no line,
+  branch, toggle or cover-point figure, and it is not a stage of
+  `make ci`.
+- The run time of `make ci` on two cores (`taskset -c 0,1`, `JOBS=2`) has
+  not been measured.
 - The whole design is not timed. `make synth` has not finished on this
-  machine in two runs (see Synthesis), so kmc_cmdq, kmc_dp, kmc_ecc, kmc_pwr, kmc_ref,
-  kmc_init and kmc_csr have no figures in context, and `make pnr` does not
-  exist.
-- kmc_sched misses at its own boundary (see Synthesis). The worst paths run
-  from the queue inputs through the per-entry candidate, the age pick and
-  the row pick priority into the pick registers and cap_turn_reg.
-- The read release path of the reorder buffer misses at the unit boundary
-  (see Synthesis). It runs from the channel returns through the slot ready
-  vector, the queue round robin and the descriptor mux into the queue head,
-  count and RAM read enable. In the design the returns leave registers in
-  kmc_dp, so the 30% input budget overstates it, but it is not closed.
-- kmc_cmdq (about 1,060 lines), kmc_dp (about 790) and kmc_csr (about 720)
-  are past the size at which a module should be split.
-- A scrub of a clean line, and a dropped scrub write-back, still issue a WR
-  with every byte masked, because kmc_cmdq cannot retire an unissued entry.
-  A scrub read waits until no read-modify-write is queued, so heavy
-  partial-write traffic can hold the scrubber back without bound.
+  machine. ABC spends over 40 minutes on kmc_cmdq (about 78,000 gates) and
+  over 20 on its 64-entry age matrix, where every bit re-compares the
+  allocation indices. Decoding the indices once to one-hot vectors, and
+  choosing the entry source once outside the entry loop, are the fixes in
+  view. `make pnr` does not exist, and no layout or gate-level simulation
+  has been run.
+- kmc_sched misses at its own boundary by about 625 ps at WC. The worst
+  paths run from the queue inputs through the per-entry candidate, the age
+  pick and the row pick priority into the pick registers and cap_turn_reg.
+  A pick that starts from registered per-entry bank flags reached -369 ps
+  but lowered random reads with ECC to 64.4%, so it is not in this design.
+- kmc_ref misses by 1.9 ns at its own boundary on the largest age of a
+  rank, which is a chain of 16 compare-and-select stages.
+- The reorder buffer release path closes at its boundary with +23.6 ps at
+  WC, measured at floorplan with no routed wires.
+- kmc_cmdq (about 1,100 lines), kmc_dp (about 800), kmc_channel (about 780)
+  and kmc_top (about 640) are past the size at which a module should be
+  split.
 - The ECC rules are stricter than the ordering models in two places:
   partial-word writes never merge and an entry with a read-modify-write is
   never forwarded from, and new check bytes wait for every read issued
   before their write, not only reads of the same line.
-- top_dr10 passes without showing a scrub race on its own (its race count
-  includes read-modify-write and AXI reads). top_sr1 shows the race.
-- The reachability bound of power-down and self-refresh checked by the
-  protocol checker is derived in the testbench. The specification states
-  no bound.
-- The ECC paths of kmc_cmdq are covered at the top level only, because the
-  cmdq unit testbench runs with ECC off.
-- The coverage and formal targets are not in continuous integration yet.
-  The immediate-assertion forms of the checkers, including those of
-  kmc_pwr and kmc_ecc, have not been run in SymbiYosys.
-- Refresh debt saturates at +31. Intervals owed beyond that, possible only
-  with timing sets that break the refresh rule of the specification, are
-  not counted.
+- The top_sr6 bound of 16 partial-write reads between two scrub reads is
+  set in the testbench, not derived from the rule of the specification.
+- The reset tests present their AXI access in the first cycle in which AXI
+  allows one after initialization, and check that no AXI ready rises more
+  than 2 cycles before the init_done interrupt.
+- The immediate-assertion forms of the checkers in `dv/checkers`,
+  including those of kmc_pwr and kmc_ecc, have not been run in SymbiYosys.
+  Only the property modules of `dv/formal` have.
+- The formal proofs leave out refresh, MRW and MRR commands on kmc_bank and
+  kmc_sched, and the column relations (tCCD, tWTR, tRTW, and tRTP and tWR
+  on PRE). The reachability bound is proved only for kmc_pwr_channel's own
+  share. Refresh debt, the scheduler's grant waits and the rest of the
+  bound of the specification are checked in simulation only.
+- With two banks and tFAW up to 20 ticks, five ACTs cannot come close
+  enough for the four-activate window to bind, so a tFAW flag one tick
+  loose is not caught by the kmc_bank proof.
+- In kmc_bank, a swap with a bank open is legal at the unit interface and
+  is prevented by the switch sequencer alone, so the closed-bank rule of
+  the swap is proved only under the assumption that the rank is in
+  self-refresh.
+- The refresh rule of the specification carries a 16-tick margin that
+  matches the slack of the refresh checker and has not been proved.
+- Postponed-refresh events are lost when both ranks of a channel produce
+  more than one in a cycle, seen only with 16-tick intervals at 4x in the
+  refresh unit testbench.
