@@ -282,10 +282,6 @@ does not fail `make test`, and its line gives the reason.
   training until debt is at P and the write queue is above the high
   watermark. In its last run it waited past 16 minutes without an ending,
   so the window it looks for may never open; the cycle watchdog ends it.
-- `top_ref_overrun` has not passed. Its last run failed on two test
-  faults: it expected REF_ERR to read zero after the clear of valid (the
-  log keeps its fields, as the specification now says) and it checked no
-  AXI transaction. Both are corrected and the test has not been rerun.
 - `cmdq_full_ecc` fails. Its queue model still expects check-byte
   write-backs only in reserved entries and capped from insert, rules that
   the pipelined write-back changed (see Command queue in `doc/units.rst`).
