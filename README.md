@@ -280,8 +280,10 @@ does not fail `make test`, and its line gives the reason.
 - `top_switch_ref_postponed` has not passed. The test now reads refresh
   debt and the write-queue count from the design and holds channel 0 in
   training until debt is at P and the write queue is above the high
-  watermark. In its last run it waited past 16 minutes without an ending,
-  so the window it looks for may never open; the cycle watchdog ends it.
+  watermark. In its last run it did not end before the default cycle
+  watchdog (3,000,000 cycles, about 40 minutes), so the window it looks for
+  may never open. Its watchdog is set to 1,000,000 cycles, several times
+  what the test needs when the window opens, to keep it from holding CI.
 - `cmdq_full_ecc` fails. Its queue model still expects check-byte
   write-backs only in reserved entries and capped from insert, rules that
   the pipelined write-back changed (see Command queue in `doc/units.rst`).
