@@ -282,8 +282,8 @@ does not fail `make test`, and its line gives the reason.
   training until debt is at P and the write queue is above the high
   watermark. In its last run it did not end before the default cycle
   watchdog (3,000,000 cycles, about 40 minutes), so the window it looks for
-  may never open. Its watchdog is set to 1,000,000 cycles, several times
-  what the test needs when the window opens, to keep it from holding CI.
+  may never open. Its watchdog is set to 1,000,000 cycles to keep it from
+  holding CI. The cycles that a passing run needs have not been measured.
 - `cmdq_full_ecc` fails. Its queue model still expects check-byte
   write-backs only in reserved entries and capped from insert, rules that
   the pipelined write-back changed (see Command queue in `doc/units.rst`).
