@@ -444,3 +444,21 @@ kmc_bank_timer     one down-counter, instanced per timer
 
 The pick decode, the rank conditions and every ready flag register stay in
 kmc_bank itself.
+
+Data path (kmc_dp):
+
+=================  =====================================================
+module             contents
+=================  =====================================================
+kmc_dp_write       write-out delay line, PHY write registers, beat
+                   merging, byte masks and the two buffer halves
+kmc_dp_read        read tag FIFO, PHY beat register, forward queue and
+                   holding register, return registers
+kmc_dp_ecc         check-byte lookup, SEC-DED decode and encode, fills
+                   and error log
+kmc_dp_rmw         read-modify-write merge of partial writes and scrubs,
+                   poison per word
+=================  =====================================================
+
+kmc_dp itself selects ``wr_done_*`` by ``ecc_on`` and ties the ECC
+outputs off in a build without ECC.

@@ -27,6 +27,8 @@ rtl/kmc_ecc_enc.v
 rtl/kmc_ecc_dec.v
 rtl/kmc_dp_ecc.v
 rtl/kmc_dp_rmw.v
+rtl/kmc_dp_write.v
+rtl/kmc_dp_read.v
 rtl/kmc_dp.v
 rtl/kmc_ecc_scrub.v
 rtl/kmc_ecc.v

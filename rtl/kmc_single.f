@@ -23,6 +23,8 @@ rtl/kmc_bank_state.v
 rtl/kmc_bank_rank.v
 rtl/kmc_bank_slots.v
 rtl/kmc_bank.v
+rtl/kmc_dp_write.v
+rtl/kmc_dp_read.v
 rtl/kmc_dp.v
 rtl/kmc_ref.v
 rtl/kmc_channel.v

@@ -169,4 +169,9 @@ endmodule
 bind kmc_dp kmc_dp_chk #(
     .NUM_PORTS(NUM_PORTS),
     .LAT_W    (LAT_W)
-) u_kmc_dp_chk (.*);
+) u_kmc_dp_chk (
+    .fwd_hold_valid_reg  (u_read.fwd_hold_valid_reg),
+    .fwd_flight_valid_reg(u_read.fwd_flight_valid_reg),
+    .phy_takes_ret       (u_read.phy_takes_ret),
+    .*
+);

@@ -18,7 +18,7 @@ endmodule
 bind kmc_dp kmc_dp_cover u_kmc_dp_cover (
     .clk            (clk),
     .rst_n          (rst_n),
-    .fwd_return     (ret_from_hold | ret_from_flight),
+    .fwd_return     (u_read.ret_from_hold | u_read.ret_from_flight),
     .fwd_poison     (fwd_poison),
     .rmw_done_valid (rmw_done_valid),
     .rmw_done_poison(rmw_done_poison)

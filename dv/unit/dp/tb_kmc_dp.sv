@@ -600,9 +600,9 @@ module tb_kmc_dp;
   always @(posedge clk) begin
     if (!in_reset) begin
       check_outputs();
-      if (dut.g_half[0].beat_wait_reg || dut.g_half[1].beat_wait_reg) count_late_merges++;
-      if (dut.g_half[0].bypass_valid_reg || dut.g_half[1].bypass_valid_reg) count_bypass++;
-      if (dut.fwd_hold_valid_reg) count_fwd_hold++;
+      if (dut.u_write.g_half[0].beat_wait_reg || dut.u_write.g_half[1].beat_wait_reg) count_late_merges++;
+      if (dut.u_write.g_half[0].bypass_valid_reg || dut.u_write.g_half[1].bypass_valid_reg) count_bypass++;
+      if (dut.u_read.fwd_hold_valid_reg) count_fwd_hold++;
       if (read_queue.size() > count_tagq_peak) count_tagq_peak = read_queue.size();
     end
     if (reset_cycles > 0) begin
