@@ -2,8 +2,8 @@ Kamancheh-DMC units and internal interfaces
 ===========================================
 
 This note gives the cycle rules between the units. The ports themselves are
-in ``rtl/kmc_top.v`` and ``rtl/kmc_channel.v``, and widths and field layouts
-in ``rtl/kmc_defs.vh``. Bank vectors are indexed ``rank * 16 + bank``, queue
+in ``rtl/kmc_top.v``, ``rtl/kmc_channel.v`` and their submodules, and widths
+and field layouts in ``rtl/kmc_defs.vh``. Bank vectors are indexed ``rank * 16 + bank``, queue
 vectors by entry, and flat buses put element ``i`` in field ``i``.
 
 The fields of a bus that has a valid carry meaning only in cycles with that
@@ -249,8 +249,8 @@ The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
   mask and writes the whole corrected line with a full mask. Their
   uncorrectable words are logged with kind 2.
 * ``scrub_keep`` is valid with ``rmw_done`` of the scrub slot, and
-  kmc_channel passes its inverse to kmc_cmdq as ``rmw_done_poison`` of
-  that slot. For an internal entry kmc_cmdq reads poison as a drop. A kept
+  kmc_channel_queues passes its inverse to kmc_cmdq as ``rmw_done_poison``
+  of that slot. For an internal entry kmc_cmdq reads poison as a drop. A kept
   write-back gets a full mask. A dropped one, or the write-back of a clean
   line, is retired by kmc_cmdq, and the scrubber releases its cache pin in
   the same cycle.
@@ -462,3 +462,16 @@ kmc_dp_rmw         read-modify-write merge of partial writes and scrubs,
 
 kmc_dp itself selects ``wr_done_*`` by ``ecc_on`` and ties the ECC
 outputs off in a build without ECC.
+
+Channel (kmc_channel):
+
+===================  ===================================================
+module               contents
+===================  ===================================================
+kmc_channel_queues   kmc_cmdq, kmc_dp and kmc_ecc with the wires between
+                     them, and the scrub poison select
+===================  ===================================================
+
+kmc_sched, kmc_bank and kmc_ref stay in kmc_channel with the MRR owner
+select and the rank status outputs. The queue state, the picks, the bank
+state and the issued commands cross between the two.

@@ -33,6 +33,7 @@ rtl/kmc_dp.v
 rtl/kmc_ecc_scrub.v
 rtl/kmc_ecc.v
 rtl/kmc_ref.v
+rtl/kmc_channel_queues.v
 rtl/kmc_channel.v
 rtl/kmc_init.v
 rtl/kmc_pwr_channel.v

@@ -27,6 +27,7 @@ rtl/kmc_dp_write.v
 rtl/kmc_dp_read.v
 rtl/kmc_dp.v
 rtl/kmc_ref.v
+rtl/kmc_channel_queues.v
 rtl/kmc_channel.v
 rtl/kmc_init.v
 rtl/kmc_pwr_channel.v
