@@ -475,3 +475,19 @@ kmc_channel_queues   kmc_cmdq, kmc_dp and kmc_ecc with the wires between
 kmc_sched, kmc_bank and kmc_ref stay in kmc_channel with the MRR owner
 select and the rank status outputs. The queue state, the picks, the bank
 state and the issued commands cross between the two.
+
+Top level (kmc_top):
+
+=================  =====================================================
+module             contents
+=================  =====================================================
+kmc_top_ports      the kmc_axi_port array with its return routing, and
+                   kmc_arb
+kmc_top_channels   the kmc_channel array with the write beat mux, the
+                   slot 0 taps for kmc_csr and the training outputs
+=================  =====================================================
+
+kmc_init, kmc_pwr and kmc_csr stay in kmc_top with the gating of refresh
+and MR4 polling by ``init_done``. The channel array instance is
+``u_channels.g_channel[c].u_channel`` and the port array instance is
+``u_ports.g_port[p].u_port``.

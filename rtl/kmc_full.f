@@ -43,5 +43,7 @@ rtl/kmc_csr_apb.v
 rtl/kmc_csr_shadow.v
 rtl/kmc_csr_irq.v
 rtl/kmc_csr.v
+rtl/kmc_top_ports.v
+rtl/kmc_top_channels.v
 rtl/kmc_top.v
 rtl/kmc_full.v

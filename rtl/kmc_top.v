@@ -6,635 +6,564 @@ module kmc_top #(
     parameter NUM_CHANNELS = 2,
     parameter ECC_PRESENT  = 1
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst_n,
-    output wire                                       irq,
+    input  wire clk,
+    input  wire rst_n,
+    output wire irq,
 
     // AXI PORTS, PORT p IN FIELD p
-    input  wire [NUM_PORTS*`KMC_ID_W-1:0]             s_axi_awid,
-    input  wire [NUM_PORTS*`KMC_ADDR_W-1:0]           s_axi_awaddr,
-    input  wire [NUM_PORTS*`KMC_LEN_W-1:0]            s_axi_awlen,
-    input  wire [NUM_PORTS*3-1:0]                     s_axi_awsize,
-    input  wire [NUM_PORTS*2-1:0]                     s_axi_awburst,
-    input  wire [NUM_PORTS-1:0]                       s_axi_awlock,
-    input  wire [NUM_PORTS*4-1:0]                     s_axi_awcache,
-    input  wire [NUM_PORTS*3-1:0]                     s_axi_awprot,
-    input  wire [NUM_PORTS*`KMC_QOS_W-1:0]            s_axi_awqos,
-    input  wire [NUM_PORTS-1:0]                       s_axi_awurgent,
-    input  wire [NUM_PORTS-1:0]                       s_axi_awvalid,
-    output wire [NUM_PORTS-1:0]                       s_axi_awready,
-    input  wire [NUM_PORTS*`KMC_DATA_W-1:0]           s_axi_wdata,
-    input  wire [NUM_PORTS*`KMC_STRB_W-1:0]           s_axi_wstrb,
-    input  wire [NUM_PORTS-1:0]                       s_axi_wlast,
-    input  wire [NUM_PORTS-1:0]                       s_axi_wvalid,
-    output wire [NUM_PORTS-1:0]                       s_axi_wready,
-    output wire [NUM_PORTS*`KMC_ID_W-1:0]             s_axi_bid,
-    output wire [NUM_PORTS*`KMC_RESP_W-1:0]           s_axi_bresp,
-    output wire [NUM_PORTS-1:0]                       s_axi_bvalid,
-    input  wire [NUM_PORTS-1:0]                       s_axi_bready,
-    input  wire [NUM_PORTS*`KMC_ID_W-1:0]             s_axi_arid,
-    input  wire [NUM_PORTS*`KMC_ADDR_W-1:0]           s_axi_araddr,
-    input  wire [NUM_PORTS*`KMC_LEN_W-1:0]            s_axi_arlen,
-    input  wire [NUM_PORTS*3-1:0]                     s_axi_arsize,
-    input  wire [NUM_PORTS*2-1:0]                     s_axi_arburst,
-    input  wire [NUM_PORTS-1:0]                       s_axi_arlock,
-    input  wire [NUM_PORTS*4-1:0]                     s_axi_arcache,
-    input  wire [NUM_PORTS*3-1:0]                     s_axi_arprot,
-    input  wire [NUM_PORTS*`KMC_QOS_W-1:0]            s_axi_arqos,
-    input  wire [NUM_PORTS-1:0]                       s_axi_arurgent,
-    input  wire [NUM_PORTS-1:0]                       s_axi_arvalid,
-    output wire [NUM_PORTS-1:0]                       s_axi_arready,
-    output wire [NUM_PORTS*`KMC_ID_W-1:0]             s_axi_rid,
-    output wire [NUM_PORTS*`KMC_DATA_W-1:0]           s_axi_rdata,
-    output wire [NUM_PORTS*`KMC_RESP_W-1:0]           s_axi_rresp,
-    output wire [NUM_PORTS-1:0]                       s_axi_rlast,
-    output wire [NUM_PORTS-1:0]                       s_axi_rvalid,
-    input  wire [NUM_PORTS-1:0]                       s_axi_rready,
+    input  wire [  NUM_PORTS*`KMC_ID_W-1:0] s_axi_awid,
+    input  wire [NUM_PORTS*`KMC_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [ NUM_PORTS*`KMC_LEN_W-1:0] s_axi_awlen,
+    input  wire [          NUM_PORTS*3-1:0] s_axi_awsize,
+    input  wire [          NUM_PORTS*2-1:0] s_axi_awburst,
+    input  wire [            NUM_PORTS-1:0] s_axi_awlock,
+    input  wire [          NUM_PORTS*4-1:0] s_axi_awcache,
+    input  wire [          NUM_PORTS*3-1:0] s_axi_awprot,
+    input  wire [ NUM_PORTS*`KMC_QOS_W-1:0] s_axi_awqos,
+    input  wire [            NUM_PORTS-1:0] s_axi_awurgent,
+    input  wire [            NUM_PORTS-1:0] s_axi_awvalid,
+    output wire [            NUM_PORTS-1:0] s_axi_awready,
+    input  wire [NUM_PORTS*`KMC_DATA_W-1:0] s_axi_wdata,
+    input  wire [NUM_PORTS*`KMC_STRB_W-1:0] s_axi_wstrb,
+    input  wire [            NUM_PORTS-1:0] s_axi_wlast,
+    input  wire [            NUM_PORTS-1:0] s_axi_wvalid,
+    output wire [            NUM_PORTS-1:0] s_axi_wready,
+    output wire [  NUM_PORTS*`KMC_ID_W-1:0] s_axi_bid,
+    output wire [NUM_PORTS*`KMC_RESP_W-1:0] s_axi_bresp,
+    output wire [            NUM_PORTS-1:0] s_axi_bvalid,
+    input  wire [            NUM_PORTS-1:0] s_axi_bready,
+    input  wire [  NUM_PORTS*`KMC_ID_W-1:0] s_axi_arid,
+    input  wire [NUM_PORTS*`KMC_ADDR_W-1:0] s_axi_araddr,
+    input  wire [ NUM_PORTS*`KMC_LEN_W-1:0] s_axi_arlen,
+    input  wire [          NUM_PORTS*3-1:0] s_axi_arsize,
+    input  wire [          NUM_PORTS*2-1:0] s_axi_arburst,
+    input  wire [            NUM_PORTS-1:0] s_axi_arlock,
+    input  wire [          NUM_PORTS*4-1:0] s_axi_arcache,
+    input  wire [          NUM_PORTS*3-1:0] s_axi_arprot,
+    input  wire [ NUM_PORTS*`KMC_QOS_W-1:0] s_axi_arqos,
+    input  wire [            NUM_PORTS-1:0] s_axi_arurgent,
+    input  wire [            NUM_PORTS-1:0] s_axi_arvalid,
+    output wire [            NUM_PORTS-1:0] s_axi_arready,
+    output wire [  NUM_PORTS*`KMC_ID_W-1:0] s_axi_rid,
+    output wire [NUM_PORTS*`KMC_DATA_W-1:0] s_axi_rdata,
+    output wire [NUM_PORTS*`KMC_RESP_W-1:0] s_axi_rresp,
+    output wire [            NUM_PORTS-1:0] s_axi_rlast,
+    output wire [            NUM_PORTS-1:0] s_axi_rvalid,
+    input  wire [            NUM_PORTS-1:0] s_axi_rready,
 
     // APB
-    input  wire                                       apb_psel,
-    input  wire                                       apb_penable,
-    input  wire                                       apb_pwrite,
-    input  wire [`KMC_APB_ADDR_W-1:0]                 apb_paddr,
-    input  wire [31:0]                                apb_pwdata,
-    input  wire [3:0]                                 apb_pstrb,
+    input  wire                       apb_psel,
+    input  wire                       apb_penable,
+    input  wire                       apb_pwrite,
+    input  wire [`KMC_APB_ADDR_W-1:0] apb_paddr,
+    input  wire [               31:0] apb_pwdata,
+    input  wire [                3:0] apb_pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // Protection attributes are ignored by specification
-    input  wire [2:0]                                 apb_pprot,
+    input  wire [                2:0] apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [31:0]                                apb_prdata,
-    output wire                                       apb_pready,
-    output wire                                       apb_pslverr,
+    output wire [               31:0] apb_prdata,
+    output wire                       apb_pready,
+    output wire                       apb_pslverr,
 
     // PHY CHANNELS, CHANNEL c IN FIELD c
-    output wire [NUM_CHANNELS*`KMC_SLOTS-1:0]             phy_cmd_valid,
-    output wire [NUM_CHANNELS*`KMC_SLOTS*`KMC_CMD_W-1:0]  phy_cmd_type,
+    output wire [            NUM_CHANNELS*`KMC_SLOTS-1:0] phy_cmd_valid,
+    output wire [ NUM_CHANNELS*`KMC_SLOTS*`KMC_CMD_W-1:0] phy_cmd_type,
     output wire [NUM_CHANNELS*`KMC_SLOTS*`KMC_RANK_W-1:0] phy_cmd_rank,
     output wire [NUM_CHANNELS*`KMC_SLOTS*`KMC_BANK_W-1:0] phy_cmd_bank,
-    output wire [NUM_CHANNELS*`KMC_SLOTS*`KMC_ROW_W-1:0]  phy_cmd_row,
+    output wire [ NUM_CHANNELS*`KMC_SLOTS*`KMC_ROW_W-1:0] phy_cmd_row,
     output wire [NUM_CHANNELS*`KMC_SLOTS*`KMC_LCOL_W-1:0] phy_cmd_col,
-    output wire [NUM_CHANNELS*`KMC_SLOTS*`KMC_MRA_W-1:0]  phy_cmd_mra,
-    output wire [NUM_CHANNELS*`KMC_SLOTS*`KMC_MRD_W-1:0]  phy_cmd_mrd,
-    output wire [NUM_CHANNELS-1:0]                        phy_wr_valid,
-    output wire [NUM_CHANNELS*`KMC_DATA_W-1:0]            phy_wr_data,
-    output wire [NUM_CHANNELS*`KMC_STRB_W-1:0]            phy_wr_mask,
-    input  wire [NUM_CHANNELS-1:0]                        phy_rd_valid,
-    input  wire [NUM_CHANNELS*`KMC_DATA_W-1:0]            phy_rd_data,
-    output wire [NUM_CHANNELS-1:0]                        phy_train_req,
-    output wire [NUM_CHANNELS*4-1:0]                      phy_train_step,
-    input  wire [NUM_CHANNELS-1:0]                        phy_train_ack,
-    input  wire [NUM_CHANNELS-1:0]                        phy_train_phy_req,
-    output wire [NUM_CHANNELS-1:0]                        phy_freq_req,
-    output wire [NUM_CHANNELS*2-1:0]                      phy_freq_point,
-    input  wire [NUM_CHANNELS-1:0]                        phy_freq_ack,
-    output wire [NUM_CHANNELS-1:0]                        phy_dram_reset_n,
-    input  wire [NUM_CHANNELS-1:0]                        phy_ready
+    output wire [ NUM_CHANNELS*`KMC_SLOTS*`KMC_MRA_W-1:0] phy_cmd_mra,
+    output wire [ NUM_CHANNELS*`KMC_SLOTS*`KMC_MRD_W-1:0] phy_cmd_mrd,
+    output wire [                       NUM_CHANNELS-1:0] phy_wr_valid,
+    output wire [           NUM_CHANNELS*`KMC_DATA_W-1:0] phy_wr_data,
+    output wire [           NUM_CHANNELS*`KMC_STRB_W-1:0] phy_wr_mask,
+    input  wire [                       NUM_CHANNELS-1:0] phy_rd_valid,
+    input  wire [           NUM_CHANNELS*`KMC_DATA_W-1:0] phy_rd_data,
+    output wire [                       NUM_CHANNELS-1:0] phy_train_req,
+    output wire [                     NUM_CHANNELS*4-1:0] phy_train_step,
+    input  wire [                       NUM_CHANNELS-1:0] phy_train_ack,
+    input  wire [                       NUM_CHANNELS-1:0] phy_train_phy_req,
+    output wire [                       NUM_CHANNELS-1:0] phy_freq_req,
+    output wire [                     NUM_CHANNELS*2-1:0] phy_freq_point,
+    input  wire [                       NUM_CHANNELS-1:0] phy_freq_ack,
+    output wire [                       NUM_CHANNELS-1:0] phy_dram_reset_n,
+    input  wire [                       NUM_CHANNELS-1:0] phy_ready
 );
 
-    localparam NP  = NUM_PORTS;
-    localparam NC  = NUM_CHANNELS;
-    localparam NPC = NUM_PORTS * NUM_CHANNELS;
+  localparam NP = NUM_PORTS;
+  localparam NC = NUM_CHANNELS;
+  localparam NPC = NUM_PORTS * NUM_CHANNELS;
 
-    // CONFIGURATION FROM CSR
-    wire [`KMC_MAPCFG_W-1:0]        map_cfg;
-    wire                            ecc_enable;
-    wire [NP*`KMC_QOSCFG_W-1:0]     qos_cfg;
-    wire [`KMC_SCHEDCFG_W-1:0]      sched_cfg;
-    wire [`KMC_REFCFG_W-1:0]        ref_cfg;
-    wire [`KMC_TSET_W-1:0]          timing_set0;
-    wire [`KMC_TSET_W-1:0]          timing_set1;
-    wire                            init_start;
-    wire [31:0]                     uc_entry;
-    wire [23:0]                     train_timeout;
-    wire                            store_wr_valid;
-    wire                            store_wr_table;
-    wire [`KMC_UC_ADDR_W:0]         store_index;
-    wire [31:0]                     store_wr_data;
-    wire [31:0]                     store_rd_data;
-    wire                            init_busy;
-    wire                            init_done;
-    wire                            init_error;
-    wire                            ev_train_timeout;
-    wire [15:0]                     mrr_result;
+  // CONFIGURATION FROM CSR
+  wire [        `KMC_MAPCFG_W-1:0] map_cfg;
+  wire                             ecc_enable;
+  wire [     NP*`KMC_QOSCFG_W-1:0] qos_cfg;
+  wire [      `KMC_SCHEDCFG_W-1:0] sched_cfg;
+  wire [        `KMC_REFCFG_W-1:0] ref_cfg;
+  wire [          `KMC_TSET_W-1:0] timing_set0;
+  wire [          `KMC_TSET_W-1:0] timing_set1;
+  wire                             init_start;
+  wire [                     31:0] uc_entry;
+  wire [                     23:0] train_timeout;
+  wire                             store_wr_valid;
+  wire                             store_wr_table;
+  wire [         `KMC_UC_ADDR_W:0] store_index;
+  wire [                     31:0] store_wr_data;
+  wire [                     31:0] store_rd_data;
+  wire                             init_busy;
+  wire                             init_done;
+  wire                             init_error;
+  wire                             ev_train_timeout;
+  wire [                     15:0] mrr_result;
 
-    // PORT TO ARBITER, INDEX p * NC + c
-    wire [NPC-1:0]                  rdreq_valid;
-    wire [NPC*`KMC_REQ_W-1:0]       rdreq_data;
-    wire [NPC-1:0]                  rdreq_ready;
-    wire [NPC-1:0]                  wrreq_valid;
-    wire [NPC*`KMC_REQ_W-1:0]       wrreq_data;
-    wire [NPC-1:0]                  wrreq_ready;
-    wire [NPC-1:0]                  port_wd_valid;
-    wire [NPC*`KMC_DATA_W-1:0]      port_wd_data;
-    wire [NPC*`KMC_STRB_W-1:0]      port_wd_strb;
-    wire [NP-1:0]                   port_wake;
-    wire [NP-1:0]                   ev_decerr;
+  // PORT WRITE BEATS, INDEX p * NC + c
+  wire [                  NPC-1:0] port_wd_valid;
+  wire [      NPC*`KMC_DATA_W-1:0] port_wd_data;
+  wire [      NPC*`KMC_STRB_W-1:0] port_wd_strb;
+  wire [                   NP-1:0] port_wake;
+  wire [                   NP-1:0] ev_decerr;
 
-    // ARBITER TO CHANNELS
-    wire [NC-1:0]                   grant_valid;
-    wire [NC*`KMC_PORT_W-1:0]       grant_port;
-    wire [NC*`KMC_REQ_W-1:0]        grant_req;
-    wire [NC*(`KMC_RDQ_IDX_W+1)-1:0] rd_free;
-    wire [NC*(`KMC_WRQ_IDX_W+1)-1:0] wr_free;
+  // ARBITER TO CHANNELS
+  wire [                   NC-1:0] grant_valid;
+  wire [       NC*`KMC_PORT_W-1:0] grant_port;
+  wire [        NC*`KMC_REQ_W-1:0] grant_req;
+  wire [NC*(`KMC_RDQ_IDX_W+1)-1:0] rd_free;
+  wire [NC*(`KMC_WRQ_IDX_W+1)-1:0] wr_free;
 
-    // CHANNEL RETURNS
-    wire [NC-1:0]                   ch_wd_valid;
-    wire [NC*`KMC_DATA_W-1:0]       ch_wd_data;
-    wire [NC*`KMC_STRB_W-1:0]       ch_wd_strb;
-    wire [NC-1:0]                   ch_ret_valid;
-    wire [NC*`KMC_PORT_W-1:0]       ch_ret_port;
-    wire [NC*`KMC_TAG_W-1:0]        ch_ret_tag;
-    wire [NC-1:0]                   ch_ret_beat;
-    wire [NC*`KMC_RESP_W-1:0]       ch_ret_resp;
-    wire [NC*`KMC_DATA_W-1:0]       ch_ret_data;
-    wire [NC-1:0]                   ch_wdone_valid;
-    wire [NC*`KMC_PORT_W-1:0]       ch_wdone_port;
-    wire [NC*`KMC_TAG_W-1:0]        ch_wdone_tag;
-    wire [NC*`KMC_RESP_W-1:0]       ch_wdone_resp;
+  // CHANNEL RETURNS
+  wire [                   NC-1:0] ch_ret_valid;
+  wire [       NC*`KMC_PORT_W-1:0] ch_ret_port;
+  wire [        NC*`KMC_TAG_W-1:0] ch_ret_tag;
+  wire [                   NC-1:0] ch_ret_beat;
+  wire [       NC*`KMC_RESP_W-1:0] ch_ret_resp;
+  wire [       NC*`KMC_DATA_W-1:0] ch_ret_data;
+  wire [                   NC-1:0] ch_wdone_valid;
+  wire [       NC*`KMC_PORT_W-1:0] ch_wdone_port;
+  wire [        NC*`KMC_TAG_W-1:0] ch_wdone_tag;
+  wire [       NC*`KMC_RESP_W-1:0] ch_wdone_resp;
 
-    // Refresh and MR4 polling start once initialization has ended, because
-    // the DRAM is held in reset or is being set up before that
-    wire [`KMC_REFCFG_W-1:0]        ref_cfg_run;
+  // Refresh and MR4 polling start once initialization has ended, because
+  // the DRAM is held in reset or is being set up before that
+  wire [        `KMC_REFCFG_W-1:0] ref_cfg_run;
 
-    assign ref_cfg_run[`KMC_REF_ENABLE] = ref_cfg[`KMC_REF_ENABLE] & init_done;
-    assign ref_cfg_run[`KMC_REF_MR4_EN] = ref_cfg[`KMC_REF_MR4_EN] & init_done;
-    assign ref_cfg_run[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1] = ref_cfg[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1];
-    assign ref_cfg_run[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1] = ref_cfg[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1];
+  assign ref_cfg_run[`KMC_REF_ENABLE] = ref_cfg[`KMC_REF_ENABLE] & init_done;
+  assign ref_cfg_run[`KMC_REF_MR4_EN] = ref_cfg[`KMC_REF_MR4_EN] & init_done;
+  assign ref_cfg_run[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1] = ref_cfg[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1];
+  assign ref_cfg_run[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1] = ref_cfg[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1];
 
-    // MAINTENANCE AND STATUS
-    // kmc_pwr owns the channels' maintenance ports and passes the
-    // microcode engine's commands through
-    wire [NC-1:0]                   init_maint_valid;
-    wire [`KMC_CMD_W-1:0]           init_maint_type;
-    wire [`KMC_RANK_W-1:0]          init_maint_rank;
-    wire [`KMC_BANK_W-1:0]          init_maint_bank;
-    wire [`KMC_MRA_W-1:0]           init_maint_mra;
-    wire [`KMC_MRD_W-1:0]           init_maint_mrd;
-    wire [NC-1:0]                   init_maint_ready;
-    wire [NC-1:0]                   maint_valid;
-    wire [NC*`KMC_CMD_W-1:0]        maint_type;
-    wire [NC*`KMC_RANK_W-1:0]       maint_rank;
-    wire [NC*`KMC_BANK_W-1:0]       maint_bank;
-    wire [NC*`KMC_MRA_W-1:0]        maint_mra;
-    wire [NC*`KMC_MRD_W-1:0]        maint_mrd;
-    wire [NC-1:0]                   maint_ready;
-    wire [NC-1:0]                   ch_mrr_valid;
-    wire [NC*`KMC_MRD_W-1:0]        ch_mrr_data;
-    wire [NC-1:0]                   ch_swap_done;
+  // MAINTENANCE AND STATUS
+  // kmc_pwr owns the channels' maintenance ports and passes the
+  // microcode engine's commands through
+  wire [               NC-1:0] init_maint_valid;
+  wire [       `KMC_CMD_W-1:0] init_maint_type;
+  wire [      `KMC_RANK_W-1:0] init_maint_rank;
+  wire [      `KMC_BANK_W-1:0] init_maint_bank;
+  wire [       `KMC_MRA_W-1:0] init_maint_mra;
+  wire [       `KMC_MRD_W-1:0] init_maint_mrd;
+  wire [               NC-1:0] init_maint_ready;
+  wire [               NC-1:0] maint_valid;
+  wire [    NC*`KMC_CMD_W-1:0] maint_type;
+  wire [   NC*`KMC_RANK_W-1:0] maint_rank;
+  wire [   NC*`KMC_BANK_W-1:0] maint_bank;
+  wire [    NC*`KMC_MRA_W-1:0] maint_mra;
+  wire [    NC*`KMC_MRD_W-1:0] maint_mrd;
+  wire [               NC-1:0] maint_ready;
+  wire [               NC-1:0] ch_mrr_valid;
+  wire [    NC*`KMC_MRD_W-1:0] ch_mrr_data;
+  wire [               NC-1:0] ch_swap_done;
 
-    // POWER AND SWITCH
-    wire [NC-1:0]                   traffic_hold;
-    wire [NC*`KMC_RANKS-1:0]        ref_pay;
-    wire [NC*`KMC_RANKS-1:0]        ref_freeze;
-    wire                            ref_step_target;
-    wire                            ref_target_sel;
-    wire [NC-1:0]                   swap_req;
-    wire [NC*`KMC_RANKS-1:0]        rank_pending;
-    wire [NC*`KMC_RANKS-1:0]        rank_pd;
-    wire [NC*`KMC_RANKS-1:0]        rank_sr;
-    wire [NC*`KMC_RANKS-1:0]        rank_ready;
-    wire [NC*`KMC_RANKS-1:0]        ref_owed;
-    wire [NC*`KMC_RANKS-1:0]        ref_due;
-    wire [NC*`KMC_RANKS-1:0]        poll_waiting;
-    wire [NC-1:0]                   step_ready;
-    wire                            run_req;
-    wire [`KMC_UC_ADDR_W-1:0]       run_entry;
-    wire [NC-1:0]                   run_channels;
-    wire [1:0]                      uc_point;
+  // POWER AND SWITCH
+  wire [               NC-1:0] traffic_hold;
+  wire [    NC*`KMC_RANKS-1:0] ref_pay;
+  wire [    NC*`KMC_RANKS-1:0] ref_freeze;
+  wire                         ref_step_target;
+  wire                         ref_target_sel;
+  wire [               NC-1:0] swap_req;
+  wire [    NC*`KMC_RANKS-1:0] rank_pending;
+  wire [    NC*`KMC_RANKS-1:0] rank_pd;
+  wire [    NC*`KMC_RANKS-1:0] rank_sr;
+  wire [    NC*`KMC_RANKS-1:0] rank_ready;
+  wire [    NC*`KMC_RANKS-1:0] ref_owed;
+  wire [    NC*`KMC_RANKS-1:0] ref_due;
+  wire [    NC*`KMC_RANKS-1:0] poll_waiting;
+  wire [               NC-1:0] step_ready;
+  wire                         run_req;
+  wire [   `KMC_UC_ADDR_W-1:0] run_entry;
+  wire [               NC-1:0] run_channels;
+  wire [                  1:0] uc_point;
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Channels swap in lockstep, so channel 0 speaks for all
-    wire [NC-1:0]                   ch_timing_sel;
-    wire [NC*`KMC_TSET_W-1:0]       ch_timing_active;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [NC-1:0]                   ev_rd;
-    wire [NC-1:0]                   ev_wr;
-    wire [NC-1:0]                   ev_ref;
-    wire [NC-1:0]                   slot0_valid;
-    wire [NC*`KMC_CMD_W-1:0]        slot0_type;
-    wire [NC-1:0]                   grant_write;
-    wire [NC-1:0]                   train_req;
-    wire [3:0]                      train_step;
-    wire                            dram_reset_n;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Channels swap in lockstep, so channel 0 speaks for all
+  wire [               NC-1:0] ch_timing_sel;
+  wire [   NC*`KMC_TSET_W-1:0] ch_timing_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [               NC-1:0] ev_rd;
+  wire [               NC-1:0] ev_wr;
+  wire [               NC-1:0] ev_ref;
+  wire [               NC-1:0] slot0_valid;
+  wire [    NC*`KMC_CMD_W-1:0] slot0_type;
+  wire [               NC-1:0] grant_write;
+  wire [               NC-1:0] train_req;
+  wire [                  3:0] train_step;
+  wire                         dram_reset_n;
 
-    // POWER, SWITCH AND ECC REGISTERS
-    wire [`KMC_PWRCFG_W-1:0]        pwr_cfg;
-    wire                            switch_start;
-    wire [`KMC_ECCCFG_W-1:0]        ecc_cfg;
-    wire                            switch_busy;
-    wire                            switch_done;
-    wire                            switch_refused;
-    wire [15:0]                     switch_cost;
-    wire [NC*3-1:0]                 ev_ecc_corr;
-    wire [NC*3-1:0]                 ev_ecc_uncorr;
-    wire [NC-1:0]                   ev_ecc_poison;
-    wire [NC-1:0]                   ev_scrub_corr;
-    wire [NC-1:0]                   ev_scrub_drop;
-    wire [NC-1:0]                   ecc_log_valid;
-    wire [NC*`KMC_ECC_LOG_W-1:0]    ecc_log;
-    wire [NC-1:0]                   ev_ref_postponed;
-    wire [NC-1:0]                   ev_ref_pullin;
-    wire [NC*`KMC_RANKS-1:0]        ev_ref_overrun;
+  // POWER, SWITCH AND ECC REGISTERS
+  wire [    `KMC_PWRCFG_W-1:0] pwr_cfg;
+  wire                         switch_start;
+  wire [    `KMC_ECCCFG_W-1:0] ecc_cfg;
+  wire                         switch_busy;
+  wire                         switch_done;
+  wire                         switch_refused;
+  wire [                 15:0] switch_cost;
+  wire [             NC*3-1:0] ev_ecc_corr;
+  wire [             NC*3-1:0] ev_ecc_uncorr;
+  wire [               NC-1:0] ev_ecc_poison;
+  wire [               NC-1:0] ev_scrub_corr;
+  wire [               NC-1:0] ev_scrub_drop;
+  wire [               NC-1:0] ecc_log_valid;
+  wire [NC*`KMC_ECC_LOG_W-1:0] ecc_log;
+  wire [               NC-1:0] ev_ref_postponed;
+  wire [               NC-1:0] ev_ref_pullin;
+  wire [    NC*`KMC_RANKS-1:0] ev_ref_overrun;
 
+  // AXI PORTS AND ARBITER
+  kmc_top_ports #(
+      .NUM_PORTS   (NP),
+      .NUM_CHANNELS(NC),
+      .ECC_PRESENT (ECC_PRESENT)
+  ) u_ports (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axi_awid    (s_axi_awid),
+      .s_axi_awaddr  (s_axi_awaddr),
+      .s_axi_awlen   (s_axi_awlen),
+      .s_axi_awsize  (s_axi_awsize),
+      .s_axi_awburst (s_axi_awburst),
+      .s_axi_awlock  (s_axi_awlock),
+      .s_axi_awcache (s_axi_awcache),
+      .s_axi_awprot  (s_axi_awprot),
+      .s_axi_awqos   (s_axi_awqos),
+      .s_axi_awurgent(s_axi_awurgent),
+      .s_axi_awvalid (s_axi_awvalid),
+      .s_axi_awready (s_axi_awready),
+      .s_axi_wdata   (s_axi_wdata),
+      .s_axi_wstrb   (s_axi_wstrb),
+      .s_axi_wlast   (s_axi_wlast),
+      .s_axi_wvalid  (s_axi_wvalid),
+      .s_axi_wready  (s_axi_wready),
+      .s_axi_bid     (s_axi_bid),
+      .s_axi_bresp   (s_axi_bresp),
+      .s_axi_bvalid  (s_axi_bvalid),
+      .s_axi_bready  (s_axi_bready),
+      .s_axi_arid    (s_axi_arid),
+      .s_axi_araddr  (s_axi_araddr),
+      .s_axi_arlen   (s_axi_arlen),
+      .s_axi_arsize  (s_axi_arsize),
+      .s_axi_arburst (s_axi_arburst),
+      .s_axi_arlock  (s_axi_arlock),
+      .s_axi_arcache (s_axi_arcache),
+      .s_axi_arprot  (s_axi_arprot),
+      .s_axi_arqos   (s_axi_arqos),
+      .s_axi_arurgent(s_axi_arurgent),
+      .s_axi_arvalid (s_axi_arvalid),
+      .s_axi_arready (s_axi_arready),
+      .s_axi_rid     (s_axi_rid),
+      .s_axi_rdata   (s_axi_rdata),
+      .s_axi_rresp   (s_axi_rresp),
+      .s_axi_rlast   (s_axi_rlast),
+      .s_axi_rvalid  (s_axi_rvalid),
+      .s_axi_rready  (s_axi_rready),
+      .init_done     (init_done),
+      .map_cfg       (map_cfg),
+      .ecc_enable    (ecc_enable),
+      .qos_cfg       (qos_cfg),
+      .grant_valid   (grant_valid),
+      .grant_port    (grant_port),
+      .grant_req     (grant_req),
+      .rd_free       (rd_free),
+      .wr_free       (wr_free),
+      .port_wd_valid (port_wd_valid),
+      .port_wd_data  (port_wd_data),
+      .port_wd_strb  (port_wd_strb),
+      .ch_ret_valid  (ch_ret_valid),
+      .ch_ret_port   (ch_ret_port),
+      .ch_ret_tag    (ch_ret_tag),
+      .ch_ret_beat   (ch_ret_beat),
+      .ch_ret_resp   (ch_ret_resp),
+      .ch_ret_data   (ch_ret_data),
+      .ch_wdone_valid(ch_wdone_valid),
+      .ch_wdone_port (ch_wdone_port),
+      .ch_wdone_tag  (ch_wdone_tag),
+      .ch_wdone_resp (ch_wdone_resp),
+      .port_wake     (port_wake),
+      .ev_decerr     (ev_decerr)
+  );
 
-    genvar p;
-    genvar c;
+  // CHANNELS
+  kmc_top_channels #(
+      .NUM_PORTS   (NP),
+      .NUM_CHANNELS(NC),
+      .ECC_PRESENT (ECC_PRESENT)
+  ) u_channels (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .grant_valid     (grant_valid),
+      .grant_port      (grant_port),
+      .grant_req       (grant_req),
+      .rd_free         (rd_free),
+      .wr_free         (wr_free),
+      .port_wd_valid   (port_wd_valid),
+      .port_wd_data    (port_wd_data),
+      .port_wd_strb    (port_wd_strb),
+      .ch_ret_valid    (ch_ret_valid),
+      .ch_ret_port     (ch_ret_port),
+      .ch_ret_tag      (ch_ret_tag),
+      .ch_ret_beat     (ch_ret_beat),
+      .ch_ret_resp     (ch_ret_resp),
+      .ch_ret_data     (ch_ret_data),
+      .ch_wdone_valid  (ch_wdone_valid),
+      .ch_wdone_port   (ch_wdone_port),
+      .ch_wdone_tag    (ch_wdone_tag),
+      .ch_wdone_resp   (ch_wdone_resp),
+      .timing_set0     (timing_set0),
+      .timing_set1     (timing_set1),
+      .sched_cfg       (sched_cfg),
+      .ref_cfg         (ref_cfg_run),
+      .ecc_enable      (ecc_enable),
+      .ecc_cfg         (ecc_cfg),
+      .maint_valid     (maint_valid),
+      .maint_type      (maint_type),
+      .maint_rank      (maint_rank),
+      .maint_bank      (maint_bank),
+      .maint_mra       (maint_mra),
+      .maint_mrd       (maint_mrd),
+      .maint_ready     (maint_ready),
+      .ch_mrr_valid    (ch_mrr_valid),
+      .ch_mrr_data     (ch_mrr_data),
+      .traffic_hold    (traffic_hold),
+      .ref_freeze      (ref_freeze),
+      .swap_req        (swap_req),
+      .ch_swap_done    (ch_swap_done),
+      .ch_timing_sel   (ch_timing_sel),
+      .ch_timing_active(ch_timing_active),
+      .ref_pay         (ref_pay),
+      .ref_step_target (ref_step_target),
+      .ref_target_sel  (ref_target_sel),
+      .rank_pending    (rank_pending),
+      .rank_pd         (rank_pd),
+      .rank_sr         (rank_sr),
+      .rank_ready      (rank_ready),
+      .ref_owed        (ref_owed),
+      .ref_due         (ref_due),
+      .poll_waiting    (poll_waiting),
+      .step_ready      (step_ready),
+      .ev_ref_postponed(ev_ref_postponed),
+      .ev_ref_pullin   (ev_ref_pullin),
+      .ev_ref_overrun  (ev_ref_overrun),
+      .ev_rd           (ev_rd),
+      .ev_wr           (ev_wr),
+      .ev_ref          (ev_ref),
+      .ev_ecc_corr     (ev_ecc_corr),
+      .ev_ecc_uncorr   (ev_ecc_uncorr),
+      .ev_ecc_poison   (ev_ecc_poison),
+      .ecc_log_valid   (ecc_log_valid),
+      .ecc_log         (ecc_log),
+      .ev_scrub_corr   (ev_scrub_corr),
+      .ev_scrub_drop   (ev_scrub_drop),
+      .slot0_valid     (slot0_valid),
+      .slot0_type      (slot0_type),
+      .grant_write     (grant_write),
+      .train_req       (train_req),
+      .train_step      (train_step),
+      .dram_reset_n    (dram_reset_n),
+      .phy_cmd_valid   (phy_cmd_valid),
+      .phy_cmd_type    (phy_cmd_type),
+      .phy_cmd_rank    (phy_cmd_rank),
+      .phy_cmd_bank    (phy_cmd_bank),
+      .phy_cmd_row     (phy_cmd_row),
+      .phy_cmd_col     (phy_cmd_col),
+      .phy_cmd_mra     (phy_cmd_mra),
+      .phy_cmd_mrd     (phy_cmd_mrd),
+      .phy_wr_valid    (phy_wr_valid),
+      .phy_wr_data     (phy_wr_data),
+      .phy_wr_mask     (phy_wr_mask),
+      .phy_rd_valid    (phy_rd_valid),
+      .phy_rd_data     (phy_rd_data),
+      .phy_train_req   (phy_train_req),
+      .phy_train_step  (phy_train_step),
+      .phy_dram_reset_n(phy_dram_reset_n)
+  );
 
-    // AXI PORTS
-    generate
-        for (p = 0; p < NP; p = p + 1) begin : g_port
-            wire [NC-1:0]             ret_valid;
-            wire [NC-1:0]             wdone_valid;
+  // INITIALIZATION MICROCODE
+  kmc_init #(
+      .NUM_CHANNELS(NC)
+  ) u_init (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (init_start),
+      .uc_entry        (uc_entry),
+      .train_timeout   (train_timeout),
+      .point           (uc_point),
+      .run_req         (run_req),
+      .run_entry       (run_entry),
+      .run_channels    (run_channels),
+      .store_wr_valid  (store_wr_valid),
+      .store_wr_table  (store_wr_table),
+      .store_index     (store_index),
+      .store_wr_data   (store_wr_data),
+      .store_rd_data   (store_rd_data),
+      .maint_valid     (init_maint_valid),
+      .maint_type      (init_maint_type),
+      .maint_rank      (init_maint_rank),
+      .maint_bank      (init_maint_bank),
+      .maint_mra       (init_maint_mra),
+      .maint_mrd       (init_maint_mrd),
+      .maint_ready     (init_maint_ready),
+      .mrr_valid       (ch_mrr_valid),
+      .mrr_data        (ch_mrr_data),
+      .train_req       (train_req),
+      .train_step      (train_step),
+      .train_ack       (phy_train_ack),
+      .phy_ready       (phy_ready),
+      .dram_reset_n    (dram_reset_n),
+      .busy            (init_busy),
+      .done            (init_done),
+      .error           (init_error),
+      .ev_train_timeout(ev_train_timeout),
+      .mrr_result      (mrr_result)
+  );
 
-            for (c = 0; c < NC; c = c + 1) begin : g_route
-                assign ret_valid[c]   = ch_ret_valid[c] &
-                                        (ch_ret_port[c*`KMC_PORT_W +: `KMC_PORT_W] == p);
-                assign wdone_valid[c] = ch_wdone_valid[c] &
-                                        (ch_wdone_port[c*`KMC_PORT_W +: `KMC_PORT_W] == p);
-            end
+  // POWER MODES, TRAINING AND FREQUENCY SWITCH
+  kmc_pwr #(
+      .NUM_CHANNELS(NC)
+  ) u_pwr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pwr_cfg          (pwr_cfg),
+      .uc_entry         (uc_entry),
+      .init_done        (init_done),
+      .timing_sel       (ch_timing_sel[0]),
+      .active_point     (ch_timing_active[`KMC_T_POINT]),
+      .point0           (timing_set0[`KMC_T_POINT]),
+      .point1           (timing_set1[`KMC_T_POINT]),
+      .xsr0             (timing_set0[`KMC_T_XSR]),
+      .xsr1             (timing_set1[`KMC_T_XSR]),
+      .switch_start     (switch_start),
+      .switch_busy      (switch_busy),
+      .switch_done      (switch_done),
+      .switch_refused   (switch_refused),
+      .switch_cost      (switch_cost),
+      .wake             (|port_wake),
+      .rank_pending     (rank_pending),
+      .rank_pd          (rank_pd),
+      .rank_sr          (rank_sr),
+      .rank_ready       (rank_ready),
+      .ref_owed         (ref_owed),
+      .ref_due          (ref_due),
+      .poll_waiting     (poll_waiting),
+      .step_ready       (step_ready),
+      .swap_done        (ch_swap_done),
+      .traffic_hold     (traffic_hold),
+      .ref_pay          (ref_pay),
+      .ref_freeze       (ref_freeze),
+      .ref_step_target  (ref_step_target),
+      .target_sel       (ref_target_sel),
+      .swap_req         (swap_req),
+      .phy_cmd_valid    (phy_cmd_valid),
+      .phy_cmd_type     (phy_cmd_type),
+      .phy_rd_valid     (phy_rd_valid),
+      .phy_wr_valid     (phy_wr_valid),
+      .phy_train_phy_req(phy_train_phy_req),
+      .phy_freq_req     (phy_freq_req),
+      .phy_freq_point   (phy_freq_point),
+      .phy_freq_ack     (phy_freq_ack),
+      .init_busy        (init_busy),
+      .run_req          (run_req),
+      .run_entry        (run_entry),
+      .run_channels     (run_channels),
+      .uc_point         (uc_point),
+      .init_maint_valid (init_maint_valid),
+      .init_maint_type  (init_maint_type),
+      .init_maint_rank  (init_maint_rank),
+      .init_maint_bank  (init_maint_bank),
+      .init_maint_mra   (init_maint_mra),
+      .init_maint_mrd   (init_maint_mrd),
+      .init_maint_ready (init_maint_ready),
+      .maint_valid      (maint_valid),
+      .maint_type       (maint_type),
+      .maint_rank       (maint_rank),
+      .maint_bank       (maint_bank),
+      .maint_mra        (maint_mra),
+      .maint_mrd        (maint_mrd),
+      .maint_ready      (maint_ready)
+  );
 
-            kmc_axi_port #(
-                .NUM_CHANNELS(NC),
-                .ECC_PRESENT (ECC_PRESENT)
-            ) u_port (
-                .clk          (clk),
-                .rst_n        (rst_n),
-                .accept_enable(init_done),
-                .map_cfg      (map_cfg),
-                .ecc_enable   (ecc_enable),
-                .s_axi_awid   (s_axi_awid[p*`KMC_ID_W +: `KMC_ID_W]),
-                .s_axi_awaddr (s_axi_awaddr[p*`KMC_ADDR_W +: `KMC_ADDR_W]),
-                .s_axi_awlen  (s_axi_awlen[p*`KMC_LEN_W +: `KMC_LEN_W]),
-                .s_axi_awsize (s_axi_awsize[p*3 +: 3]),
-                .s_axi_awburst(s_axi_awburst[p*2 +: 2]),
-                .s_axi_awlock (s_axi_awlock[p]),
-                .s_axi_awcache(s_axi_awcache[p*4 +: 4]),
-                .s_axi_awprot (s_axi_awprot[p*3 +: 3]),
-                .s_axi_awqos  (s_axi_awqos[p*`KMC_QOS_W +: `KMC_QOS_W]),
-                .s_axi_awurgent(s_axi_awurgent[p]),
-                .s_axi_awvalid(s_axi_awvalid[p]),
-                .s_axi_awready(s_axi_awready[p]),
-                .s_axi_wdata  (s_axi_wdata[p*`KMC_DATA_W +: `KMC_DATA_W]),
-                .s_axi_wstrb  (s_axi_wstrb[p*`KMC_STRB_W +: `KMC_STRB_W]),
-                .s_axi_wlast  (s_axi_wlast[p]),
-                .s_axi_wvalid (s_axi_wvalid[p]),
-                .s_axi_wready (s_axi_wready[p]),
-                .s_axi_bid    (s_axi_bid[p*`KMC_ID_W +: `KMC_ID_W]),
-                .s_axi_bresp  (s_axi_bresp[p*`KMC_RESP_W +: `KMC_RESP_W]),
-                .s_axi_bvalid (s_axi_bvalid[p]),
-                .s_axi_bready (s_axi_bready[p]),
-                .s_axi_arid   (s_axi_arid[p*`KMC_ID_W +: `KMC_ID_W]),
-                .s_axi_araddr (s_axi_araddr[p*`KMC_ADDR_W +: `KMC_ADDR_W]),
-                .s_axi_arlen  (s_axi_arlen[p*`KMC_LEN_W +: `KMC_LEN_W]),
-                .s_axi_arsize (s_axi_arsize[p*3 +: 3]),
-                .s_axi_arburst(s_axi_arburst[p*2 +: 2]),
-                .s_axi_arlock (s_axi_arlock[p]),
-                .s_axi_arcache(s_axi_arcache[p*4 +: 4]),
-                .s_axi_arprot (s_axi_arprot[p*3 +: 3]),
-                .s_axi_arqos  (s_axi_arqos[p*`KMC_QOS_W +: `KMC_QOS_W]),
-                .s_axi_arurgent(s_axi_arurgent[p]),
-                .s_axi_arvalid(s_axi_arvalid[p]),
-                .s_axi_arready(s_axi_arready[p]),
-                .s_axi_rid    (s_axi_rid[p*`KMC_ID_W +: `KMC_ID_W]),
-                .s_axi_rdata  (s_axi_rdata[p*`KMC_DATA_W +: `KMC_DATA_W]),
-                .s_axi_rresp  (s_axi_rresp[p*`KMC_RESP_W +: `KMC_RESP_W]),
-                .s_axi_rlast  (s_axi_rlast[p]),
-                .s_axi_rvalid (s_axi_rvalid[p]),
-                .s_axi_rready (s_axi_rready[p]),
-                .rdreq_valid  (rdreq_valid[p*NC +: NC]),
-                .rdreq_data   (rdreq_data[p*NC*`KMC_REQ_W +: NC*`KMC_REQ_W]),
-                .rdreq_ready  (rdreq_ready[p*NC +: NC]),
-                .wrreq_valid  (wrreq_valid[p*NC +: NC]),
-                .wrreq_data   (wrreq_data[p*NC*`KMC_REQ_W +: NC*`KMC_REQ_W]),
-                .wrreq_ready  (wrreq_ready[p*NC +: NC]),
-                .wd_valid     (port_wd_valid[p*NC +: NC]),
-                .wd_data      (port_wd_data[p*NC*`KMC_DATA_W +: NC*`KMC_DATA_W]),
-                .wd_strb      (port_wd_strb[p*NC*`KMC_STRB_W +: NC*`KMC_STRB_W]),
-                .ret_valid    (ret_valid),
-                .ret_tag      (ch_ret_tag),
-                .ret_beat     (ch_ret_beat),
-                .ret_resp     (ch_ret_resp),
-                .ret_data     (ch_ret_data),
-                .wdone_valid  (wdone_valid),
-                .wdone_tag    (ch_wdone_tag),
-                .wdone_resp   (ch_wdone_resp),
-                .wake         (port_wake[p]),
-                .ev_decerr    (ev_decerr[p])
-            );
-        end
-    endgenerate
-
-    // ARBITER
-    kmc_arb #(
-        .NUM_PORTS   (NP),
-        .NUM_CHANNELS(NC)
-    ) u_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .qos_cfg    (qos_cfg),
-        .rdreq_valid(rdreq_valid),
-        .rdreq_data (rdreq_data),
-        .rdreq_ready(rdreq_ready),
-        .wrreq_valid(wrreq_valid),
-        .wrreq_data (wrreq_data),
-        .wrreq_ready(wrreq_ready),
-        .rd_free    (rd_free),
-        .wr_free    (wr_free),
-        .grant_valid(grant_valid),
-        .grant_port (grant_port),
-        .grant_req  (grant_req)
-    );
-
-    // CHANNELS
-    generate
-        for (c = 0; c < NC; c = c + 1) begin : g_channel
-            reg [`KMC_DATA_W-1:0] wd_data_mux;
-            reg [`KMC_STRB_W-1:0] wd_strb_mux;
-            reg                   wd_valid_mux;
-            integer               q;
-
-            // Only the port granted two cycles ago drives beats, so an OR is a mux
-            always @(*) begin
-                wd_valid_mux = 1'b0;
-                wd_data_mux  = {`KMC_DATA_W{1'b0}};
-                wd_strb_mux  = {`KMC_STRB_W{1'b0}};
-                for (q = 0; q < NP; q = q + 1) begin
-                    if (port_wd_valid[q*NC+c]) begin
-                        wd_valid_mux = 1'b1;
-                        wd_data_mux  = wd_data_mux | port_wd_data[(q*NC+c)*`KMC_DATA_W +: `KMC_DATA_W];
-                        wd_strb_mux  = wd_strb_mux | port_wd_strb[(q*NC+c)*`KMC_STRB_W +: `KMC_STRB_W];
-                    end
-                end
-            end
-
-            assign ch_wd_valid[c] = wd_valid_mux;
-            assign ch_wd_data[c*`KMC_DATA_W +: `KMC_DATA_W] = wd_data_mux;
-            assign ch_wd_strb[c*`KMC_STRB_W +: `KMC_STRB_W] = wd_strb_mux;
-
-            kmc_channel #(
-                .NUM_PORTS  (NP),
-                .ECC_PRESENT(ECC_PRESENT)
-            ) u_channel (
-                .clk          (clk),
-                .rst_n        (rst_n),
-                .grant_valid  (grant_valid[c]),
-                .grant_port   (grant_port[c*`KMC_PORT_W +: `KMC_PORT_W]),
-                .grant_req    (grant_req[c*`KMC_REQ_W +: `KMC_REQ_W]),
-                .rd_free      (rd_free[c*(`KMC_RDQ_IDX_W+1) +: `KMC_RDQ_IDX_W+1]),
-                .wr_free      (wr_free[c*(`KMC_WRQ_IDX_W+1) +: `KMC_WRQ_IDX_W+1]),
-                .wd_valid     (ch_wd_valid[c]),
-                .wd_data      (ch_wd_data[c*`KMC_DATA_W +: `KMC_DATA_W]),
-                .wd_strb      (ch_wd_strb[c*`KMC_STRB_W +: `KMC_STRB_W]),
-                .ret_valid    (ch_ret_valid[c]),
-                .ret_port     (ch_ret_port[c*`KMC_PORT_W +: `KMC_PORT_W]),
-                .ret_tag      (ch_ret_tag[c*`KMC_TAG_W +: `KMC_TAG_W]),
-                .ret_beat     (ch_ret_beat[c]),
-                .ret_resp     (ch_ret_resp[c*`KMC_RESP_W +: `KMC_RESP_W]),
-                .ret_data     (ch_ret_data[c*`KMC_DATA_W +: `KMC_DATA_W]),
-                .wdone_valid  (ch_wdone_valid[c]),
-                .wdone_port   (ch_wdone_port[c*`KMC_PORT_W +: `KMC_PORT_W]),
-                .wdone_tag    (ch_wdone_tag[c*`KMC_TAG_W +: `KMC_TAG_W]),
-                .wdone_resp   (ch_wdone_resp[c*`KMC_RESP_W +: `KMC_RESP_W]),
-                .timing_set0  (timing_set0),
-                .timing_set1  (timing_set1),
-                .sched_cfg    (sched_cfg),
-                .ref_cfg      (ref_cfg_run),
-                .ecc_enable   (ecc_enable),
-                .ecc_cfg      (ecc_cfg),
-                .maint_valid  (maint_valid[c]),
-                .maint_type   (maint_type[c*`KMC_CMD_W +: `KMC_CMD_W]),
-                .maint_rank   (maint_rank[c*`KMC_RANK_W +: `KMC_RANK_W]),
-                .maint_bank   (maint_bank[c*`KMC_BANK_W +: `KMC_BANK_W]),
-                .maint_mra    (maint_mra[c*`KMC_MRA_W +: `KMC_MRA_W]),
-                .maint_mrd    (maint_mrd[c*`KMC_MRD_W +: `KMC_MRD_W]),
-                .maint_ready  (maint_ready[c]),
-                .mrr_valid    (ch_mrr_valid[c]),
-                .mrr_data     (ch_mrr_data[c*`KMC_MRD_W +: `KMC_MRD_W]),
-                .traffic_hold (traffic_hold[c]),
-                .ref_freeze   (ref_freeze[c*`KMC_RANKS +: `KMC_RANKS]),
-                .swap_req     (swap_req[c]),
-                .swap_done    (ch_swap_done[c]),
-                .timing_sel   (ch_timing_sel[c]),
-                .timing_active(ch_timing_active[c*`KMC_TSET_W +: `KMC_TSET_W]),
-                .ref_pay      (ref_pay[c*`KMC_RANKS +: `KMC_RANKS]),
-                .ref_step_target(ref_step_target),
-                .ref_target_sel(ref_target_sel),
-                .rank_pending (rank_pending[c*`KMC_RANKS +: `KMC_RANKS]),
-                .rank_pd      (rank_pd[c*`KMC_RANKS +: `KMC_RANKS]),
-                .rank_sr      (rank_sr[c*`KMC_RANKS +: `KMC_RANKS]),
-                .rank_ready   (rank_ready[c*`KMC_RANKS +: `KMC_RANKS]),
-                .ref_owed     (ref_owed[c*`KMC_RANKS +: `KMC_RANKS]),
-                .ref_due      (ref_due[c*`KMC_RANKS +: `KMC_RANKS]),
-                .poll_waiting (poll_waiting[c*`KMC_RANKS +: `KMC_RANKS]),
-                .step_ready   (step_ready[c]),
-                .ev_ref_postponed(ev_ref_postponed[c]),
-                .ev_ref_pullin(ev_ref_pullin[c]),
-                .ev_ref_overrun(ev_ref_overrun[c*`KMC_RANKS +: `KMC_RANKS]),
-                .ev_rd        (ev_rd[c]),
-                .ev_wr        (ev_wr[c]),
-                .ev_ref       (ev_ref[c]),
-                .ev_ecc_corr  (ev_ecc_corr[c*3 +: 3]),
-                .ev_ecc_uncorr(ev_ecc_uncorr[c*3 +: 3]),
-                .ev_ecc_poison(ev_ecc_poison[c]),
-                .ecc_log_valid(ecc_log_valid[c]),
-                .ecc_log      (ecc_log[c*`KMC_ECC_LOG_W +: `KMC_ECC_LOG_W]),
-                .ev_scrub_corr(ev_scrub_corr[c]),
-                .ev_scrub_drop(ev_scrub_drop[c]),
-                .phy_cmd_valid(phy_cmd_valid[c*`KMC_SLOTS +: `KMC_SLOTS]),
-                .phy_cmd_type (phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W +: `KMC_SLOTS*`KMC_CMD_W]),
-                .phy_cmd_rank (phy_cmd_rank[c*`KMC_SLOTS*`KMC_RANK_W +: `KMC_SLOTS*`KMC_RANK_W]),
-                .phy_cmd_bank (phy_cmd_bank[c*`KMC_SLOTS*`KMC_BANK_W +: `KMC_SLOTS*`KMC_BANK_W]),
-                .phy_cmd_row  (phy_cmd_row[c*`KMC_SLOTS*`KMC_ROW_W +: `KMC_SLOTS*`KMC_ROW_W]),
-                .phy_cmd_col  (phy_cmd_col[c*`KMC_SLOTS*`KMC_LCOL_W +: `KMC_SLOTS*`KMC_LCOL_W]),
-                .phy_cmd_mra  (phy_cmd_mra[c*`KMC_SLOTS*`KMC_MRA_W +: `KMC_SLOTS*`KMC_MRA_W]),
-                .phy_cmd_mrd  (phy_cmd_mrd[c*`KMC_SLOTS*`KMC_MRD_W +: `KMC_SLOTS*`KMC_MRD_W]),
-                .phy_wr_valid (phy_wr_valid[c]),
-                .phy_wr_data  (phy_wr_data[c*`KMC_DATA_W +: `KMC_DATA_W]),
-                .phy_wr_mask  (phy_wr_mask[c*`KMC_STRB_W +: `KMC_STRB_W]),
-                .phy_rd_valid (phy_rd_valid[c]),
-                .phy_rd_data  (phy_rd_data[c*`KMC_DATA_W +: `KMC_DATA_W])
-            );
-
-            assign slot0_valid[c] = phy_cmd_valid[c*`KMC_SLOTS];
-            assign slot0_type[c*`KMC_CMD_W +: `KMC_CMD_W] =
-                phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W +: `KMC_CMD_W];
-            assign grant_write[c] = grant_req[c*`KMC_REQ_W + `KMC_REQ_WRITE];
-
-            assign phy_train_req[c]              = train_req[c];
-            assign phy_train_step[c*4 +: 4]      = train_step;
-            assign phy_dram_reset_n[c]           = dram_reset_n;
-        end
-    endgenerate
-
-    // INITIALIZATION MICROCODE
-    kmc_init #(
-        .NUM_CHANNELS(NC)
-    ) u_init (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .start           (init_start),
-        .uc_entry        (uc_entry),
-        .train_timeout   (train_timeout),
-        .point           (uc_point),
-        .run_req         (run_req),
-        .run_entry       (run_entry),
-        .run_channels    (run_channels),
-        .store_wr_valid  (store_wr_valid),
-        .store_wr_table  (store_wr_table),
-        .store_index     (store_index),
-        .store_wr_data   (store_wr_data),
-        .store_rd_data   (store_rd_data),
-        .maint_valid     (init_maint_valid),
-        .maint_type      (init_maint_type),
-        .maint_rank      (init_maint_rank),
-        .maint_bank      (init_maint_bank),
-        .maint_mra       (init_maint_mra),
-        .maint_mrd       (init_maint_mrd),
-        .maint_ready     (init_maint_ready),
-        .mrr_valid       (ch_mrr_valid),
-        .mrr_data        (ch_mrr_data),
-        .train_req       (train_req),
-        .train_step      (train_step),
-        .train_ack       (phy_train_ack),
-        .phy_ready       (phy_ready),
-        .dram_reset_n    (dram_reset_n),
-        .busy            (init_busy),
-        .done            (init_done),
-        .error           (init_error),
-        .ev_train_timeout(ev_train_timeout),
-        .mrr_result      (mrr_result)
-    );
-
-    // POWER MODES, TRAINING AND FREQUENCY SWITCH
-    kmc_pwr #(
-        .NUM_CHANNELS(NC)
-    ) u_pwr (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .pwr_cfg          (pwr_cfg),
-        .uc_entry         (uc_entry),
-        .init_done        (init_done),
-        .timing_sel       (ch_timing_sel[0]),
-        .active_point     (ch_timing_active[`KMC_T_POINT]),
-        .point0           (timing_set0[`KMC_T_POINT]),
-        .point1           (timing_set1[`KMC_T_POINT]),
-        .xsr0             (timing_set0[`KMC_T_XSR]),
-        .xsr1             (timing_set1[`KMC_T_XSR]),
-        .switch_start     (switch_start),
-        .switch_busy      (switch_busy),
-        .switch_done      (switch_done),
-        .switch_refused   (switch_refused),
-        .switch_cost      (switch_cost),
-        .wake             (|port_wake),
-        .rank_pending     (rank_pending),
-        .rank_pd          (rank_pd),
-        .rank_sr          (rank_sr),
-        .rank_ready       (rank_ready),
-        .ref_owed         (ref_owed),
-        .ref_due          (ref_due),
-        .poll_waiting     (poll_waiting),
-        .step_ready       (step_ready),
-        .swap_done        (ch_swap_done),
-        .traffic_hold     (traffic_hold),
-        .ref_pay          (ref_pay),
-        .ref_freeze       (ref_freeze),
-        .ref_step_target  (ref_step_target),
-        .target_sel       (ref_target_sel),
-        .swap_req         (swap_req),
-        .phy_cmd_valid    (phy_cmd_valid),
-        .phy_cmd_type     (phy_cmd_type),
-        .phy_rd_valid     (phy_rd_valid),
-        .phy_wr_valid     (phy_wr_valid),
-        .phy_train_phy_req(phy_train_phy_req),
-        .phy_freq_req     (phy_freq_req),
-        .phy_freq_point   (phy_freq_point),
-        .phy_freq_ack     (phy_freq_ack),
-        .init_busy        (init_busy),
-        .run_req          (run_req),
-        .run_entry        (run_entry),
-        .run_channels     (run_channels),
-        .uc_point         (uc_point),
-        .init_maint_valid (init_maint_valid),
-        .init_maint_type  (init_maint_type),
-        .init_maint_rank  (init_maint_rank),
-        .init_maint_bank  (init_maint_bank),
-        .init_maint_mra   (init_maint_mra),
-        .init_maint_mrd   (init_maint_mrd),
-        .init_maint_ready (init_maint_ready),
-        .maint_valid      (maint_valid),
-        .maint_type       (maint_type),
-        .maint_rank       (maint_rank),
-        .maint_bank       (maint_bank),
-        .maint_mra        (maint_mra),
-        .maint_mrd        (maint_mrd),
-        .maint_ready      (maint_ready)
-    );
-
-    // REGISTERS
-    kmc_csr #(
-        .NUM_PORTS   (NP),
-        .NUM_CHANNELS(NC),
-        .ECC_PRESENT (ECC_PRESENT)
-    ) u_csr (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .apb_psel        (apb_psel),
-        .apb_penable     (apb_penable),
-        .apb_pwrite      (apb_pwrite),
-        .apb_paddr       (apb_paddr),
-        .apb_pwdata      (apb_pwdata),
-        .apb_pstrb       (apb_pstrb),
-        .apb_prdata      (apb_prdata),
-        .apb_pready      (apb_pready),
-        .apb_pslverr     (apb_pslverr),
-        .irq             (irq),
-        .map_cfg         (map_cfg),
-        .ecc_enable      (ecc_enable),
-        .qos_cfg         (qos_cfg),
-        .sched_cfg       (sched_cfg),
-        .ref_cfg         (ref_cfg),
-        .timing_set0     (timing_set0),
-        .timing_set1     (timing_set1),
-        .timing_sel      (ch_timing_sel[0]),
-        .init_start      (init_start),
-        .uc_entry        (uc_entry),
-        .train_timeout   (train_timeout),
-        .store_wr_valid  (store_wr_valid),
-        .store_wr_table  (store_wr_table),
-        .store_index     (store_index),
-        .store_wr_data   (store_wr_data),
-        .store_rd_data   (store_rd_data),
-        .init_busy       (init_busy),
-        .init_done       (init_done),
-        .init_error      (init_error),
-        .ev_train_timeout(ev_train_timeout),
-        .mrr_result      (mrr_result),
-        .ev_rd           (ev_rd),
-        .ev_wr           (ev_wr),
-        .ev_ref          (ev_ref),
-        .ev_decerr       (ev_decerr),
-        .pwr_cfg         (pwr_cfg),
-        .switch_start    (switch_start),
-        .switch_busy     (switch_busy),
-        .switch_done     (switch_done),
-        .switch_refused  (switch_refused),
-        .switch_cost     (switch_cost),
-        .ecc_cfg         (ecc_cfg),
-        .ev_ecc_corr     (ev_ecc_corr),
-        .ev_ecc_uncorr   (ev_ecc_uncorr),
-        .ev_ecc_poison   (ev_ecc_poison),
-        .ev_scrub_corr   (ev_scrub_corr),
-        .ev_scrub_drop   (ev_scrub_drop),
-        .ecc_log_valid   (ecc_log_valid),
-        .ecc_log         (ecc_log),
-        .ev_ref_postponed(ev_ref_postponed),
-        .ev_ref_pullin   (ev_ref_pullin),
-        .ev_ref_overrun  (ev_ref_overrun),
-        .slot0_valid     (slot0_valid),
-        .slot0_type      (slot0_type),
-        .grant_valid     (grant_valid),
-        .grant_port      (grant_port),
-        .grant_write     (grant_write)
-    );
+  // REGISTERS
+  kmc_csr #(
+      .NUM_PORTS   (NP),
+      .NUM_CHANNELS(NC),
+      .ECC_PRESENT (ECC_PRESENT)
+  ) u_csr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_psel        (apb_psel),
+      .apb_penable     (apb_penable),
+      .apb_pwrite      (apb_pwrite),
+      .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_pstrb       (apb_pstrb),
+      .apb_prdata      (apb_prdata),
+      .apb_pready      (apb_pready),
+      .apb_pslverr     (apb_pslverr),
+      .irq             (irq),
+      .map_cfg         (map_cfg),
+      .ecc_enable      (ecc_enable),
+      .qos_cfg         (qos_cfg),
+      .sched_cfg       (sched_cfg),
+      .ref_cfg         (ref_cfg),
+      .timing_set0     (timing_set0),
+      .timing_set1     (timing_set1),
+      .timing_sel      (ch_timing_sel[0]),
+      .init_start      (init_start),
+      .uc_entry        (uc_entry),
+      .train_timeout   (train_timeout),
+      .store_wr_valid  (store_wr_valid),
+      .store_wr_table  (store_wr_table),
+      .store_index     (store_index),
+      .store_wr_data   (store_wr_data),
+      .store_rd_data   (store_rd_data),
+      .init_busy       (init_busy),
+      .init_done       (init_done),
+      .init_error      (init_error),
+      .ev_train_timeout(ev_train_timeout),
+      .mrr_result      (mrr_result),
+      .ev_rd           (ev_rd),
+      .ev_wr           (ev_wr),
+      .ev_ref          (ev_ref),
+      .ev_decerr       (ev_decerr),
+      .pwr_cfg         (pwr_cfg),
+      .switch_start    (switch_start),
+      .switch_busy     (switch_busy),
+      .switch_done     (switch_done),
+      .switch_refused  (switch_refused),
+      .switch_cost     (switch_cost),
+      .ecc_cfg         (ecc_cfg),
+      .ev_ecc_corr     (ev_ecc_corr),
+      .ev_ecc_uncorr   (ev_ecc_uncorr),
+      .ev_ecc_poison   (ev_ecc_poison),
+      .ev_scrub_corr   (ev_scrub_corr),
+      .ev_scrub_drop   (ev_scrub_drop),
+      .ecc_log_valid   (ecc_log_valid),
+      .ecc_log         (ecc_log),
+      .ev_ref_postponed(ev_ref_postponed),
+      .ev_ref_pullin   (ev_ref_pullin),
+      .ev_ref_overrun  (ev_ref_overrun),
+      .slot0_valid     (slot0_valid),
+      .slot0_type      (slot0_type),
+      .grant_valid     (grant_valid),
+      .grant_port      (grant_port),
+      .grant_write     (grant_write)
+  );
 
 endmodule

@@ -440,9 +440,9 @@
   endtask
 
   // Design state of channel 0, rank 0
-  wire signed [6:0] dr6_debt = u_dut.u_build.u_top.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
-  wire [31:0] dr6_to_carry = 32'(u_dut.u_build.u_top.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.cycles_to_carry[0]);
-  wire [`KMC_WRQ_IDX_W:0] dr6_writes = u_dut.u_build.u_top.g_channel[0].u_channel.u_sched.wrq_count;
+  wire signed [6:0] dr6_debt = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
+  wire [31:0] dr6_to_carry = 32'(u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.cycles_to_carry[0]);
+  wire [`KMC_WRQ_IDX_W:0] dr6_writes = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_sched.wrq_count;
 
   // Completion of each APB transfer, and the state when a switch start completes
   longint apb_done_at;
