@@ -27,8 +27,8 @@ module mutant15 #(
     input wire switch_busy,
     input wire switch_error,
     input wire [15:0] switch_cost,
-    input wire [5:0] irq_status,
-    input wire [5:0] irq_enable,
+    input wire [6:0] irq_status,
+    input wire [6:0] irq_enable,
     input wire [15:0] mrr_result,
     input wire [31:0] uc_entry,
     input wire [23:0] train_timeout,
@@ -41,7 +41,11 @@ module mutant15 #(
     input wire err_valid,
     input wire err_overflow,
     input wire [`KMC_ECC_LOG_W-1:0] err_entry,
-    input wire [1:0] err_channel
+    input wire [1:0] err_channel,
+    input wire ref_err_valid,
+    input wire ref_err_overflow,
+    input wire ref_err_rank,
+    input wire [1:0] ref_err_channel
 );
 
   // BOTH COPIES
@@ -63,6 +67,7 @@ module mutant15 #(
   wire write_ecc_scrub0_a, write_ecc_scrub0_b;
   wire write_ecc_scrub1_a, write_ecc_scrub1_b;
   wire write_err_info_a, write_err_info_b;
+  wire write_ref_err_a, write_ref_err_b;
   wire write_map_a, write_map_b;
   wire write_qos_a, write_qos_b;
   wire write_tset_a, write_tset_b;
@@ -122,6 +127,10 @@ module mutant15 #(
       .err_overflow(err_overflow),
       .err_entry(err_entry),
       .err_channel(err_channel),
+      .ref_err_valid(ref_err_valid),
+      .ref_err_overflow(ref_err_overflow),
+      .ref_err_rank(ref_err_rank),
+      .ref_err_channel(ref_err_channel),
       .apb_prdata(apb_prdata_a),
       .apb_pready(apb_pready_a),
       .apb_pslverr(apb_pslverr_a),
@@ -140,6 +149,7 @@ module mutant15 #(
       .write_ecc_scrub0(write_ecc_scrub0_a),
       .write_ecc_scrub1(write_ecc_scrub1_a),
       .write_err_info(write_err_info_a),
+      .write_ref_err(write_ref_err_a),
       .write_map(write_map_a),
       .write_qos(write_qos_a),
       .write_tset(write_tset_a),
@@ -200,6 +210,10 @@ module mutant15 #(
       .err_overflow(err_overflow),
       .err_entry(err_entry),
       .err_channel(err_channel),
+      .ref_err_valid(ref_err_valid),
+      .ref_err_overflow(ref_err_overflow),
+      .ref_err_rank(ref_err_rank),
+      .ref_err_channel(ref_err_channel),
       .apb_prdata(apb_prdata_b),
       .apb_pready(apb_pready_b),
       .apb_pslverr(apb_pslverr_b),
@@ -218,6 +232,7 @@ module mutant15 #(
       .write_ecc_scrub0(write_ecc_scrub0_b),
       .write_ecc_scrub1(write_ecc_scrub1_b),
       .write_err_info(write_err_info_b),
+      .write_ref_err(write_ref_err_b),
       .write_map(write_map_b),
       .write_qos(write_qos_b),
       .write_tset(write_tset_b),
@@ -325,6 +340,7 @@ module mutant15 #(
     assert (write_ecc_scrub0_a == write_ecc_scrub0_b);
     assert (write_ecc_scrub1_a == write_ecc_scrub1_b);
     assert (write_err_info_a == write_err_info_b);
+    assert (write_ref_err_a == write_ref_err_b);
     assert (write_map_a == write_map_b);
     assert (write_qos_a == write_qos_b);
     assert (write_tset_a == write_tset_b);

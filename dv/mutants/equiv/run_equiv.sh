@@ -84,6 +84,19 @@ if grep -q '^read_rtlil shared.il' "$here/mutant$id.sby"; then
         { cat "$work/shared.log" >&2; exit 1; }
 fi
 
+# MITER WIRING
+# A port of the unit that the miter leaves open would give each copy its own
+# free input, so an undriven net fails the run before the proof.
+read_miter=$(sed -n 's/^\(# miter: \)\?\(read_slang .*\)$/\2/p' "$here/mutant$id.sby" | head -n 1)
+(cd "$work/src" && yosys -p "$read_miter; hierarchy -top mutant$id; proc; flatten; opt_clean; check") \
+    > "$work/wiring.log" 2>&1 || { echo "mutant $id: the miter does not read" >&2; tail "$work/wiring.log" >&2; exit 1; }
+grep -q '^Found and reported [0-9]* problems\|^Found and reported 0 problems' "$work/wiring.log" ||
+    { echo "mutant $id: no check report in $work/wiring.log" >&2; exit 1; }
+if grep 'has no driver' "$work/wiring.log" >&2; then
+    echo "mutant $id: the miter leaves a net undriven" >&2
+    exit 1
+fi
+
 # PROOF
 cp "${EQUIV_SBY:-$here/mutant$id.sby}" "$work/mutant$id.sby"
 cd "$work"
