@@ -214,3 +214,25 @@ top_reset_train_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_train +seed=227 +verilator+seed+227 $(TB_RUN))
 top_reset_sr_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_sr +seed=228 +verilator+seed+228 $(TB_RUN))
+
+# TRACE OF REQUIREMENTS AND REVIEW ROWS
+TOP_TESTS += top_trace_faw top_trace_faw_single top_trace_pbr2act top_trace_ecc_cache
+TOP_TESTS += top_trace_switch_mrw top_trace_switch_mrw_single
+
+.PHONY: top_trace_faw top_trace_faw_single top_trace_pbr2act top_trace_ecc_cache
+.PHONY: top_trace_switch_mrw top_trace_switch_mrw_single
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_trace.sv
+
+top_trace_faw: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=trace_faw +seed=241 +verilator+seed+241 $(TB_RUN))
+top_trace_faw_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=trace_faw +seed=242 +verilator+seed+242 $(TB_RUN))
+top_trace_pbr2act: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=trace_pbr2act +seed=243 +verilator+seed+243 $(TB_RUN))
+top_trace_ecc_cache: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=trace_ecc_cache +seed=244 +verilator+seed+244 $(TB_RUN))
+top_trace_switch_mrw: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=trace_switch_mrw +seed=245 +verilator+seed+245 $(TB_RUN))
+top_trace_switch_mrw_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=trace_switch_mrw +seed=246 +verilator+seed+246 $(TB_RUN))

@@ -1,0 +1,468 @@
+Verification trace
+==================
+
+Every top-level test runs one whole build (``build/tb_full`` or
+``build/tb_single``) from its ports. AXI masters drive random and directed
+traffic, firmware programs the block over APB, and one PHY model per channel
+stores data and answers the training and frequency handshakes. Expected
+values come from three C models over DPI: the transaction model
+(``dv/model/txn.c``) predicts every R and B beat, the timed Petri net
+(``dv/model/petri.c``) fires one transition for every command on the PHY,
+and the SEC-DED model (``dv/model/kmc_secded.c``) gives the check byte of a
+word. The checkers of ``dv/checkers`` are bound into every simulation, so
+each top-level test also carries the unit assertions. Most units also have a
+testbench of their own with a model of the unit, and ``make formal`` proves
+the arcs of the net on four units at reduced size.
+
+We count a test for a requirement only when one of its checks fails if the
+requirement is broken, and the tables name that check. The trace was made by
+reading the test bodies, checkers and models. Apart from the trace tests
+(``dv/tb/kmc_tests_trace.sv``), no test was run to build it, and no fault
+was injected to confirm that a named check fires. Requirements are named by
+the paragraph they come from in the requirements of the project, and
+behavior by its section in the interface specification.
+
+Checks in every top-level test
+------------------------------
+
+These checks run in every top-level test, so the tables below do not repeat
+them unless a test is built around one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - check
+     - where
+     - fails on
+   * - transaction model
+     - ``txn.c``, called by ``kmc_axi_master``
+     - an R or B beat whose data, RESP or RLAST differs from the model, a
+       response with no open request of its ID, an R that is not for the
+       oldest open read of its ID, a B before the last W beat
+   * - timed Petri net
+     - ``petri.c``, fired by ``kmc_phy_model``
+     - a command that fires a disabled transition under the timing set in
+       force, a bank whose refresh age reaches P + 1 rotation intervals
+   * - protocol checker
+     - ``kmc_protocol_chk``, one per channel
+     - the same arcs as SVA (state rules and every relation of the protocol
+       timing table), and the power-down and self-refresh bounds while a test
+       enables them
+   * - PHY model
+     - ``kmc_phy_model``
+     - write data missing, extra or overlapping, read data of a line sent
+       before an older write's data, a command while ``dram_reset_n`` is low
+       or ``freq_req`` is high, a training or frequency handshake out of its
+       rules, ``freq_req`` with a rank not in self-refresh
+   * - AXI checker
+     - ``kmc_axi_chk``, one per port
+     - a payload that changes or drops while stalled, an unsolicited R or B,
+       a wrong RLAST, a B before its data, a ready output during reset
+   * - unit checkers
+     - ``dv/checkers/kmc_<unit>_chk.sv`` and the property modules of
+       ``dv/formal``
+     - any bound assertion of a unit
+   * - testbench
+     - ``tb_top``
+     - an AXI ready before initialization or during reset, a per-bank or
+       per-2-bank refresh out of rotation, a port with open transactions and
+       no response for 40,000 cycles, traffic that does not drain
+   * - end of test
+     - ``finish_test``
+     - any error of the above or of the firmware or APB driver, a missed
+       metric, or no response checked at all
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - requirement
+     - tests
+     - check that fails
+   * - kmc_axi_port: four AXI4 ports, per-ID ordering, write-data
+       buffering, read reorder buffer per port
+     - axi_port_full, axi_port_single, top_bursts, top_bursts_single,
+       top_split_id, top_same_line, top_same_line_single
+     - unit model of bursts and the channel store, transaction model on
+       every beat of every burst type, size and alignment under backpressure
+   * - kmc_arb: QoS classes, aging, urgency and per-port token buckets,
+       reprogrammable live
+     - arb_full, arb_single, top_commit_live, top_qos_live
+     - unit reference model of the grant of every cycle, including the
+       bucket arithmetic. top_commit_live fails when a throttled port with
+       no tokens is answered, when other ports stall, or when the port does
+       not resume after the commit
+   * - kmc_map: programmable channel, rank, bank group, bank, row and column
+       selection with XOR hashing
+     - axi_port_full, axi_port_single, top_latency, every top-level test
+       without ECC
+     - unit map model over test configurations. At the top level only the
+       default map (with hashing) is used. top_latency fails when the ACT of
+       a sampled address is not on the channel, bank and row of the model,
+       and a read of a never-written line fails when its fill pattern (a
+       function of rank, bank, row and column) is wrong
+   * - kmc_cmdq: 64-entry read CAM, 32-entry write CAM, forwarding and
+       merging
+     - cmdq_full, cmdq_single, top_same_line, top_dr2, top_dr3
+     - unit reference of line versions, transaction model on forwarded and
+       merged data. cmdq_full_ecc fails (known issue)
+   * - kmc_sched: first-ready oldest-first, age caps, bank groups,
+       watermark turnaround
+     - sched_unit, formal kmc_sched, top_dr4, top_perf_*
+     - unit queue model and pick rules, proof of pick legality, top_dr4 fails
+       on a read or write not answered within 20,000 cycles
+   * - kmc_bank: every timing counter, two timing sets that swap atomically
+     - bank_unit, formal kmc_bank, top_switch_live, top_dr15, every top-level
+       test
+     - net and protocol checker on every command. The switch task fails when
+       STATUS.timing_sel shows the new set before ``freq_ack`` or the old one
+       after the first SRX
+   * - kmc_ref: three granularities, postponement and pull-in limits,
+       MR4 rate changes
+     - unit_ref, formal kmc_ref, top_refresh_ab, top_refresh_pb,
+       top_refresh_p2b, top_dr7_pb, top_dr7_p2b, top_dr8, top_urgent_ranks,
+       top_mr4_bound
+     - unit refresh model, refresh count per rank within P + L + 2 intervals
+       of elapsed time, largest gap per bank within P + 1 rotations, rotation
+       order, MR4 poll on the PHY within 64 cycles of falling due
+   * - kmc_pwr: idle power-down, self-refresh, switch sequencer
+     - pwr_unit, pwr_unit_single, formal kmc_pwr_channel, top_switch_*,
+       top_commit_live, top_sr_exit_switch, top_switch_pd_sr
+     - unit model, PDE or SRE not right behind a PREA of the rank, a rank
+       not in the expected state within 60,000 cycles, the switch checks
+       below
+   * - kmc_init: microcode, MRW tables, initial and periodic training
+     - init_full, init_single, every boot, top_trace_switch_mrw,
+       top_trace_switch_mrw_single, top_train_in_pd, top_switch_in_train,
+       top_train_in_switch
+     - unit routine model. Every boot fails when the init MRWs differ from
+       the table of point 0 in order, rank or value, or MR4 is not read.
+       top_trace_switch_mrw fails when the MRWs between a switch start and
+       ``freq_req`` differ from the table of the target point
+   * - kmc_ecc: SEC-DED over 64 bits, one eighth of each row, 32-entry
+       check-byte cache, read-modify-write, scrubber
+     - model_secded, unit_ecc_code, unit_ecc_cache, unit_ecc_scrub,
+       top_ecc_errors, top_dr14, top_trace_ecc_cache, top_ecc_rmw_double,
+       top_dr10, top_sr1, top_sr5, top_sr6
+     - stored check byte of every audited word against the SEC-DED model,
+       DECERR on line columns 28 to 31, exact counter and log values for
+       injected errors, 32 fills then none for 32 check-byte lines a channel
+       (top_trace_ecc_cache). top_sr5 fails (known issue)
+   * - kmc_dp: write and read datapaths with tag return
+     - unit_dp, every top-level test
+     - unit scoreboard, transaction model on every beat
+   * - kmc_csr: APB registers, shadow and commit, counters, interrupts
+     - csr_full, csr_single, regs_header, top_commit_live, top_irq
+     - unit register model, each shadow group acting only from its COMMIT,
+       counters equal to the PHY and port counts, each interrupt source
+       raising ``irq`` and clearing with its W1C
+
+Interface and builds
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - requirement
+     - tests
+     - check that fails
+   * - PHY command interface: two slots, the command set, write data and
+       mask, read valid, training and frequency handshakes
+     - every top-level test, petri-selftest, phy-model-test
+     - PHY model and net on every command and data beat. phy-model-test
+       fails unless the net and both checker forms flag each relation
+   * - timing values, MRW sequences and training steps loaded by firmware
+     - every top-level test, top_trace_switch_mrw
+     - the net and checker take the programmed set, so a set not obeyed
+       fails. Init and switch MRWs are compared with the tables
+   * - full build (four ports, two channels, ECC) and single build (one
+       port, one channel, no ECC) from one RTL
+     - lint-full, lint-single, elab-full, elab-single, every test in both
+       builds
+     - the tests whose names end in ``_single`` run ``tb_single``
+
+Targets
+-------
+
+Each figure is measured in its test and printed as a METRIC line. A missed
+target counts as an error, so the test fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - target
+     - tests
+     - check that fails
+   * - sequential 64-byte reads, at least 90% of the data bus
+     - top_perf_seq, top_perf_seq_ab, top_perf_seq_ecc
+     - metric ``util_seq_read`` over 100,000 cycles, refresh on
+   * - random reads over all banks of both ranks, at least 65%
+     - top_perf_random, top_perf_random_ab, top_perf_random_ecc
+     - metric ``util_random_read``
+   * - random 2:1 read/write mix, at least 55%
+     - top_perf_mix, top_perf_mix_ab, top_perf_mix_ecc
+     - metric ``util_mix_2to1``
+   * - idle controller, at most 6 cycles from AR accept to ACT
+     - top_latency, top_latency_single, top_latency_ecc, top_latency_pd
+     - metric ``idle_ar_to_act``, worst of at least 8 samples free of
+       refresh
+   * - at most 4 cycles from PHY read data to the R beat, 6 with ECC
+     - top_latency, top_latency_single, top_latency_ecc
+     - metric ``phy_data_to_r`` and ``phy_data_to_r_ecc``
+   * - frequency switch cost at most 600 cycles, traffic backpressured and
+       never dropped
+     - top_switch_cost, top_switch_live, top_switch_live_single
+     - metric ``switch_cost``, SWITCH_STATUS cost equal to the cost measured
+       at the ports, transaction model across every switch
+
+Protocol model, properties and invariants
+-----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - requirement
+     - tests
+     - check that fails
+   * - every command on the PHY fires a transition of the net, and a
+       disabled transition fails the test
+     - every top-level test, petri-selftest
+     - ``petri_fire`` in the PHY model on every command
+   * - bound checkers mirror the arcs, SymbiYosys proves them at two banks
+       with short timings
+     - every top-level test, formal kmc_bank, formal kmc_sched
+     - protocol checker, k-induction at depth 16. The proofs leave out
+       refresh, MRW, MRR and the column relations
+   * - power-down and self-refresh reachable within a bound once traffic
+       stops
+     - formal kmc_pwr_channel, top_switch_live, top_sr_exit_switch,
+       top_train_in_pd
+     - PDR proof of the unit's own 11 cycles, ``power_down_reachable`` and
+       ``self_refresh_reachable`` of the protocol checker while the test
+       enables the bound
+   * - no more than four ACTs in one window
+     - formal kmc_bank, top_trace_faw, top_trace_faw_single
+     - tFAW arc of the net and checker. At two banks the proof cannot
+       make tFAW bind, so top_trace_faw sets tFAW to 40 ticks against a
+       tRRD of 4 and fails unless at least 20 spans of five ACTs come within
+       8 ticks of tFAW
+   * - every AXI request gets exactly one response, with data matching the
+       model
+     - every top-level test
+     - transaction model (data, duplicate or unsolicited response),
+       40,000-cycle stall watchdog and drain limit (missing response)
+   * - no command fires a disabled transition under the timing set in force
+     - every top-level test, top_switch_live, top_dr15, top_sr3
+     - the net takes the new set at ``freq_ack`` and the checker at the
+       clock change, so a command judged by the wrong set fails
+   * - no bank exceeds its refresh deadline
+     - every top-level test, top_dr5, top_dr8, top_urgent_ranks, top_sr3
+     - refresh deadline of the net, largest gap per bank in the testbench
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - corner case
+     - tests
+     - check that fails
+   * - a switch requested while per-bank refresh is postponed to its limit
+       and the write queue is above its high watermark
+     - top_switch_ref_postponed (has not passed), unit_ref
+     - the test fails unless debt is at P and the write queue above
+       wm_high when the start completes, then the net's deadline. It reads
+       both from inside the design. unit_ref checks that debt and ages
+       freeze at SRE against its model
+   * - a partial write whose ECC read returns a double-bit error
+     - top_ecc_rmw_double, unit_ecc_code
+     - transaction model expects SLVERR for the poisoned word, CNT_ECC_UNCORR
+       and ECC_ERR_INFO must move, the read-modify-write RD must reach the PHY
+   * - self-refresh exit going straight into a switch
+     - top_sr_exit_switch
+     - the switch checks of ``run_switch``, tSR and tXSR arcs of the net
+   * - same-ID reads split across channels
+     - top_split_id
+     - transaction model, which requires every R to belong to the oldest
+       open read of its ID and to carry the data of that line
+   * - a training request during power-down
+     - top_train_in_pd
+     - ``train_phy_req`` still high after 20,000 cycles, no periodic
+       training step, ``train_req`` with a rank not awake and closed
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - requirement
+     - tests
+     - check that fails
+   * - each reset alone, in mid-traffic, with an access in the first cycle
+       after it ends
+     - top_reset, top_reset_traffic, top_reset_switch, top_reset_train,
+       top_reset_sr, top_switch_reset, and each with ``_single``
+     - a ready output while ``rst_n`` is low, the APB read of ID not accepted
+       in the first cycles, AXI ready before the init_done interrupt, a
+       response before any new request, lost lines not read as fill,
+       ``dram_reset_n`` high after reset
+   * - no port accepts a transfer while the logic behind it is in reset
+     - every top-level test, the reset tests
+     - ``no_ready_in_reset`` of the AXI checker, ready rule of the testbench
+
+The block has one clock and one reset, so a reset of one clock domain alone
+is the reset of the whole block.
+
+Flow
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - requirement
+     - target
+     - state
+   * - lint of each shipped build
+     - ``make lint``
+     - stage of ``make ci``
+   * - elaboration with no latch, loop, undriven or multiply driven net
+     - ``make elab``
+     - stage of ``make ci``
+   * - self-checking unit and top-level tests
+     - ``make test``
+     - stage of ``make ci``
+   * - formal proofs at small sizes
+     - ``make formal``
+     - stage of ``make ci``, four units
+   * - 30 one-line mutants, at most two waived
+     - ``make mutants``
+     - stage of ``make ci``, 36 rows, 2 waived, 6 proved equivalent
+   * - 90% line and branch coverage and the cover points
+     - ``make coverage``
+     - no result. The target has not been run to its end and is not a stage
+   * - Murphi ordering models
+     - ``make model``
+     - outside ``make ci``, as required
+   * - layout at the stated clock and gate-level simulation
+     - none
+     - ``make pnr`` does not exist, ``make synth`` has not finished
+
+Design review rows
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 58
+
+   * - id
+     - tests
+     - check that fails
+   * - DR-1
+     - sched_unit, bank_unit, formal kmc_sched, top_dr1, top_trace_faw
+     - pick legality assertion of kmc_bank, proof that no illegal command
+       issues, the net on back-to-back row hits and ACT, PRE and RD at
+       minimum timings
+   * - DR-2
+     - cmdq_full, unit_dp, top_dr2
+     - transaction model on re-reads of 16 just-written lines with the write
+       queue above wm_high
+   * - DR-3
+     - cmdq_full, top_dr3
+     - transaction model on merged narrow writes at WL 2 while writes drain
+       at full rate
+   * - DR-4
+     - sched_unit, top_dr4
+     - a read behind a narrow write, or the mirror write, not answered within
+       20,000 cycles
+   * - DR-5
+     - sched_unit, top_dr5
+     - refresh count and gap per bank at 4x, the polled bank never
+       refreshed, the net's deadline
+   * - DR-6
+     - unit_ref, pwr_unit, top_sr3, top_switch_ref_postponed (has not
+       passed)
+     - unit refresh model through SRE and SRX, the net's deadline across
+       switches in top_sr3
+   * - DR-7
+     - unit_ref, top_dr7_pb, top_dr7_p2b
+     - refresh count per rank against elapsed intervals, rotation order
+   * - DR-8
+     - unit_ref, top_dr8
+     - refresh count and gap per bank after pull-ins and a 1x to 4x change
+   * - DR-9
+     - unit_ecc_cache, top_dr9
+     - stall watchdog and drain limit with ECC and full queues
+   * - DR-10
+     - top_dr10
+     - transaction model on writes to lines being scrubbed, and the test
+       fails if no write met a scrub read in flight
+   * - DR-11
+     - unit_ecc_cache, top_dr11
+     - audit of at least 256 stored check bytes, transaction model on both
+       halves after evictions
+   * - DR-12
+     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors
+     - SLVERR of the poisoned word, CNT_ECC_UNCORR and ECC_ERR_INFO, reads
+       and partial writes queued behind the poisoned write
+   * - DR-13
+     - sched_unit, top_latency, top_latency_pd
+     - metric ``idle_ar_to_act``, a PRE of the sampled bank after the idle
+       time. From power-down (10 cycles) no target is stated
+   * - DR-14
+     - axi_port_full, top_dr14, top_decerr
+     - transaction model on bursts across holes and the capacity limit,
+       CNT_DECERR at least the lines sent
+   * - DR-15
+     - bank_unit, pwr_unit, top_dr15
+     - the net after a low to high switch with a one-cycle PHY lock, exact
+       switch cost
+   * - SR-1
+     - top_sr1
+     - transaction model, and the test fails if no write reached a line
+       while its scrub read was queued
+   * - SR-2
+     - top_sr2
+     - transaction model, ECC_ERR_INFO must stay empty
+   * - SR-3
+     - unit_ref, top_sr3, top_switch_live
+     - the net's deadline and the rotation after granularity changes
+   * - SR-4
+     - unit_ecc_cache, top_sr4
+     - stall watchdog with a dirty cache and the fastest scrub
+   * - SR-5
+     - cmdq_full
+     - unit line-version reference on merges behind waiting reads. Note
+       that top_sr5 is the scrub write-back test and does not cover this row
+   * - SR-6
+     - sched_unit, top_trace_pbr2act
+     - tpbR2act arc of the net and checker. top_trace_pbr2act fails unless
+       at least 20 ACTs to another bank follow a REFPB within tpbR2act + 8
+       ticks
+
+Without a passing test
+----------------------
+
+* The first corner case (switch with refresh at its postponement limit and a
+  full write queue) has only top_switch_ref_postponed, which has not passed.
+  No port-level test was written for it, because debt cannot be seen at the
+  ports.
+* Coverage has no figure, because ``make coverage`` has not been run to its
+  end.
+* Layout, timing at 575 MHz and gate-level simulation have no run.
+* top_sr5 (scrub write-backs) and cmdq_full_ecc fail, as the README lists.
+* The trace tests (top_trace_faw, top_trace_faw_single, top_trace_pbr2act,
+  top_trace_ecc_cache, top_trace_switch_mrw and top_trace_switch_mrw_single)
+  pass Verilator's parser in both builds but have not been run, so the rows
+  that name them rest on their reading alone.
