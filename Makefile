@@ -5,8 +5,22 @@ BUILDS     := full single
 VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
 COVERAGE   ?=
 COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
-SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
-              --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl $(COVERAGE)
+# The code that runs once at start-up (Verilator's Slow files) is compiled
+# without optimization. Unit testbenches run for seconds, so their model is
+# compiled at -O1, and the top-level testbenches raise it to -O2. Unit
+# testbenches compile one file at a time, because Verilator groups the files
+# of a parallel build, and a group that holds a mutated module misses the
+# object cache below.
+SIMFLAGS   := --binary --timing --assert -O2 -Wno-fatal \
+              --x-assign unique --x-initial unique -Idv/tb -Irtl $(COVERAGE) \
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+
+# C++ OBJECT CACHE
+# Every Verilator build goes through ccache where it is installed, so a
+# mutant recompiles only the files that its line changes.
+export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 10G
 
 .PHONY: all ci lint elab test coverage coverage-report model mutants equiv formal synth clean
 all: lint test elab
@@ -70,7 +84,11 @@ TOP_TESTS  :=
 -include dv/unit/*/unit.mk
 -include dv/tests.mk
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# Top-level tests first, longest first, so that the unit builds fill the
+# second job slot while tb_full compiles
+TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS)) $(UNIT_TESTS)
+
+test: $(TEST_ORDER)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
 
 # COVERAGE

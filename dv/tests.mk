@@ -9,7 +9,7 @@ TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/
 # The ECC datapath and its cover points exist in the full build only
 COVER_FULL   := $(sort $(wildcard dv/cover/*.sv))
 COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
-TB_FLAGS   := $(SIMFLAGS) --timescale 1ns/1ps -Idv/model --top-module tb_top
+TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) -MAKEFLAGS OPT_FAST=-O2 --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
 TB_RUN     := +verilator+rand+reset+2 +verilator+quiet
@@ -214,3 +214,12 @@ top_reset_train_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_train +seed=227 +verilator+seed+227 $(TB_RUN))
 top_reset_sr_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_sr +seed=228 +verilator+seed+228 $(TB_RUN))
+
+# RUN ORDER
+# make starts the prerequisites of test in the order given, so the longest
+# tests come first and the two job slots of a two-core run end close
+# together. The order follows the measured run times.
+TOP_FIRST := top_switch_ref_postponed top_sr5 top_dr9 top_ecc_errors top_dr10 top_sr6 top_sr1
+TOP_FIRST += top_perf_random_ecc top_perf_mix_ecc top_perf_seq_ecc top_perf_random_ab top_perf_mix_ab
+TOP_FIRST += top_perf_seq_ab top_perf_random top_perf_mix top_perf_seq
+TOP_FIRST += top_urgent_ranks top_switch_live top_refresh_pb top_refresh_p2b top_refresh_ab
