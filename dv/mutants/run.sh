@@ -8,7 +8,7 @@ active=dv/mutants/active.txt
 work=${BUILD:-build}/mutants
 jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 mkdir -p "$work"
-rm -f "$work"/*.status "$work"/*.time
+rm -f "$work"/*.status "$work"/*.time "$work"/*.equiv
 
 run_one() {
     local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -42,13 +42,25 @@ run_one() {
     if [ ! -f "$result" ] || [ "$(head -n 1 "$result")" = NOBUILD ]; then
         echo "$id build-error" > "$work/$id.status"
     elif [ "$(head -n 1 "$result")" = PASS ]; then
-        echo "$id survived" > "$work/$id.status"
+        # A survivor that the table marks as proved counts only when its
+        # proof passes in this run. The proof runs here, beside the other
+        # mutants, rather than after all of them.
+        if echo "$proved" | grep -qx "$id"; then
+            if dv/mutants/equiv/run_equiv.sh "$id" > "$work/$id.equiv" 2>&1; then
+                echo "$id proved" > "$work/$id.status"
+            else
+                echo "$id unproved" > "$work/$id.status"
+            fi
+        else
+            echo "$id survived" > "$work/$id.status"
+        fi
     else
         echo "$id killed" > "$work/$id.status"
     fi
 }
 export -f run_one
-export work
+proved=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^equivalent: proved by make equiv/ {print $1}')
+export work proved
 
 [ -f "$active" ] || { echo "no active units"; exit 1; }
 units=${MUTANT_UNITS:-$(cat "$active")}
@@ -65,19 +77,17 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 killed=0
 failed=0
 waived=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^waived/ {print $1}')
-proved=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^equivalent: proved by make equiv/ {print $1}')
 for status in "$work"/*.status; do
     read -r id outcome < "$status"
     echo "mutant $id: $outcome"
     if [ "$outcome" = killed ]; then
         killed=$((killed + 1))
-    elif [ "$outcome" = survived ] && echo "$proved" | grep -qx "$id"; then
-        # A proved survivor counts only when its proof passes in this run
-        if dv/mutants/equiv/run_equiv.sh "$id"; then
-            echo "mutant $id proved equivalent"
-        else
-            failed=$((failed + 1))
-        fi
+    elif [ "$outcome" = proved ]; then
+        cat "$work/$id.equiv"
+        echo "mutant $id proved equivalent"
+    elif [ "$outcome" = unproved ]; then
+        tail -n 20 "$work/$id.equiv"
+        failed=$((failed + 1))
     elif echo "$waived" | grep -qx "$id"; then
         echo "mutant $id waived"
     else
