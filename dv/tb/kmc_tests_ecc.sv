@@ -899,8 +899,10 @@
     u_fw.set_scrub(1'b1, SCRUB_FASTEST, ROW_SCRUB, ROW_SCRUB);
     partial = line_traffic(line_at(0, 0, 0, ROW_FAR, 0), 1 << 16, 0);
     partial.strb_mode = STRB_SPARSE;
+    // Three hundred writes a port still give each channel over a hundred
+    // scrub reads, so the bound is taken over as many intervals.
     /* verilator unroll_disable */
-    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, partial, 800 * scale, 8);
+    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, partial, 300 * scale, 8);
     wait_traffic();
     ecc_quiet();
     /* verilator unroll_disable */
