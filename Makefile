@@ -36,10 +36,11 @@ ci:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci.*.rc
 	@start=$$(date +%s); \
-	  $(MAKE) -j$(JOBS) JOBS=2 lint elab; echo $$? > $(BUILD)/ci.static.rc; \
+	  $(MAKE) -j$(JOBS) lint elab; echo $$? > $(BUILD)/ci.static.rc; \
+	  echo "static took $$(( $$(date +%s) - start )) s"; \
 	  for stage in $(CI_STAGES); do \
 	    begin=$$(date +%s); \
-	    $(MAKE) -j$(JOBS) JOBS=2 MUTANT_JOBS=$(MUTANT_JOBS) $$stage; echo $$? > $(BUILD)/ci.$$stage.rc; \
+	    $(MAKE) -j$(JOBS) MUTANT_JOBS=$(MUTANT_JOBS) $$stage; echo $$? > $(BUILD)/ci.$$stage.rc; \
 	    echo "$$stage took $$(( $$(date +%s) - begin )) s"; \
 	  done; \
 	  echo "make ci took $$(( $$(date +%s) - start )) s"
