@@ -39,16 +39,40 @@ make ci
 ```
 
 `make ci` runs its stages one after the other, each to its end so that one
-failure does not hide another, and fails if any stage fails. `JOBS` (all
-cores by default) sets how many builds, tests and mutants run side by side.
-Each Verilator build compiles with two jobs.
+failure does not hide another, prints the time of each stage, and fails if
+any stage fails. `JOBS` (all cores by default) sets how many builds, tests
+and mutants run side by side, and how many C++ jobs compile a top-level
+testbench.
 
 | stage | make target | what runs |
 |---|---|---|
 | static | `lint`, `elab` | Verilator `-Wall` and slang on both builds, and Yosys with slang (no latch, loop, undriven or multiply driven net) |
 | test | `test` | every unit and top-level test, directed and random on fixed seeds |
 | formal | `formal` | the SymbiYosys proofs of `dv/formal` (below) |
-| mutants | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| mutants | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the survivors that the table marks as proved |
+
+The time of a whole `.ci/run` on two cores has not been measured. We
+started one on a clean clone with `JOBS=2`, pinned to two cores
+(`taskset -c 0,1`), on a machine that other jobs loaded to a load average
+near 30 on eight cores. Its static stage took 241 s, and `tb_full` had not
+finished compiling 60 minutes after the start, so the run was not taken to
+its end. The time on eight cores has not been measured since the changes
+below. The last measured eight-core run, before them, took 2,317 s.
+
+The build is arranged for a machine with few cores:
+
+- The top-level tests start longest first (`TOP_FIRST` in `dv/tests.mk`).
+  While `tb_full` compiles, the second job slot compiles `tb_single` and the
+  unit testbenches and runs their tests.
+- Verilator's start-up code (its Slow files) is compiled at `-O0`, the unit
+  testbench models at `-O1` and the top-level testbench models at `-O2`.
+- Every C++ compile goes through ccache, with its cache in `build/ccache`.
+  A mutant build then recompiles only the files that its line changes,
+  because the test stage has already compiled the unchanged testbench. Unit
+  testbenches compile one file at a time for the same reason, as Verilator
+  joins the files of a parallel build into a few large ones.
+- The equivalence proof of a surviving mutant runs in that mutant's own job
+  slot.
 
 `make coverage` builds its own instrumented testbenches in `build/cover`,
 runs every test on them and reports line, branch and toggle coverage per
@@ -58,7 +82,8 @@ runs the Murphi ordering models outside continuous integration (Debian
 package rumur).
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-yices, bitwuzla and boolector, Python 3, g++ and GNU make.
+yices, bitwuzla and boolector, Python 3, g++, GNU make and ccache (which
+`.ci/run` installs from Debian when it is missing).
 
 ### Formal proofs
 
