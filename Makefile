@@ -8,7 +8,7 @@ COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_co
 SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl $(COVERAGE)
 
-.PHONY: all ci lint elab test coverage coverage-report model mutants equiv formal synth clean
+.PHONY: all ci lint elab test coverage coverage-report coverage-merge cover-merge-only model mutants equiv formal synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
@@ -75,36 +75,57 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 # COVERAGE
 # Every test of make test runs, then the counts of each build are merged. A
-# top-level test belongs to the build of its testbench, and a unit test to
-# the build its name ends with, or to both. Only the RTL is counted, and the
-# report fails on a module below target, a cover point not hit or missing
-# data.
+# top-level test belongs to the build of its testbench. A unit test counts
+# for the single build only when its name ends in _single, because the others
+# are built with the parameters of the full build. Only the RTL is counted.
+# The report fails on a module below target, a cover point not hit, an
+# exclusion that excludes nothing, or missing data. coverage-merge reports
+# again from the data already in build/cover/coverage.
 COVER_DIR      := $(BUILD)/coverage
 COVER_EXCLUDE  := dv/cover/exclusions.tsv
+COVER_NO_RTL   := model_secded petri-selftest phy-model-test regs_header
 TOP_SINGLE     := $(filter %_single,$(TOP_TESTS))
 TOP_FULL       := $(filter-out $(TOP_SINGLE),$(TOP_TESTS))
-UNIT_SINGLE    := $(filter-out %_full,$(UNIT_TESTS))
-UNIT_FULL      := $(filter-out %_single,$(UNIT_TESTS))
+UNIT_SINGLE    := $(filter %_single,$(UNIT_TESTS))
+UNIT_FULL      := $(filter-out %_single $(COVER_NO_RTL),$(UNIT_TESTS))
 
 cover_data = $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(1)))
 
+define cover_merge
+	@status=0; \
+	  for build in full single; do \
+	    if [ $$build = full ]; then tops="$(call cover_data,$(TOP_FULL))"; units="$(call cover_data,$(UNIT_FULL))"; \
+	      covers="$(COVER_FULL)"; \
+	    else tops="$(call cover_data,$(TOP_SINGLE))"; units="$(call cover_data,$(UNIT_SINGLE))"; \
+	      covers="$(COVER_SINGLE)"; fi; \
+	    for file in $$tops $$units; do [ -f $$file ] || { echo "missing coverage data $$file"; status=1; }; done; \
+	    verilator_coverage --write $(COVER_DIR)/$$build.dat $$(ls $$tops 2>/dev/null) || status=1; \
+	    dv/coverage.py --build $$build --top $(COVER_DIR)/$$build.dat --units $$(ls $$units 2>/dev/null) \
+	      --filelist rtl/kmc_$$build.f --covers $$covers \
+	      --exclusions $(COVER_EXCLUDE) --out $(COVER_DIR)/$$build.txt || status=1; \
+	  done; \
+	  echo $$status > $(COVER_DIR)/merge.rc
+endef
+
 coverage:
-	$(MAKE) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report
+	@start=$$(date +%s); \
+	  $(MAKE) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report; status=$$?; \
+	  echo "make coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
 coverage-report: $(UNIT_TESTS) $(TOP_TESTS)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
-	@status=0; \
-	  for build in full single; do \
-	    if [ $$build = full ]; then tops="$(call cover_data,$(TOP_FULL))"; units="$(call cover_data,$(UNIT_FULL))"; \
-	    else tops="$(call cover_data,$(TOP_SINGLE))"; units="$(call cover_data,$(UNIT_SINGLE))"; fi; \
-	    for file in $$tops; do [ -f $$file ] || { echo "missing coverage data $$file"; status=1; }; done; \
-	    verilator_coverage --write $(COVER_DIR)/$$build.dat $$(ls $$tops 2>/dev/null) || status=1; \
-	    dv/coverage.py --build $$build --top $(COVER_DIR)/$$build.dat --units $$(ls $$units 2>/dev/null) \
-	      --exclusions $(COVER_EXCLUDE) --out $(COVER_DIR)/$$build.txt || status=1; \
-	  done; \
-	  test=$$(cat $(COVER_DIR)/test.rc); echo "tests exit $$test, coverage exit $$status"; \
-	  [ "$$test" -eq 0 ] && [ "$$status" -eq 0 ]
+	$(cover_merge)
+	@test=$$(cat $(COVER_DIR)/test.rc); status=$$(cat $(COVER_DIR)/merge.rc); \
+	  echo "tests exit $$test, coverage exit $$status"; [ "$$test" -eq 0 ] && [ "$$status" -eq 0 ]
+
+coverage-merge:
+	@mkdir -p $(BUILD)/cover/coverage
+	$(MAKE) --no-print-directory BUILD=$(BUILD)/cover cover-merge-only
+
+cover-merge-only:
+	$(cover_merge)
+	@[ "$$(cat $(COVER_DIR)/merge.rc)" -eq 0 ]
 
 # FORMAL PROOFS
 # Each unit has a prove task (k-induction, or PDR where its .sby says so)

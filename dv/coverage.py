@@ -53,20 +53,48 @@ def load_exclusions(path, build):
 
 
 def excluded(rows, kind, module, source, line, name=None):
-    for _, row_kind, row_module, place, _ in rows:
+    """Index of the first row that excludes the point, or None."""
+    for index, (_, row_kind, row_module, place, _) in enumerate(rows):
         if row_kind != kind or row_module != module:
             continue
         if name is not None:
             if place == name:
-                return True
+                return index
             continue
         where, _, span = place.rpartition(":")
         if where != source:
             continue
         first, _, last = span.partition("-")
         if int(first) <= int(line) <= int(last or first):
-            return True
-    return False
+            return index
+    return None
+
+
+def expected_modules(path):
+    """One module per RTL file, named as the file."""
+    names = []
+    with open(path, encoding="utf-8") as listing:
+        for text in listing:
+            text = text.strip()
+            if text.endswith(".v"):
+                names.append(os.path.basename(text)[:-2])
+    return names
+
+
+def expected_covers(paths):
+    """(module, label) of every cover property in the cover modules."""
+    names = []
+    for path in paths:
+        module = None
+        with open(path, encoding="utf-8") as source:
+            for text in source:
+                match = re.match(r"\s*module\s+(\w+)", text)
+                if match:
+                    module = match.group(1)
+                match = re.match(r"\s*(\w+)\s*:\s*cover\s+property\b", text)
+                if match and module:
+                    names.append((module, match.group(1)))
+    return names
 
 
 def percent(hit, total):
@@ -83,6 +111,8 @@ def main():
     parser.add_argument("--top", required=True, help="merged data of the top-level tests")
     parser.add_argument("--units", nargs="*", default=[], help="data of unit tests of this build")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--filelist", required=True, help="RTL file list of the build")
+    parser.add_argument("--covers", nargs="*", default=[], help="cover modules of the build")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -106,18 +136,37 @@ def main():
         points[key] = points.get(key, 0) + count
     if not points:
         sys.exit(f"{args.top}: no RTL coverage points")
+    errors = []
     for path in args.units:
+        found = False
         for fields, count in read_points(path):
+            if fields.get("t", "") not in KINDS or not fields.get("f", "").startswith("rtl/"):
+                continue
+            found = True
             key = point_key(fields)
             if key in points:
                 points[key] += count
+        if not found:
+            errors.append(f"{path}: no RTL coverage points")
+
+    # Every module of the build and every cover point must be in the data
+    present = {key[5] for key in points}
+    for module in expected_modules(args.filelist):
+        if module not in present:
+            errors.append(f"module {module} has no coverage data")
+    for module, name in expected_covers(args.covers):
+        if (module, name) not in covers:
+            errors.append(f"cover point {module}.{name} has no coverage data")
 
     # Tally per module
     tally = collections.defaultdict(lambda: {kind: [0, 0, 0] for kind in KINDS})
     missed = []
+    used = set()
     for (source, line, _, kind, comment, module), count in sorted(points.items()):
         entry = tally[module][kind]
-        if count == 0 and kind != "toggle" and excluded(rows, kind, module, source, line):
+        row = excluded(rows, kind, module, source, line) if count == 0 and kind != "toggle" else None
+        if row is not None:
+            used.add(row)
             entry[2] += 1
             continue
         entry[1] += 1
@@ -151,7 +200,10 @@ def main():
     unhit = []
     report += ["", "Cover points (hits):"]
     for (unit, name), count in covers.items():
-        waived = count == 0 and excluded(rows, "cover", unit, "", 0, name)
+        row = excluded(rows, "cover", unit, "", 0, name) if count == 0 else None
+        waived = row is not None
+        if waived:
+            used.add(row)
         note = "  excluded" if waived else ""
         report.append(f"  {unit}.{name:<32} {count:>10}{note}")
         if count == 0 and not waived:
@@ -161,6 +213,13 @@ def main():
     if not covers:
         report.append("  no cover point data")
 
+    # An exclusion that excludes nothing is stale
+    for index, row in enumerate(rows):
+        if index not in used:
+            errors.append(f"exclusion {row[1]} {row[2]} {row[3]} matches no uncovered point")
+    report += ["", "Errors:"]
+    report += [f"  {text}" for text in errors] or ["  none"]
+
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     with open(args.out, "w", encoding="utf-8") as out:
         out.write("\n".join(report) + "\n")
@@ -169,7 +228,7 @@ def main():
             out.write(f"{module}\t{source}:{line}\t{kind}\t{comment}\n")
     print("\n".join(report))
 
-    return 1 if below or unhit or not covers else 0
+    return 1 if below or unhit or errors or not covers else 0
 
 
 if __name__ == "__main__":
