@@ -99,8 +99,7 @@ define cover_merge
 	    else tops="$(call cover_data,$(TOP_SINGLE))"; units="$(call cover_data,$(UNIT_SINGLE))"; \
 	      covers="$(COVER_SINGLE)"; fi; \
 	    for file in $$tops $$units; do [ -f $$file ] || { echo "missing coverage data $$file"; status=1; }; done; \
-	    verilator_coverage --write $(COVER_DIR)/$$build.dat $$(ls $$tops 2>/dev/null) || status=1; \
-	    dv/coverage.py --build $$build --top $(COVER_DIR)/$$build.dat --units $$(ls $$units 2>/dev/null) \
+	    dv/coverage.py --build $$build --top $$(ls $$tops 2>/dev/null) --units $$(ls $$units 2>/dev/null) \
 	      --filelist rtl/kmc_$$build.f --covers $$covers \
 	      --exclusions $(COVER_EXCLUDE) --out $(COVER_DIR)/$$build.txt || status=1; \
 	  done; \

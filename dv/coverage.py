@@ -108,7 +108,7 @@ def show(value):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--top", required=True, help="merged data of the top-level tests")
+    parser.add_argument("--top", nargs="+", required=True, help="data of the top-level tests")
     parser.add_argument("--units", nargs="*", default=[], help="data of unit tests of this build")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--filelist", required=True, help="RTL file list of the build")
@@ -122,9 +122,12 @@ def main():
     # points are the ones counted. Unit tests add hits to those points only.
     points = {}
     covers = collections.OrderedDict()
-    for fields, count in read_points(args.top):
+    for fields, count in (point for path in args.top for point in read_points(path)):
         kind = fields.get("t", "")
         if kind == "user":
+            # Covers of the formal property modules are not test plan points
+            if not fields.get("f", "").startswith("dv/cover/"):
+                continue
             name = fields.get("h", "").split(".")[-1]
             unit = fields.get("page", "").split("/", 1)[-1]
             key = (unit, name)
@@ -135,7 +138,7 @@ def main():
         key = point_key(fields)
         points[key] = points.get(key, 0) + count
     if not points:
-        sys.exit(f"{args.top}: no RTL coverage points")
+        sys.exit("no RTL coverage points in the top-level data")
     errors = []
     for path in args.units:
         found = False

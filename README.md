@@ -88,15 +88,32 @@ stay closed and that a rank in power-down or self-refresh has no bank open.
 
 ### Coverage
 
-`make coverage` merges the counts of each build with `verilator_coverage`
-and writes `build/cover/coverage/full.txt` and `single.txt`, with the
-uncovered lines in `<build>_missed.txt`. The checkers and testbench are not
-counted (`dv/cover/kmc_cover.vlt`). The target is 90% of the lines and 90%
-of the branches of every module in each build. A line, branch or cover
-point is excluded only by a row of `dv/cover/exclusions.tsv` with its
-reason. The functional cover points are SVA `cover property` statements in
-one module per unit under `dv/cover/`, bound to that unit's ports and
-registers:
+`make coverage` builds instrumented testbenches in `build/cover`, runs every
+test of `make test` on them, and reports per module and build with
+`dv/coverage.py` into `build/cover/coverage/full.txt` and `single.txt`, with
+the uncovered points in `<build>_missed.txt`. `make coverage-merge` writes
+the reports again from the data already there, for example after one test
+has been run again with `BUILD=build/cover`. Only the RTL is counted
+(`dv/cover/kmc_cover.vlt`). Note that Verilator counts a line point per
+statement block, so the line figures count blocks, not source lines.
+
+A top-level test counts for the build of its testbench. A unit test counts
+for the single build only when its name ends in `_single`, because the
+others are built with the parameters of the full build. The target is 90%
+of the lines and 90% of the branches of every module in each build, and
+every cover point hit. The report also fails when data is missing:
+
+* a test without its `.dat` file (a failing simulation writes none),
+* a unit test whose data holds no RTL point,
+* a module of `rtl/kmc_<build>.f` that is absent from the data,
+* a cover point of `dv/cover` that is absent from the data,
+* a row of `dv/cover/exclusions.tsv` that excludes no uncovered point.
+
+A line, branch or cover point is excluded only by a row of
+`dv/cover/exclusions.tsv` with its reason. The covers of the formal
+property modules are not counted as cover points. The functional cover
+points are SVA `cover property` statements in one module per unit under
+`dv/cover/`, bound to that unit's ports and registers:
 
 | cover module | bound to | points |
 |---|---|---|
@@ -111,6 +128,43 @@ registers:
 | `kmc_csr_cover` | `kmc_csr_apb` | PSLVERR for an unlisted offset, a read-only register, the active timing set, the map after initialization and the store while busy |
 | `kmc_init_cover` | `kmc_init` | training acknowledge past TRAIN_TIMEOUT |
 | `kmc_top_cover` | `kmc_top` | reset in mid-traffic, in mid-switch and in self-refresh, each followed by an access in the first cycle after reset |
+
+#### Measured
+
+`make coverage` has not run to its end. We started it with
+`taskset -c 2-7 make -j2 JOBS=2 coverage` at load averages of 13 to 36.
+After 105 minutes, 70 of them in the C++ compile of the instrumented full
+testbench, that compile had not finished and no top-level test had run. Verilator's own build uses both
+job slots of `make -j2`, so the unit tests wait for it. There is no line,
+branch, toggle or cover-point figure for either build.
+
+The unit tests ran on their instrumented builds
+(`make BUILD=build/cover COVERAGE="<COVER_FLAGS>" <unit test>`). Every one
+passed except `cmdq_full_ecc`, which fails as listed in Known issues and so
+wrote no data, and `sched_unit`, which had not finished. The figures below
+come from `dv/coverage.py` run by hand on those unit data alone, with each
+unit test's data taken as top-level data. They are not the target figures,
+because the top-level tests add hits and the modules that only the top
+level instantiates (kmc_sched, kmc_channel, kmc_top and others) are absent.
+Only modules below 90% are listed.
+
+| unit tests of | module | line % | branch % | toggle % |
+|---|---|---|---|---|
+| full | kmc_cmdq_age | 88.9 | 100.0 | 72.2 |
+| full | kmc_csr_counters | 85.7 | 50.0 | 71.4 |
+| full | kmc_dp | 94.1 | 88.2 | 91.1 |
+| full | kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
+| full | kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
+| full | kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
+| full | kmc_map | 100.0 | 50.0 | 89.3 |
+| single | kmc_axi_port | 100.0 | 80.0 | 92.3 |
+| single | kmc_cmdq_age | 88.9 | 100.0 | 73.9 |
+| single | kmc_csr_counters | 85.7 | 50.0 | 64.5 |
+| single | kmc_map | 100.0 | 50.0 | 88.7 |
+
+The SEC-DED column function (`rtl/kmc_ecc_columns.vh`) only sets
+localparams, so Verilator folds it at elaboration and its points can never
+be hit. Its lines and branches are excluded in kmc_ecc_enc and kmc_ecc_dec.
 
 ## Features
 
