@@ -146,25 +146,25 @@ come from `dv/coverage.py` run by hand on those unit data alone, with each
 unit test's data taken as top-level data. They are not the target figures,
 because the top-level tests add hits and the modules that only the top
 level instantiates (kmc_sched, kmc_channel, kmc_top and others) are absent.
-Only modules below 90% are listed.
+Only modules below 90% after the exclusions are listed.
 
 | unit tests of | module | line % | branch % | toggle % |
 |---|---|---|---|---|
 | full | kmc_cmdq_age | 88.9 | 100.0 | 72.2 |
-| full | kmc_csr_counters | 85.7 | 50.0 | 71.4 |
 | full | kmc_dp | 94.1 | 88.2 | 91.1 |
 | full | kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
 | full | kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
 | full | kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
-| full | kmc_map | 100.0 | 50.0 | 89.3 |
-| single | kmc_axi_port | 100.0 | 80.0 | 92.3 |
 | single | kmc_cmdq_age | 88.9 | 100.0 | 73.9 |
-| single | kmc_csr_counters | 85.7 | 50.0 | 64.5 |
-| single | kmc_map | 100.0 | 50.0 | 88.7 |
 
-The SEC-DED column function (`rtl/kmc_ecc_columns.vh`) only sets
-localparams, so Verilator folds it at elaboration and its points can never
-be hit. Its lines and branches are excluded in kmc_ecc_enc and kmc_ecc_dec.
+The exclusions so far cover points that no stimulus can reach:
+
+* functions that only set localparams or select generate blocks (the
+  SEC-DED column function and `counter_present`), which Verilator folds at
+  elaboration,
+* the arm of `NUM_CHANNELS > 1` in kmc_map that the build does not take,
+* in the single build, the channel loops of kmc_axi_port, where the one
+  channel is always the one selected.
 
 ## Features
 
