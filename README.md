@@ -101,9 +101,10 @@ A top-level test counts for the build of its testbench. A unit test counts
 for the single build only when its name ends in `_single`, because the
 others are built with the parameters of the full build. The target is 90%
 of the lines and 90% of the branches of every module in each build, and
-every cover point hit. The report also fails when data is missing:
+every cover point hit. The report also fails on:
 
-* a test without its `.dat` file (a failing simulation writes none),
+* a test without its `.dat` file (a failing simulation writes none, so
+  `make coverage` fails while a test of Known issues fails),
 * a unit test whose data holds no RTL point,
 * a module of `rtl/kmc_<build>.f` that is absent from the data,
 * a cover point of `dv/cover` that is absent from the data,
