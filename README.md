@@ -156,7 +156,6 @@ Only modules below 90% after the exclusions are listed.
 | full | kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
 | full | kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
 | full | kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
-| single | kmc_cmdq_age | 88.9 | 100.0 | 73.9 |
 
 The exclusions so far cover points that no stimulus can reach:
 
@@ -165,7 +164,12 @@ The exclusions so far cover points that no stimulus can reach:
   elaboration,
 * the arm of `NUM_CHANNELS > 1` in kmc_map that the build does not take,
 * in the single build, the channel loops of kmc_axi_port, where the one
-  channel is always the one selected.
+  channel is always the one selected,
+* in the single build, the check-byte fill arm of kmc_cmdq_age, because
+  `ecc_on` is tied low.
+
+With these, every module that the single-build unit tests instantiate is
+at 90% or more.
 
 ## Features
 
