@@ -142,11 +142,11 @@ branch, toggle or cover-point figure for either build.
 The unit tests ran on their instrumented builds
 (`make BUILD=build/cover COVERAGE="<COVER_FLAGS>" <unit test>`). Every one
 passed except `cmdq_full_ecc`, which fails as listed in Known issues and so
-wrote no data, and `sched_unit`, which had not finished. The figures below
+wrote no data. The figures below
 come from `dv/coverage.py` run by hand on those unit data alone, with each
 unit test's data taken as top-level data. They are not the target figures,
 because the top-level tests add hits and the modules that only the top
-level instantiates (kmc_sched, kmc_channel, kmc_top and others) are absent.
+level instantiates (kmc_channel, kmc_top and others) are absent.
 Only modules below 90% after the exclusions are listed.
 
 | unit tests of | module | line % | branch % | toggle % |
