@@ -135,19 +135,19 @@ points are SVA `cover property` statements in one module per unit under
 `make coverage` has not run to its end. We started it with
 `taskset -c 2-7 make -j2 JOBS=2 coverage` at load averages of 13 to 36.
 After 105 minutes, 70 of them in the C++ compile of the instrumented full
-testbench, that compile had not finished and no top-level test had run. Verilator's own build uses both
-job slots of `make -j2`, so the unit tests wait for it. There is no line,
-branch, toggle or cover-point figure for either build.
+testbench, that compile had not finished and no top-level test had run.
+Verilator's own build uses both job slots of `make -j2`, so the unit tests
+wait for it. There is no line, branch, toggle or cover-point figure for
+either build.
 
 The unit tests ran on their instrumented builds
 (`make BUILD=build/cover COVERAGE="<COVER_FLAGS>" <unit test>`). Every one
 passed except `cmdq_full_ecc`, which fails as listed in Known issues and so
-wrote no data. The figures below
-come from `dv/coverage.py` run by hand on those unit data alone, with each
-unit test's data taken as top-level data. They are not the target figures,
-because the top-level tests add hits and the modules that only the top
-level instantiates (kmc_channel, kmc_top and others) are absent.
-Only modules below 90% after the exclusions are listed.
+wrote no data. The figures below come from `dv/coverage.py` run by hand on
+those unit data alone, with each unit test's data taken as top-level data.
+They are not the target figures, because the top-level tests add hits and
+the modules that only the top level instantiates (kmc_channel, kmc_top and
+others) are absent. Only modules below 90% after the exclusions are listed.
 
 | unit tests of | module | line % | branch % | toggle % |
 |---|---|---|---|---|
