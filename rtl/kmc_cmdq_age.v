@@ -3,16 +3,13 @@
 
 module kmc_cmdq_age #(
     parameter DEPTH     = 64,
-    parameter IDX_W     = 6,
     parameter CAP_CNT_W = 13
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
-    input  wire                   alloc_valid,
-    input  wire [      IDX_W-1:0] alloc_index,
+    input  wire [      DEPTH-1:0] alloc,
     input  wire                   alloc_capped,
-    input  wire                   extra_valid,
-    input  wire [      IDX_W-1:0] extra_index,
+    input  wire [      DEPTH-1:0] extra,
     input  wire [      DEPTH-1:0] valid,
     input  wire [      DEPTH-1:0] live_next,
     input  wire                   tick,
@@ -22,11 +19,12 @@ module kmc_cmdq_age #(
     output wire [      DEPTH-1:0] capped
 );
 
-  reg     [DEPTH*DEPTH-1:0] older_reg;
-  reg     [  CAP_CNT_W-1:0] wait_reg   [0:DEPTH-1];
-  reg     [      DEPTH-1:0] capped_reg;
-  reg     [      DEPTH-1:0] forced_reg;  // capped from its insert on
-  integer                   i;
+  reg  [DEPTH*DEPTH-1:0] older_reg;
+  reg  [  CAP_CNT_W-1:0] wait_reg                                 [0:DEPTH-1];
+  reg  [      DEPTH-1:0] capped_reg;
+  reg  [      DEPTH-1:0] forced_reg;  // capped from its insert on
+
+  wire [      DEPTH-1:0] insert = alloc | extra;
 
   // AGE MATRIX
   // A new entry is younger than every valid entry, so its row copies the
@@ -35,18 +33,14 @@ module kmc_cmdq_age #(
   genvar row;
   generate
     for (row = 0; row < DEPTH; row = row + 1) begin : g_row
-      always @(posedge clk) begin : b_row
-        integer column;
-        for (column = 0; column < DEPTH; column = column + 1) begin
-          if (alloc_valid && alloc_index == row) begin
-            older_reg[row*DEPTH+column] <= (valid[column] ||
-                (extra_valid && extra_index == column[IDX_W-1:0])) && (column != row);
-          end else if (extra_valid && extra_index == row) begin
-            older_reg[row*DEPTH+column] <= valid[column] && (column != row);
-          end else if ((alloc_valid && alloc_index == column[IDX_W-1:0]) ||
-                       (extra_valid && extra_index == column[IDX_W-1:0])) begin
-            older_reg[row*DEPTH+column] <= 1'b0;
-          end
+      wire [DEPTH-1:0] self = {{(DEPTH - 1) {1'b0}}, 1'b1} << row;
+      wire [DEPTH-1:0] row_new = (valid | (extra & {DEPTH{alloc[row]}})) & ~self;
+
+      always @(posedge clk) begin
+        if (insert[row]) begin
+          older_reg[row*DEPTH+:DEPTH] <= row_new;
+        end else begin
+          older_reg[row*DEPTH+:DEPTH] <= older_reg[row*DEPTH+:DEPTH] & ~insert;
         end
       end
     end
@@ -55,25 +49,28 @@ module kmc_cmdq_age #(
   // AGE CAP
   // The wait counters tick every 16 cycles and saturate, so an entry is
   // capped between cap and cap + 33 cycles after its insert.
-  always @(posedge clk) begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (!rst_n) begin
-        wait_reg[i]   <= {CAP_CNT_W{1'b0}};
-        capped_reg[i] <= 1'b0;
-        forced_reg[i] <= 1'b0;
-      end else if ((alloc_valid && alloc_index == i[IDX_W-1:0]) ||
-                   (extra_valid && extra_index == i[IDX_W-1:0])) begin
-        wait_reg[i]   <= {CAP_CNT_W{1'b0}};
-        capped_reg[i] <= alloc_valid && alloc_index == i[IDX_W-1:0] && alloc_capped;
-        forced_reg[i] <= alloc_valid && alloc_index == i[IDX_W-1:0] && alloc_capped;
-      end else begin
-        if (tick && !(&wait_reg[i])) begin
-          wait_reg[i] <= wait_reg[i] + 1'b1;
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_cap
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wait_reg[entry]   <= {CAP_CNT_W{1'b0}};
+          capped_reg[entry] <= 1'b0;
+          forced_reg[entry] <= 1'b0;
+        end else if (insert[entry]) begin
+          wait_reg[entry]   <= {CAP_CNT_W{1'b0}};
+          capped_reg[entry] <= alloc[entry] & alloc_capped;
+          forced_reg[entry] <= alloc[entry] & alloc_capped;
+        end else begin
+          if (tick && !(&wait_reg[entry])) begin
+            wait_reg[entry] <= wait_reg[entry] + 1'b1;
+          end
+          capped_reg[entry] <= live_next[entry] &
+              (forced_reg[entry] | (cap_enable & (wait_reg[entry] >= cap_threshold)));
         end
-        capped_reg[i] <= live_next[i] & (forced_reg[i] | (cap_enable & (wait_reg[i] >= cap_threshold)));
       end
     end
-  end
+  endgenerate
 
   assign older  = older_reg;
   assign capped = capped_reg;

@@ -13,7 +13,10 @@ rtl/kmc_axi_port_wbuf.v
 rtl/kmc_axi_port_rob.v
 rtl/kmc_axi_port.v
 rtl/kmc_arb.v
+rtl/kmc_cmdq_hit.v
 rtl/kmc_cmdq_age.v
+rtl/kmc_cmdq_rd_cam.v
+rtl/kmc_cmdq_wr_cam.v
 rtl/kmc_cmdq.v
 rtl/kmc_sched_pick.v
 rtl/kmc_sched.v

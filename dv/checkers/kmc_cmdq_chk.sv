@@ -280,4 +280,18 @@ module kmc_cmdq_chk #(
 
 endmodule
 
-bind kmc_cmdq kmc_cmdq_chk #(.ECC_PRESENT(ECC_PRESENT)) u_kmc_cmdq_chk (.*);
+// Entry state that only the CAMs use is reached inside them
+bind kmc_cmdq kmc_cmdq_chk #(
+    .ECC_PRESENT(ECC_PRESENT)
+) u_kmc_cmdq_chk (
+    .*,
+    .rd_fwd_reg      (u_rd_cam.rd_fwd_reg),
+    .rd_wait_reg     (u_rd_cam.rd_wait_reg),
+    .rd_wait_slot_reg(u_rd_cam.rd_wait_slot_reg),
+    .rd_kind_reg     (u_rd_cam.rd_kind_reg),
+    .wr_written_reg  (u_wr_cam.wr_written_reg),
+    .wr_waw_reg      (u_wr_cam.wr_waw_reg),
+    .wr_waw_slot_reg (u_wr_cam.wr_waw_slot_reg),
+    .wr_merges_reg   (u_wr_cam.wr_merges_reg),
+    .wr_holds_reg    (u_wr_cam.wr_holds_reg)
+);

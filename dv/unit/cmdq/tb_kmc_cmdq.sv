@@ -1466,9 +1466,9 @@ module tb_kmc_cmdq #(
     r = new_read_entry();
     `CHECK(r >= 0 && !rdq_ready[r], "read entry written in G")
     tick();
-    `CHECK(rdq_valid[r] && rdq_ready[r] && rdq_hit[r] && !dut.rd_fwd_reg[r],
+    `CHECK(rdq_valid[r] && rdq_ready[r] && rdq_hit[r] && !dut.u_rd_cam.rd_fwd_reg[r],
            "read becomes a ready row-hit DRAM read")
-    `CHECK(dut.wr_holds_reg[w*HOLD_W+:HOLD_W] == 0, "no hold left on the picked write")
+    `CHECK(dut.u_wr_cam.wr_holds_reg[w*HOLD_W+:HOLD_W] == 0, "no hold left on the picked write")
     if (write_after) begin
       w2 = wbuf_slot;
       `CHECK(w2 != w && wrq_valid[w2] && !wrq_ready[w2] && wr_wait_rd,
@@ -1498,7 +1498,7 @@ module tb_kmc_cmdq #(
     `CHECK(!fwd_valid, "partial hit is not forwarded")
     r = new_read_entry();
     tick();
-    `CHECK(rdq_ready[r] && !dut.rd_wait_reg[r], "wait on a write picked in G clears at once")
+    `CHECK(rdq_ready[r] && !dut.u_rd_cam.rd_wait_reg[r], "wait on a write picked in G clears at once")
     drain();
   endtask
 
@@ -1538,7 +1538,7 @@ module tb_kmc_cmdq #(
     `CHECK(wbuf_valid && !wbuf_merge && wbuf_slot != w, "no merge into an internal write")
     w2 = wbuf_slot;
     tick();
-    `CHECK(wrq_ready[w2] && !dut.wr_waw_reg[w2], "no wait on a write picked in G")
+    `CHECK(wrq_ready[w2] && !dut.u_wr_cam.wr_waw_reg[w2], "no wait on a write picked in G")
     drain();
   endtask
 

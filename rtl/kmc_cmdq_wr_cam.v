@@ -1,0 +1,343 @@
+// Entries of the write CAM of one command queue.
+`include "kmc_defs.vh"
+
+module kmc_cmdq_wr_cam #(
+    parameter CIDX_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // INSERT
+    input wire [  `KMC_WRQ_DEPTH-1:0] alloc,
+    input wire                        race_lost,
+    input wire [     `KMC_RANK_W-1:0] ins_rank,
+    input wire [     `KMC_BANK_W-1:0] ins_bank,
+    input wire [      `KMC_ROW_W-1:0] ins_row,
+    input wire [     `KMC_LCOL_W-1:0] ins_lcol,
+    input wire [     `KMC_LCOL_W-1:0] fill_lcol,
+    input wire [`KMC_LINE_MASK_W-1:0] ins_mask,
+    input wire                        ins_urgent,
+    input wire [     `KMC_PORT_W-1:0] ins_port,
+    input wire [      `KMC_TAG_W-1:0] ins_tag,
+    input wire [          CIDX_W-1:0] ins_cidx,
+    input wire                        ins_hit,
+    input wire                        ins_internal,
+    input wire                        ins_scrub_wb,
+    input wire                        ins_rmw,
+    input wire                        ins_waw,
+    input wire [  `KMC_WRQ_IDX_W-1:0] ins_waw_slot,
+    input wire [  `KMC_RDQ_DEPTH-1:0] ins_war,
+    input wire                        ecc_on,
+    input wire [     `KMC_RANK_W-1:0] pm_rank,
+    input wire [     `KMC_BANK_W-1:0] pm_bank,
+    input wire [      `KMC_ROW_W-1:0] pm_row,
+    input wire [     `KMC_LCOL_W-1:0] pm_lcol,
+    input wire [`KMC_LINE_MASK_W-1:0] pm_mask,
+    input wire                        pm_urgent,
+    input wire [          CIDX_W-1:0] pm_cidx,
+    input wire                        pm_hit,
+    input wire [  `KMC_RDQ_DEPTH-1:0] pm_war,
+
+    // EVENTS ON EXISTING ENTRIES
+    input wire [`KMC_WRQ_DEPTH-1:0] hold_add,
+    input wire [`KMC_WRQ_DEPTH-1:0] hold_drop,
+    input wire [`KMC_WRQ_DEPTH-1:0] merge_add,
+    input wire [`KMC_WRQ_DEPTH-1:0] merge_done,
+    input wire [`KMC_WRQ_DEPTH-1:0] merge_commit,
+    input wire [`KMC_WRQ_DEPTH-1:0] merge_lost,
+    input wire [`KMC_WRQ_DEPTH-1:0] supersede,
+    input wire [`KMC_WRQ_DEPTH-1:0] picked,
+    input wire [`KMC_WRQ_DEPTH-1:0] data_done,
+    input wire [`KMC_WRQ_DEPTH-1:0] int_done,
+    input wire [`KMC_WRQ_DEPTH-1:0] rmw_done,
+    input wire                      rmw_done_poison,
+    input wire [`KMC_WRQ_DEPTH-1:0] retire,
+    input wire [`KMC_WRQ_DEPTH-1:0] bsend_take,
+    input wire [`KMC_RDQ_DEPTH-1:0] rd_picked,
+    input wire                      wr_pick_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] wr_pick_slot,
+    input wire                      retire_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] retire_slot,
+
+    // ROW COMMAND
+    input wire                   row_cmd_valid,
+    input wire [ `KMC_CMD_W-1:0] row_cmd_type,
+    input wire [`KMC_RANK_W-1:0] row_cmd_rank,
+    input wire [`KMC_BANK_W-1:0] row_cmd_bank,
+    input wire [ `KMC_ROW_W-1:0] row_cmd_row,
+
+    // ENTRY STATE
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_valid_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_ready_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_issued_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_superseded_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_internal_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_full_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_hit_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_urgent_reg,
+    output reg  [`KMC_WRQ_DEPTH*`KMC_RANK_W-1:0] wr_rank_reg,
+    output reg  [`KMC_WRQ_DEPTH*`KMC_BANK_W-1:0] wr_bank_reg,
+    output reg  [ `KMC_WRQ_DEPTH*`KMC_ROW_W-1:0] wr_row_reg,
+    output reg  [`KMC_WRQ_DEPTH*`KMC_LCOL_W-1:0] wr_lcol_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_rmw_reg,
+    output reg  [            `KMC_WRQ_DEPTH-1:0] wr_bsend_reg,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_match,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_match_fill,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_held,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_merging,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_merge_full,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_release,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_valid_next,
+    output wire                                  wr_war_any,
+    output wire [     `KMC_RANKS*`KMC_BANKS-1:0] bank_live,
+
+    // SELECTED ENTRIES
+    input  wire [`KMC_WRQ_DEPTH-1:0] pick_select,
+    output wire                      pick_ecc,
+    output wire [        CIDX_W-1:0] pick_cidx,
+    output wire [               2:0] pick_sub,
+    input  wire [`KMC_WRQ_DEPTH-1:0] bsend_select,
+    output wire [   `KMC_PORT_W-1:0] bsend_port,
+    output wire [    `KMC_TAG_W-1:0] bsend_tag,
+    output wire                      bsend_poison,
+    input  wire [`KMC_WRQ_DEPTH-1:0] target_select,
+    output wire                      target_waw,
+    output wire [`KMC_WRQ_IDX_W-1:0] target_waw_slot
+);
+
+  localparam WRQ = `KMC_WRQ_DEPTH;
+  localparam RDQ = `KMC_RDQ_DEPTH;
+  localparam WI = `KMC_WRQ_IDX_W;
+  localparam RANK_W = `KMC_RANK_W;
+  localparam BANK_W = `KMC_BANK_W;
+  localparam ROW_W = `KMC_ROW_W;
+  localparam LCOL_W = `KMC_LCOL_W;
+  localparam MASK_W = `KMC_LINE_MASK_W;
+  localparam PORT_W = `KMC_PORT_W;
+  localparam TAG_W = `KMC_TAG_W;
+  localparam RB_W = RANK_W + BANK_W;
+  localparam NB = `KMC_RANKS * `KMC_BANKS;
+  localparam HOLD_W = `KMC_RDQ_IDX_W + 1;  // one hold per read entry at most
+  localparam MERGE_W = 2;
+  localparam SELECT_W = 1 + CIDX_W + 3 + PORT_W + TAG_W + 1 + 1 + WI;
+
+  reg [`KMC_WRQ_DEPTH*(`KMC_RDQ_IDX_W+1)-1:0] wr_holds_reg;
+  reg [`KMC_WRQ_DEPTH*2-1:0] wr_merges_reg;
+  reg [`KMC_WRQ_DEPTH*`KMC_WRQ_IDX_W-1:0] wr_waw_slot_reg;
+  reg [`KMC_WRQ_DEPTH-1:0] wr_waw_reg;
+  reg [`KMC_WRQ_DEPTH-1:0] wr_written_reg;
+  reg [WRQ*RDQ-1:0] wr_war_reg;  // older reads of the line still queued
+  reg [WRQ*MASK_W-1:0] wr_mask_reg;
+  reg [WRQ-1:0] wr_ecc_reg;  // new check bytes go to the cache at issue
+  reg [WRQ-1:0] wr_nodata_reg;  // internal write data not yet in its slot
+  reg [WRQ*CIDX_W-1:0] wr_cidx_reg;
+  reg [WRQ-1:0] wr_bpoison_reg;
+  reg [WRQ*PORT_W-1:0] wr_port_reg;
+  reg [WRQ*TAG_W-1:0] wr_tag_reg;
+
+  // Insert strobes, one source per entry and cycle
+  wire [WRQ-1:0] take_pm = alloc & {WRQ{race_lost}};
+  wire [WRQ-1:0] take_ins = alloc & {WRQ{~race_lost}};
+  wire [WRQ-1:0] rmw_internal = ~alloc & rmw_done & wr_internal_reg;
+  wire [WRQ-1:0] rmw_port = ~alloc & rmw_done & ~wr_internal_reg;
+  wire [WRQ-1:0] merge_in = ~alloc & ~rmw_done & merge_commit;
+
+  wire [WRQ-1:0] hit_kept;
+  wire [WRQ-1:0] ready_next;
+  wire [WRQ-1:0] war_kept;
+  wire [NB*WRQ-1:0] bank_live_oh;  // bank-major
+  wire [WRQ-1:0] written_next = wr_written_reg | data_done;
+  wire [WRQ-1:0] issued_next = ~alloc & (wr_issued_reg | picked);
+  wire [        WRQ-1:0] nodata_next = (take_ins & {WRQ{ins_internal & ecc_on & ~ins_scrub_wb}}) |
+      (~alloc & wr_nodata_reg & ~int_done);
+  wire [WRQ-1:0] rmw_next = (take_ins & {WRQ{ins_rmw | ins_scrub_wb}}) | (~alloc & wr_rmw_reg & ~rmw_done);
+  wire [WRQ-1:0] bsend_next = ~alloc & ((wr_bsend_reg & ~bsend_take) | (rmw_done & ~wr_internal_reg));
+  reg [WRQ*HOLD_W-1:0] wr_holds_next;
+  reg [WRQ*MERGE_W-1:0] merges_next;
+  reg [WRQ*RDQ-1:0] war_next;
+  reg [WRQ-1:0] waw_next;
+
+  // ROW HITS
+  kmc_cmdq_hit #(
+      .DEPTH(WRQ)
+  ) u_hit (
+      .hit      (wr_hit_reg),
+      .rank     (wr_rank_reg),
+      .bank     (wr_bank_reg),
+      .row      (wr_row_reg),
+      .cmd_valid(row_cmd_valid),
+      .cmd_type (row_cmd_type),
+      .cmd_rank (row_cmd_rank),
+      .cmd_bank (row_cmd_bank),
+      .cmd_row  (row_cmd_row),
+      .hit_next (hit_kept)
+  );
+
+  // COUNTERS AND WAITS
+  reg [WRQ*HOLD_W-1:0] holds_left;
+  reg [   MERGE_W-1:0] merges_tmp;
+  integer j;
+  always @(*) begin
+    for (j = 0; j < WRQ; j = j + 1) begin
+      holds_left[j*HOLD_W+:HOLD_W] = wr_holds_reg[j*HOLD_W+:HOLD_W] + {{(HOLD_W - 1) {1'b0}}, hold_add[j]} -
+          {{(HOLD_W - 1) {1'b0}}, hold_drop[j]};
+      merges_tmp = wr_merges_reg[j*MERGE_W+:MERGE_W] + {{(MERGE_W - 1) {1'b0}}, merge_add[j]} -
+                {{(MERGE_W - 1) {1'b0}}, merge_done[j]} - {{(MERGE_W - 1) {1'b0}}, merge_lost[j]};
+      if (alloc[j]) begin
+        wr_holds_next[j*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
+        merges_next[j*MERGE_W+:MERGE_W] = {MERGE_W{1'b0}};
+        waw_next[j] = ~race_lost & ins_waw;
+        war_next[j*RDQ+:RDQ] = race_lost ? (pm_war & ~rd_picked) : ins_war;
+      end else begin
+        wr_holds_next[j*HOLD_W+:HOLD_W] = holds_left[j*HOLD_W+:HOLD_W];
+        merges_next[j*MERGE_W+:MERGE_W] = merges_tmp;
+        waw_next[j] = wr_waw_reg[j] &
+            ~(wr_pick_valid & (wr_pick_slot == wr_waw_slot_reg[j*WI+:WI])) &
+            ~(retire_valid & (retire_slot == wr_waw_slot_reg[j*WI+:WI]));
+        war_next[j*RDQ+:RDQ] = wr_war_reg[j*RDQ+:RDQ] & ~rd_picked;
+      end
+    end
+  end
+
+  // PER ENTRY
+  genvar i;
+  genvar b;
+  genvar w;
+  generate
+    for (i = 0; i < WRQ; i = i + 1) begin : g_entry
+      wire [RB_W-1:0] entry_rb = {wr_rank_reg[i*RANK_W+:RANK_W], wr_bank_reg[i*BANK_W+:BANK_W]};
+      wire [RB_W+ROW_W-1:0] entry_row = {entry_rb, wr_row_reg[i*ROW_W+:ROW_W]};
+      wire [LCOL_W-1:0] entry_lcol = wr_lcol_reg[i*LCOL_W+:LCOL_W];
+
+      assign wr_match[i] = entry_row == {ins_rank, ins_bank, ins_row} && entry_lcol == ins_lcol;
+      assign wr_match_fill[i] = entry_row == {ins_rank, ins_bank, ins_row} && entry_lcol == fill_lcol;
+      assign wr_held[i] = |wr_holds_reg[i*HOLD_W+:HOLD_W];
+      assign wr_merging[i] = |wr_merges_reg[i*MERGE_W+:MERGE_W];
+      assign wr_merge_full[i] = &wr_merges_reg[i*MERGE_W+:MERGE_W];
+      assign wr_release[i] = wr_valid_reg[i] &
+          ((written_next[i] & ~|holds_left[i*HOLD_W+:HOLD_W] & ~wr_bsend_reg[i]) | retire[i]);
+      assign war_kept[i] = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] &
+          (|(wr_war_reg[i*RDQ+:RDQ] & ~rd_picked));
+      assign ready_next[i] = wr_valid_next[i] & ~issued_next[i] & ~waw_next[i] & ~|war_next[i*RDQ+:RDQ] &
+          ~|merges_next[i*MERGE_W+:MERGE_W] & ~|wr_holds_next[i*HOLD_W+:HOLD_W] & ~nodata_next[i] &
+          ~rmw_next[i];
+
+      for (b = 0; b < NB; b = b + 1) begin : g_bank
+        assign bank_live_oh[b*WRQ+i] = wr_valid_reg[i] & ~wr_release[i] & (entry_rb == b[RB_W-1:0]);
+      end
+    end
+
+    for (b = 0; b < NB; b = b + 1) begin : g_bank_live
+      assign bank_live[b] = |bank_live_oh[b*WRQ+:WRQ];
+    end
+  endgenerate
+
+  assign wr_valid_next = alloc | (wr_valid_reg & ~wr_release);
+  assign wr_war_any = |war_kept;
+
+  // CONTROL STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg      <= {WRQ{1'b0}};
+      wr_ready_reg      <= {WRQ{1'b0}};
+      wr_issued_reg     <= {WRQ{1'b0}};
+      wr_written_reg    <= {WRQ{1'b0}};
+      wr_superseded_reg <= {WRQ{1'b0}};
+      wr_internal_reg   <= {WRQ{1'b0}};
+      wr_waw_reg        <= {WRQ{1'b0}};
+      wr_merges_reg     <= {(WRQ * MERGE_W) {1'b0}};
+      wr_holds_reg      <= {(WRQ * HOLD_W) {1'b0}};
+      wr_war_reg        <= {(WRQ * RDQ) {1'b0}};
+      wr_nodata_reg     <= {WRQ{1'b0}};
+      wr_rmw_reg        <= {WRQ{1'b0}};
+      wr_bsend_reg      <= {WRQ{1'b0}};
+    end else begin
+      wr_valid_reg      <= wr_valid_next;
+      wr_ready_reg      <= ready_next;
+      wr_issued_reg     <= issued_next;
+      wr_written_reg    <= ~alloc & written_next;
+      wr_superseded_reg <= ~alloc & (wr_superseded_reg | supersede);
+      wr_internal_reg   <= (take_ins & {WRQ{ins_internal}}) | (~alloc & wr_internal_reg);
+      wr_waw_reg        <= waw_next;
+      wr_merges_reg     <= merges_next;
+      wr_holds_reg      <= wr_holds_next;
+      wr_war_reg        <= war_next;
+      wr_nodata_reg     <= nodata_next;
+      wr_rmw_reg        <= rmw_next;
+      wr_bsend_reg      <= bsend_next;
+    end
+    wr_hit_reg <= (take_pm & {WRQ{pm_hit}}) | (take_ins & {WRQ{ins_hit}}) | (~alloc & hit_kept);
+  end
+
+  // ENTRY FIELDS
+  // A read-modify-write completes the words the write touched, and words it
+  // never wrote stay unwritten. Poison drops an internal write.
+  generate
+    for (i = 0; i < WRQ; i = i + 1) begin : g_fields
+      wire [MASK_W-1:0] mask = wr_mask_reg[i*MASK_W+:MASK_W];
+      wire [MASK_W-1:0] merged_mask = mask | pm_mask;
+      wire [MASK_W-1:0] words_mask;
+      for (w = 0; w < MASK_W / 8; w = w + 1) begin : g_word
+        assign words_mask[w*8+:8] = {8{|mask[w*8+:8]}};
+      end
+
+      always @(posedge clk) begin
+        if (take_pm[i]) begin
+          wr_waw_slot_reg[i*WI+:WI]     <= {WI{1'b0}};
+          wr_mask_reg[i*MASK_W+:MASK_W] <= pm_mask;
+          wr_full_reg[i]                <= &pm_mask;
+          wr_urgent_reg[i]              <= pm_urgent;
+          wr_rank_reg[i*RANK_W+:RANK_W] <= pm_rank;
+          wr_bank_reg[i*BANK_W+:BANK_W] <= pm_bank;
+          wr_row_reg[i*ROW_W+:ROW_W]    <= pm_row;
+          wr_lcol_reg[i*LCOL_W+:LCOL_W] <= pm_lcol;
+          wr_ecc_reg[i]                 <= ecc_on;
+          wr_cidx_reg[i*CIDX_W+:CIDX_W] <= pm_cidx;
+        end else if (take_ins[i]) begin
+          wr_waw_slot_reg[i*WI+:WI]     <= ins_waw_slot;
+          wr_mask_reg[i*MASK_W+:MASK_W] <= ins_mask;
+          wr_full_reg[i]                <= &ins_mask;
+          wr_urgent_reg[i]              <= ins_urgent;
+          wr_rank_reg[i*RANK_W+:RANK_W] <= ins_rank;
+          wr_bank_reg[i*BANK_W+:BANK_W] <= ins_bank;
+          wr_row_reg[i*ROW_W+:ROW_W]    <= ins_row;
+          wr_lcol_reg[i*LCOL_W+:LCOL_W] <= ins_lcol;
+          wr_ecc_reg[i]                 <= ecc_on & (~ins_internal | ins_scrub_wb);
+          wr_cidx_reg[i*CIDX_W+:CIDX_W] <= ins_cidx;
+          wr_port_reg[i*PORT_W+:PORT_W] <= ins_port;
+          wr_tag_reg[i*TAG_W+:TAG_W]    <= ins_tag;
+        end else if (rmw_internal[i]) begin
+          wr_mask_reg[i*MASK_W+:MASK_W] <= {MASK_W{~rmw_done_poison}};
+          wr_full_reg[i]                <= ~rmw_done_poison;
+          wr_bpoison_reg[i]             <= 1'b0;
+        end else if (rmw_port[i]) begin
+          wr_mask_reg[i*MASK_W+:MASK_W] <= words_mask;
+          wr_full_reg[i]                <= &words_mask;
+          wr_bpoison_reg[i]             <= rmw_done_poison;
+        end else if (merge_in[i]) begin
+          wr_mask_reg[i*MASK_W+:MASK_W] <= merged_mask;
+          wr_full_reg[i]                <= &merged_mask;
+          wr_urgent_reg[i]              <= wr_urgent_reg[i] | pm_urgent;
+        end
+      end
+    end
+  endgenerate
+
+  // SELECTED ENTRIES
+  reg [SELECT_W-1:0] selected;
+  integer k;
+  always @(*) begin
+    selected = {SELECT_W{1'b0}};
+    for (k = 0; k < WRQ; k = k + 1) begin
+      selected = selected | ({SELECT_W{pick_select[k]}} & {wr_ecc_reg[k], wr_cidx_reg[k*CIDX_W+:CIDX_W],
+          wr_lcol_reg[k*LCOL_W+:3], {(PORT_W + TAG_W + 2 + WI) {1'b0}}});
+      selected = selected | ({SELECT_W{bsend_select[k]}} & {{(1 + CIDX_W + 3) {1'b0}},
+          wr_port_reg[k*PORT_W+:PORT_W], wr_tag_reg[k*TAG_W+:TAG_W], wr_bpoison_reg[k], {(1 + WI) {1'b0}}});
+      selected = selected | ({SELECT_W{target_select[k]}} & {{(1 + CIDX_W + 3 + PORT_W + TAG_W + 1) {1'b0}},
+          wr_waw_reg[k], wr_waw_slot_reg[k*WI+:WI]});
+    end
+  end
+
+  assign {pick_ecc, pick_cidx, pick_sub, bsend_port, bsend_tag, bsend_poison, target_waw, target_waw_slot} = selected;
+
+endmodule
