@@ -229,6 +229,7 @@ module tb_kmc_cmdq #(
     int companion;    // serial of the fill inserted beside a port read
     int fill_serial;  // fill a port read waits for, -1 for none
     int slot;         // int_slot of an internal write pop
+    int open_free;    // open write entries free for the arbiter in the insert cycle
   } insert_t;
 
   insert_t ins_now, ins_last, ins_prev;
@@ -578,6 +579,13 @@ module tb_kmc_cmdq #(
   logic [WRQ-1:0] wrq_valid_last;
   bit grant_write_last;
 
+  // Open write entries the arbiter may use: wr_free while ecc_block is low.
+  // A merge holds its credit until the pick check of G + 1.
+  function automatic int open_writes_free();
+    return WR_OPEN - $countones(wrq_valid[WR_OPEN-1:0]) -
+        ((ins_last.valid && ins_last.write && !ins_last.internal && !(wrq_valid[wbuf_slot] && !wrq_valid_last[wbuf_slot])) ? 1 : 0);
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -671,6 +679,7 @@ module tb_kmc_cmdq #(
         if (!ins_now.write && scrub.active && ins_now.target == scrub.slot && n == scrub.line)
           scrub.read_popped = cycle;
         if (ins_now.write) ins_now.slot = int_slot;
+        if (ins_now.write) ins_now.open_free = open_writes_free();
       end
       // Internal writes make no version: check-byte lines are not modelled, and a kept scrub
       // write-back writes back what the line holds.
@@ -699,6 +708,8 @@ module tb_kmc_cmdq #(
         for (e = RD_OPEN; e < RDQ - (int_kind == 2'd3 ? 1 : 0); e++) if (!rdq_valid[e]) free = 1;
       end else begin
         for (s = WR_OPEN; s < WRQ - (int_kind == 2'd1 ? 1 : 0); s++) if (!wrq_valid[s]) free = 1;
+        // A check-byte write-back may also take an open entry while two are free
+        if (int_kind == 2'd0 && open_writes_free() >= 2) free = 1;
       end
       // Ready needs both. Both must give ready once the block has emptied the grant register.
       `CHECK(int_ready ? !grant_valid && free : !(free && block_run >= 2), $sformatf(
@@ -778,10 +789,10 @@ module tb_kmc_cmdq #(
       wr_rec[s].rmw_pending = 0;
       if (wr_rec[s].kind == WB_SCRUB) begin
         `CHECK(scrub.active && s == scrub.slot, "rmw_done of a scrub write-back not in flight")
+        // A dropped write-back is retired: the entry is gone in D + 1 and never issues
         if (rmw_done_poison) begin
           slot_mask[s] = '0;
-          wr_rec[s].data_pending = 1;
-          intdone_q.push_back('{cycle + $urandom_range(1, 4), s, 0});
+          wr_rec[s].free_at = cycle + 1;
           scrubs_dropped++;
         end else begin
           slot_mask[s] = '1;
@@ -939,9 +950,15 @@ module tb_kmc_cmdq #(
           w = pending_new[s];
           pending_new_valid[s] = 0;
         end else begin
-          `CHECK(ins_last.valid && ins_last.write && ins_last.internal && s >= WR_OPEN, $sformatf(
+          `CHECK(ins_last.valid && ins_last.write && ins_last.internal, $sformatf(
                  "write slot %0d appeared without an insert", s));
           if (ecc_mode) `CHECK(s == ins_last.slot, $sformatf("new internal write in slot %0d, int_slot of the pop named %0d", s, ins_last.slot))
+          // Only a check-byte write-back takes an open entry, and it must while two are free
+          if (ecc_mode && ins_last.kind == WB_CHECK)
+            `CHECK((s < WR_OPEN) == (ins_last.open_free >= 2), $sformatf(
+                   "check-byte write-back in slot %0d with %0d open entries free at its insert", s,
+                   ins_last.open_free))
+          else `CHECK(s >= WR_OPEN, $sformatf("internal write in open slot %0d", s))
           if (ins_last.kind == WB_SCRUB) `CHECK(s != WRQ - 1, "scrub write-back in the last reserved write entry")
           w = ins_last;
         end
@@ -1036,13 +1053,11 @@ module tb_kmc_cmdq #(
           `CHECK(!wrq_ready[s] || (col_pick_valid && col_pick_write && col_pick_index == s),
                  $sformatf("write slot %0d ready while issued, merging, held or waiting for data", s));
         end
-        if (ecc_mode && wr_rec[s].kind == WB_CHECK)
-          `CHECK(wrq_capped[s], $sformatf("check-byte write-back in slot %0d not capped from its insert", s))
-        else if (wr_rec[s].kind == WB_SCRUB && cycle == wr_rec[s].born + 1 && wrq_capped[s]) begin
-          // One error for the first, the rest are counted
-          if (scrub_capped++ == 0)
-            fail($sformatf("scrub write-back in slot %0d capped at its insert", s));
-        end else if (cycle - wr_rec[s].born <= WR_CAP && wr_rec[s].kind != WB_SCRUB)
+        // A scrub write-back is capped from its insert, a check-byte write-back ages like a port write
+        if (ecc_mode && wr_rec[s].kind == WB_SCRUB) begin
+          `CHECK(wrq_capped[s], $sformatf("scrub write-back in slot %0d not capped from its insert", s))
+          if (cycle == wr_rec[s].born + 1) scrub_capped++;
+        end else if (cycle - wr_rec[s].born <= WR_CAP)
           `CHECK(!wrq_capped[s], $sformatf("write slot %0d (kind %0d, born %0d) capped early", s,
                                            wr_rec[s].kind, wr_rec[s].born));
         if (cycle - wr_rec[s].born > WR_CAP + CAP_SLACK) `CHECK(wrq_capped[s], "write not capped");
@@ -1060,11 +1075,7 @@ module tb_kmc_cmdq #(
       block_cycles++;
     end else begin
       `CHECK(rd_free == RD_OPEN - $countones(rdq_valid[RD_OPEN-1:0]), "rd_free");
-      // A merge holds its credit until the pick check of G + 1
-      `CHECK(wr_free == WR_OPEN - $countones(wrq_valid[WR_OPEN-1:0]
-             ) - ((ins_last.valid && ins_last.write && !ins_last.internal && !wr_new[wbuf_slot]) ? 1 :
-                  0),
-             "wr_free");
+      `CHECK(wr_free == open_writes_free(), "wr_free");
     end
     check_order();
 
@@ -1638,6 +1649,12 @@ module tb_kmc_cmdq #(
       case_war_race();
       if (ECC_PRESENT) case_waw_race();
       if (ECC_PRESENT) case_internal();
+      expect_memory();
+    end else begin
+      // Whole-word writes merge with ECC on, so a lost merge must pin its
+      // check bytes in G + 1 like any other new write
+      case_merge_race(0);
+      case_merge_race(1);
       expect_memory();
     end
 
