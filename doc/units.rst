@@ -91,9 +91,11 @@ is visible to the scheduler from G + 1.
   entry of the right kind free. Internal writes never merge and never take
   merges.
 * With ``ecc_on`` high, a check-byte write-back (internal write of
-  ``int_kind`` 0) takes an open write entry instead when ``wr_free`` is at
-  least 2 in its insert cycle, and ``wr_free`` is one lower from the next
-  cycle. ``int_slot`` names the entry taken, open or reserved. A
+  ``int_kind`` 0) takes an open write entry instead when at least 2 open
+  entries are free for the arbiter in its insert cycle, and ``wr_free`` is
+  one lower from the next cycle. The count is the one ``wr_free`` shows
+  while ``ecc_block`` is low, and it is used even while ``ecc_block``
+  forces ``wr_free`` to zero. ``int_slot`` names the entry taken, open or reserved. A
   check-byte write-back is not capped at insert, and other internal writes
   are.
 * An internal write is retired when ``rmw_done_valid`` names its slot with
@@ -427,6 +429,24 @@ kmc_csr_counters   event counters
 
 kmc_csr itself holds CTRL, UC_ENTRY, TRAIN_TIMEOUT, the store write and the
 switch control and status.
+
+Command queue (kmc_cmdq):
+
+=================  =====================================================
+module             contents
+=================  =====================================================
+kmc_cmdq_rd_cam    read entries, their line compare, waits, row hits and
+                   the fields of the picked entry
+kmc_cmdq_wr_cam    write entries, their line compares, merge and hold
+                   counts, waits, masks and B state
+kmc_cmdq_age       age matrix and age-cap flags, one per CAM
+kmc_cmdq_hit       row-hit update of a set of entries by the row pick
+=================  =====================================================
+
+kmc_cmdq itself holds the insert select, the hazard decisions, the merge
+and forward checks against the pick register, the free entry search, the
+occupancy counts and the output registers. Every index it receives is
+decoded to a one-hot vector once, and the CAMs see only those strobes.
 
 Bank state and timers (kmc_bank):
 
