@@ -150,6 +150,35 @@ module kmc_cmdq #(
   localparam [1:0] KIND_RMW = 2'd3;  // data read merged under its own write entry
   localparam [1:0] KIND_WRITE_BACK = 2'd0;  // internal write of check bytes
   localparam [1:0] KIND_SCRUB_WB = 2'd1;  // internal write filled by a scrub read
+  localparam [RDQ-1:0] RD_OPEN_MASK = {RDQ{1'b1}} >> RESERVED;
+  localparam [WRQ-1:0] WR_OPEN_MASK = {WRQ{1'b1}} >> RESERVED;
+
+  // LOWEST SET BIT
+  function [RDQ-1:0] lowest_rd;
+    input [RDQ-1:0] bits;
+    reg [RDQ-1:0] below;
+    integer step;
+    begin
+      below = bits;
+      for (step = 1; step < RDQ; step = step * 2) begin
+        below = below | (below << step);
+      end
+      lowest_rd = bits & ~(below << 1);
+    end
+  endfunction
+
+  function [WRQ-1:0] lowest_wr;
+    input [WRQ-1:0] bits;
+    reg [WRQ-1:0] below;
+    integer step;
+    begin
+      below = bits;
+      for (step = 1; step < WRQ; step = step * 2) begin
+        below = below | (below << step);
+      end
+      lowest_wr = bits & ~(below << 1);
+    end
+  endfunction
 
   // READ CAM STATE
   wire    [        RDQ-1:0] rd_valid_reg;
@@ -361,7 +390,7 @@ module kmc_cmdq #(
   // once its merge is done, in a cycle without a plain one, lowest entry
   // first. With none pending, entry 0 is selected.
   wire wdone_now = ins_port_write & ~ins_rmw;
-  wire [WRQ-1:0] bsend_first = wr_bsend_reg & ~(wr_bsend_reg -{{(WRQ - 1) {1'b0}}, 1'b1});
+  wire [WRQ-1:0] bsend_first = lowest_wr(wr_bsend_reg);
   wire [WRQ-1:0] bsend_select = {bsend_first[WRQ-1:1], bsend_first[0] | ~|wr_bsend_reg};
   wire bsend_fire = ~wdone_now & |wr_bsend_reg;
 
@@ -424,27 +453,48 @@ module kmc_cmdq #(
   wire [RDQ-1:0] war_new = rd_valid_reg & rd_match & ~rd_fwd_live & ~rd_picked;
 
   // FREE ENTRY SELECT
+  // The lowest free entry of each range comes from a prefix OR, a few gate
+  // levels deep, instead of a priority chain across the CAM. With no entry
+  // free, entry 0 is selected as before.
+  wire [RDQ-1:0] rd_open_first = lowest_rd(~rd_valid_reg & RD_OPEN_MASK);
+  wire [RDQ-1:0] rd_res_first = lowest_rd(~rd_valid_reg & ~RD_OPEN_MASK);
+  wire [WRQ-1:0] wr_open_first = lowest_wr(~wr_valid_reg & WR_OPEN_MASK);
+  wire [WRQ-1:0] wr_res_first = lowest_wr(~wr_valid_reg & ~WR_OPEN_MASK);
+  wire [RDQ-1:0] rd_open_select = {rd_open_first[RDQ-1:1], ~|rd_open_first[RDQ-1:1]};
+  wire [RDQ-1:0] rd_res_select = {rd_res_first[RDQ-1:1], ~|rd_res_first[RDQ-1:1]};
+  wire [WRQ-1:0] wr_open_select = {wr_open_first[WRQ-1:1], ~|wr_open_first[WRQ-1:1]};
+  wire [WRQ-1:0] wr_res_select = {wr_res_first[WRQ-1:1], ~|wr_res_first[WRQ-1:1]};
+
+  reg [RI-1:0] rd_open_found;
+  reg [RI-1:0] rd_res_found;
+  reg [WI-1:0] wr_open_found;
+  reg [WI-1:0] wr_res_found;
   reg [RI-1:0] rd_open_index;
   reg [RI-1:0] rd_res_index;
   reg [WI-1:0] wr_open_index;
   reg [WI-1:0] wr_res_index;
   always @(*) begin
+    rd_open_found = {RI{1'b0}};
+    rd_res_found  = {RI{1'b0}};
+    wr_open_found = {WI{1'b0}};
+    wr_res_found  = {WI{1'b0}};
+    for (i = 0; i < RDQ; i = i + 1) begin
+      if (rd_open_first[i]) rd_open_found = rd_open_found | i[RI-1:0];
+      if (rd_res_first[i]) rd_res_found = rd_res_found | i[RI-1:0];
+    end
+    for (j = 0; j < WRQ; j = j + 1) begin
+      if (wr_open_first[j]) wr_open_found = wr_open_found | j[WI-1:0];
+      if (wr_res_first[j]) wr_res_found = wr_res_found | j[WI-1:0];
+    end
+
     rd_open_index = {RI{1'b0}};
     rd_res_index  = {RI{1'b0}};
     wr_open_index = {WI{1'b0}};
     wr_res_index  = {WI{1'b0}};
-    for (i = RDQ - 1; i >= 0; i = i - 1) begin
-      if (!rd_valid_reg[i]) begin
-        if (i < RD_OPEN) rd_open_index = i[RI-1:0];
-        else rd_res_index = i[RI-1:0];
-      end
-    end
-    for (j = WRQ - 1; j >= 0; j = j - 1) begin
-      if (!wr_valid_reg[j]) begin
-        if (j < WR_OPEN) wr_open_index = j[WI-1:0];
-        else wr_res_index = j[WI-1:0];
-      end
-    end
+    if (|rd_open_first) rd_open_index = rd_open_found;
+    if (rd_res_avail) rd_res_index = rd_res_found;
+    if (|wr_open_first) wr_open_index = wr_open_found;
+    if (wr_res_avail) wr_res_index = wr_res_found;
   end
 
   generate
@@ -476,12 +526,19 @@ module kmc_cmdq #(
     end
   end
   wire fill_companion = ins_read & ~ins_internal & ecc_on & ecc_fill_now & rd_res_avail;
-  wire [RDQ-1:0] rd_extra = fill_companion ? ({{(RDQ - 1) {1'b0}}, 1'b1} << rd_res_index) : {RDQ{1'b0}};
-  wire [RDQ-1:0] rd_alloc = ins_read ? ({{(RDQ - 1) {1'b0}}, 1'b1} << rd_alloc_index) : {RDQ{1'b0}};
+  wire [RDQ-1:0] rd_extra = fill_companion ? rd_res_select : {RDQ{1'b0}};
+  wire [RDQ-1:0] rd_alloc = ins_read ? (ins_internal ? rd_res_select : rd_open_select) : {RDQ{1'b0}};
   wire wr_ins_alloc = ins_write & ~wr_do_merge;
   wire [WI-1:0] int_alloc_index = int_use_open ? wr_open_index : wr_res_index;
+  // The binary write index is kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [WI-1:0] wr_alloc_index = race_lost ? pm_new_reg : ins_internal ? int_alloc_index : wr_open_index;
-  wire [WRQ-1:0] wr_alloc = (wr_ins_alloc | race_lost) ? ({{(WRQ - 1) {1'b0}}, 1'b1} << wr_alloc_index) : {WRQ{1'b0}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WRQ-1:0] pm_new_select = {{(WRQ - 1) {1'b0}}, 1'b1} << pm_new_reg;
+  wire [WRQ-1:0] int_alloc_select = int_use_open ? wr_open_select : wr_res_select;
+  wire wr_alloc_any = wr_ins_alloc | race_lost;
+  wire [WRQ-1:0] wr_alloc = {WRQ{wr_alloc_any}} &
+      (race_lost ? pm_new_select : ins_internal ? int_alloc_select : wr_open_select);
 
   // ROW HIT AT INSERT
   // bank_open covers the commands placed before this cycle, and the row
@@ -696,7 +753,7 @@ module kmc_cmdq #(
   wire [RI:0] rd_count_next = rd_count_reg + {{RI{1'b0}}, ins_read} + {{RI{1'b0}}, fill_companion} -
         {{RI{1'b0}}, rd_pick_free} -
         {{RI{1'b0}}, rd_fwd_free};
-  wire [WI:0] wr_count_next = wr_count_reg + {{WI{1'b0}}, |wr_alloc} - {{WI{1'b0}}, wr_done_free} -
+  wire [WI:0] wr_count_next = wr_count_reg + {{WI{1'b0}}, wr_alloc_any} - {{WI{1'b0}}, wr_done_free} -
         {{WI{1'b0}}, wr_hold_free} - {{WI{1'b0}}, retire_now};
 
   // BANK BUSY
