@@ -26,6 +26,10 @@ rtl/kmc_sched_queue.v
 rtl/kmc_sched_row.v
 rtl/kmc_sched.v
 rtl/kmc_bank_timer.v
+rtl/kmc_bank_tset.v
+rtl/kmc_bank_state.v
+rtl/kmc_bank_rank.v
+rtl/kmc_bank_slots.v
 rtl/kmc_bank.v
 rtl/kmc_dp.v
 rtl/kmc_ref.v
@@ -34,6 +38,9 @@ rtl/kmc_init.v
 rtl/kmc_pwr_channel.v
 rtl/kmc_pwr.v
 rtl/kmc_csr_counters.v
+rtl/kmc_csr_apb.v
+rtl/kmc_csr_shadow.v
+rtl/kmc_csr_irq.v
 rtl/kmc_csr.v
 rtl/kmc_top.v
 rtl/kmc_single.v
