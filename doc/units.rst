@@ -160,29 +160,21 @@ port             direction   meaning
 
 In cycle t the entry combines its registered lookups with its own valid,
 ready, hit and capped bits of cycle t, the direction and the masks of the
-pick being placed, which are found by comparing the entry's rank and bank
-with the pick registers. The class filter and the age pick then run on
-these candidates, and the winner fields go to the pick registers. The flags
-an entry uses are therefore exactly the flags of cycle t, as before.
+pick being placed. The blocks of cycle t (urgent refresh, maintenance, an
+urgent MR4 poll, traffic hold) are applied in the same way. Each of these is
+found by comparing the entry's rank and bank with the one request behind
+it, so no per-bank vector is indexed by entry in the pick cycle. The class
+filter and the age pick then run on these candidates, and the winner fields
+go to the pick registers. The flags an entry uses are therefore exactly the
+flags of cycle t, as before.
 
-The blocks that come from other units (urgent refresh, maintenance, an
-urgent MR4 poll) are compared with every entry in the same way, and the
-result is registered with the lookups. The pick of cycle t excludes the
-entries blocked in cycle t - 1, and a winner that is blocked in cycle t is
-dropped, so that cycle has no pick from that queue. Traffic hold and the
-column blocks of an MRR stop every entry pick of cycle t.
-
-These rules differ from a pick made from the queue of cycle t alone:
+Two rules differ from a pick made from the queue of cycle t alone:
 
 * An entry is a candidate only when the previous cycle presented it valid
   with the same rank and bank. A new entry waits one cycle, except through
   the bypass below.
 * The cap block of a bank (a ready capped miss and no ready capped hit) is
   the one of the previous cycle.
-* The urgent refresh and maintenance blocks choose the winner from cycle
-  t - 1 and can only drop it in cycle t. A pick therefore never goes to a
-  bank blocked in its own cycle, but it may be skipped for one cycle when a
-  block starts, or go to a younger entry for one cycle when a block ends.
 
 An ACT for a new entry in an idle bank is taken in its first cycle by a
 bypass, so that AR accept to ACT stays at 6 cycles in an idle controller.

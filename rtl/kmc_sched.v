@@ -332,14 +332,11 @@ module kmc_sched (
   wire dir_write_next = dir_write_reg ? ~to_read : to_write;
 
   // QUEUE PICKS
-  // Bank flags, cap blocks and the refresh, maintenance and MR4 poll blocks
-  // reach the candidates from per-entry registers of the previous cycle.
-  // The masks of the pick being placed are applied per entry by compare,
-  // and a winner blocked in this cycle is dropped, not replaced.
+  // The bank flags and cap blocks are looked up per entry one cycle ahead.
+  // The masks of the pick being placed and the blocks of this cycle are
+  // applied per entry by compare, so no per-bank vector is indexed here.
   wire [NR-1:0] urgent_live = ref_req & ref_urgent;
   wire rd_col_cand_any;
-  wire rd_col_dropped;
-  wire rd_row_dropped;
   wire rd_col_capped;
   wire [RDQ-1:0] rd_col_win;
   wire [RI-1:0] rd_col_index;
@@ -391,9 +388,9 @@ module kmc_sched (
       .maint_bank   (maint_bank),
       .mrr_urgent   (mrr_urgent),
       .mrr_rank     (ref_mrr_rank),
+      .traffic_hold (traffic_hold),
       .dir_match    (~dir_write_reg),
       .col_any      (rd_col_cand_any),
-      .col_dropped  (rd_col_dropped),
       .col_capped   (rd_col_capped),
       .col_win      (rd_col_win),
       .col_index    (rd_col_index),
@@ -401,7 +398,6 @@ module kmc_sched (
       .col_pick_bank(rd_col_bank),
       .col_pick_lcol(rd_col_lcol),
       .row_any      (rd_row_any),
-      .row_dropped  (rd_row_dropped),
       .row_capped   (rd_row_capped),
       .row_pick_act (rd_row_act),
       .row_pick_rank(rd_row_rank),
@@ -420,8 +416,6 @@ module kmc_sched (
   );
 
   wire wr_col_cand_any;
-  wire wr_col_dropped;
-  wire wr_row_dropped;
   wire wr_col_capped;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WRQ-1:0] wr_col_win;  // the write tag is the entry index
@@ -474,9 +468,9 @@ module kmc_sched (
       .maint_bank   (maint_bank),
       .mrr_urgent   (mrr_urgent),
       .mrr_rank     (ref_mrr_rank),
+      .traffic_hold (traffic_hold),
       .dir_match    (dir_write_reg),
       .col_any      (wr_col_cand_any),
-      .col_dropped  (wr_col_dropped),
       .col_capped   (wr_col_capped),
       .col_win      (wr_col_win),
       .col_index    (wr_col_index),
@@ -484,7 +478,6 @@ module kmc_sched (
       .col_pick_bank(wr_col_bank),
       .col_pick_lcol(wr_col_lcol),
       .row_any      (wr_row_any),
-      .row_dropped  (wr_row_dropped),
       .row_capped   (wr_row_capped),
       .row_pick_act (wr_row_act),
       .row_pick_rank(wr_row_rank),
@@ -497,9 +490,9 @@ module kmc_sched (
   wire col_free = ~col_mask & ~traffic_hold & ~mrr_go & ~mrr_urgent & ~maint_mrr_block;
   wire rd_col_any = rd_col_cand_any & col_free;
   wire wr_col_any = wr_col_cand_any & col_free;
+  wire col_next_valid = rd_col_any | wr_col_any;
   wire col_next_write = wr_col_any & (~rd_col_any |
         ((wr_col_capped == rd_col_capped) ? dir_write_reg : wr_col_capped));
-  wire col_next_valid = (rd_col_any | wr_col_any) & ~(col_next_write ? wr_col_dropped : rd_col_dropped);
 
   // ENTRY ROW PICK
   wire both_capped = rd_row_capped & wr_row_capped;
@@ -512,8 +505,7 @@ module kmc_sched (
 
   // An ACT fills both slots, so it gives way to a column pick. The column
   // mask leaves the next cycle free for it.
-  wire entry_dropped = traffic_hold | (entry_from_write ? wr_row_dropped : rd_row_dropped);
-  wire entry_go = (rd_row_any | wr_row_any) & ~entry_dropped & ~(entry_is_act & col_next_valid);
+  wire entry_go = (rd_row_any | wr_row_any) & ~(entry_is_act & col_next_valid);
 
   // IDLE BANK BYPASS
   // A new entry has no lookup yet. When it is alone in an idle bank its ACT

@@ -40,18 +40,14 @@ module kmc_sched_entry #(
     input wire [           `KMC_BANK_W-1:0] maint_bank,
     input wire                              mrr_urgent,
     input wire [           `KMC_RANK_W-1:0] mrr_rank,
+    input wire                              traffic_hold,
     input wire                              dir_match,
 
     // CANDIDATES
     output wire [DEPTH-1:0] col_cand,
     output wire [DEPTH-1:0] act_cand,
     output wire [DEPTH-1:0] row_cand,
-    output wire [DEPTH-1:0] fresh,
-
-    // BLOCKS OF THIS CYCLE PER ENTRY
-    output wire [DEPTH-1:0] col_block_now,
-    output wire [DEPTH-1:0] act_block_now,
-    output wire [DEPTH-1:0] pre_block_now
+    output wire [DEPTH-1:0] fresh
 );
 
   localparam RANK_W = `KMC_RANK_W;
@@ -81,9 +77,6 @@ module kmc_sched_entry #(
   reg [        DEPTH-1:0] act_ok_reg;
   reg [        DEPTH-1:0] act_free_reg;  // ACT flag, no cap block
   reg [        DEPTH-1:0] pre_cap_reg;  // PRE flag under a cap block
-  reg [        DEPTH-1:0] col_held_reg;  // blocks of the previous cycle
-  reg [        DEPTH-1:0] act_held_reg;
-  reg [        DEPTH-1:0] pre_held_reg;
 
   genvar i;
   generate
@@ -101,9 +94,6 @@ module kmc_sched_entry #(
           act_ok_reg[i] <= 1'b0;
           act_free_reg[i] <= 1'b0;
           pre_cap_reg[i] <= 1'b0;
-          col_held_reg[i] <= 1'b0;
-          act_held_reg[i] <= 1'b0;
-          pre_held_reg[i] <= 1'b0;
         end else begin
           valid_reg[i] <= valid[i];
           index_reg[i*INDEX_W+:INDEX_W] <= index;
@@ -111,9 +101,6 @@ module kmc_sched_entry #(
           act_ok_reg[i] <= act_ok_next[index];
           act_free_reg[i] <= act_ok_next[index] & ~cap_block[index];
           pre_cap_reg[i] <= pre_ok_next[index] & cap_block[index];
-          col_held_reg[i] <= col_block_now[i];
-          act_held_reg[i] <= act_block_now[i];
-          pre_held_reg[i] <= pre_block_now[i];
         end
       end
 
@@ -134,17 +121,12 @@ module kmc_sched_entry #(
       wire maint_block = maint_valid & (maint_rank == entry_rank) &
                 (maint_rankwide | (maint_pre & (maint_bank == entry_bank)));
       wire mrr_block = mrr_urgent & (mrr_rank == entry_rank);
-      assign col_block_now[i] = urgent_block | maint_block;
-      assign act_block_now[i] = urgent_block | maint_block | mrr_block;
-      assign pre_block_now[i] = mrr_block;
+      wire col_block = bank_mask | urgent_block | maint_block;
+      wire act_block = bank_mask | actref_mask | urgent_block | maint_block | mrr_block | traffic_hold;
+      wire pre_block = bank_mask | mrr_block | traffic_hold;
 
       // Candidates
-      // The blocks of the previous cycle keep the late block inputs out of
-      // the pick. A winner blocked in this cycle is dropped after the pick.
       wire live = valid[i] & ready[i] & settled;
-      wire col_block = bank_mask | col_held_reg[i];
-      wire act_block = bank_mask | actref_mask | act_held_reg[i];
-      wire pre_block = bank_mask | pre_held_reg[i];
       assign col_cand[i] = live & hit[i] & col_ok_reg[i] & ~col_block & (dir_match | capped[i]);
       assign act_cand[i] = live & (capped[i] ? act_ok_reg[i] : act_free_reg[i]) & ~act_block;
       assign row_cand[i] = act_cand[i] | (live & capped[i] & ~hit[i] & pre_cap_reg[i] & ~pre_block);

@@ -45,11 +45,11 @@ module kmc_sched_queue #(
     input wire [           `KMC_BANK_W-1:0] maint_bank,
     input wire                              mrr_urgent,
     input wire [           `KMC_RANK_W-1:0] mrr_rank,
+    input wire                              traffic_hold,
     input wire                              dir_match,
 
     // COLUMN PICK
     output wire                   col_any,
-    output wire                   col_dropped,
     output wire                   col_capped,
     output wire [  DEPTH-1:0]     col_win,
     output wire [  INDEX_W-1:0]   col_index,
@@ -59,7 +59,6 @@ module kmc_sched_queue #(
 
     // ROW PICK
     output wire                   row_any,
-    output wire                   row_dropped,
     output wire                   row_capped,
     output wire                   row_pick_act,
     output wire [`KMC_RANK_W-1:0] row_pick_rank,
@@ -81,9 +80,6 @@ module kmc_sched_queue #(
   wire [DEPTH-1:0] col_cand;
   wire [DEPTH-1:0] act_cand;
   wire [DEPTH-1:0] row_cand;
-  wire [DEPTH-1:0] col_block_now;
-  wire [DEPTH-1:0] act_block_now;
-  wire [DEPTH-1:0] pre_block_now;
 
   kmc_sched_entry #(
       .DEPTH(DEPTH)
@@ -116,14 +112,12 @@ module kmc_sched_queue #(
       .maint_bank  (maint_bank),
       .mrr_urgent  (mrr_urgent),
       .mrr_rank    (mrr_rank),
+      .traffic_hold(traffic_hold),
       .dir_match   (dir_match),
       .col_cand    (col_cand),
       .act_cand    (act_cand),
       .row_cand    (row_cand),
-      .fresh        (fresh),
-      .col_block_now(col_block_now),
-      .act_block_now(act_block_now),
-      .pre_block_now(pre_block_now)
+      .fresh       (fresh)
   );
 
   // AGE PICKS
@@ -188,7 +182,5 @@ module kmc_sched_queue #(
   assign col_capped = |(col_cand & capped);
   assign row_any = |row_cand;
   assign row_capped = |(row_cand & capped);
-  assign col_dropped = |(col_win & col_block_now);
-  assign row_dropped = row_pick_act ? |(row_win & act_block_now) : |(row_win & pre_block_now);
 
 endmodule

@@ -340,9 +340,7 @@ module tb_kmc_sched;
     // The scheduler looks up the bank flags and cap blocks of each entry one
     // cycle ahead, so an entry counts only once the previous cycle presented
     // it valid with the same rank and bank, and cap blocks come from the
-    // previous cycle. Urgent refresh and maintenance blocks of the previous
-    // cycle choose the winner, and a winner blocked in its own cycle is
-    // dropped.
+    // previous cycle.
     logic [RDQ-1:0] seen_rd_valid;
     logic [RDQ*`KMC_RANK_W-1:0] seen_rd_rank;
     logic [RDQ*`KMC_BANK_W-1:0] seen_rd_bank;
@@ -351,8 +349,6 @@ module tb_kmc_sched;
     logic [WRQ*`KMC_BANK_W-1:0] seen_wr_bank;
     bit cap_seen[NR][NBR];
     bit cap_now[NR][NBR];
-    bit held_seen[NR][NBR];  // urgent refresh or maintenance block
-    bit held_now[NR][NBR];
 
     task automatic presented_cap_block();
         bit miss[NR][NBR], capped_hit[NR][NBR];
@@ -423,8 +419,6 @@ module tb_kmc_sched;
                 for (b = 0; b < NBR; b++) begin
                     cap_seen[r][b] = 0;
                     cap_now[r][b] = 0;
-                    held_seen[r][b] = 0;
-                    held_now[r][b] = 0;
                 end
         end else begin
             // PHY slots against the protocol reference
@@ -498,15 +492,11 @@ module tb_kmc_sched;
                          (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && ref_bank[r*4+:3] == (b & 7)));
                     maint_here = maint_valid && maint_rank == r &&
                         (kmc_pick_rules::rankwide(maint_type) || (maint_type == `KMC_CMD_PRE && maint_bank == b));
-                    held_seen[r][b] = held_now[r][b];
-                    held_now[r][b] = urgent_here || maint_here;
-                    blocked[r][b] = held_seen[r][b] || cap_seen[r][b] || traffic_hold || mrr_poll ||
+                    blocked[r][b] = urgent_here || maint_here || cap_seen[r][b] || traffic_hold || mrr_poll ||
                         mrr_urgent_now || (maint_valid && maint_type == `KMC_CMD_MRR);
                 end
             expect_rd = queue.best(0, rules, blocked);
             expect_wr = queue.best(1, rules, blocked);
-            if (expect_rd >= 0 && held_now[queue.rd[expect_rd].rank][queue.rd[expect_rd].bank]) expect_rd = -1;
-            if (expect_wr >= 0 && held_now[queue.wr[expect_wr].rank][queue.wr[expect_wr].bank]) expect_wr = -1;
 
             // Row pick in the pick register updates the open rows
             if (row_cmd_valid) queue.row_pick(row_cmd_type, row_cmd_rank, row_cmd_bank, row_cmd_row);
