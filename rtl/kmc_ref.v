@@ -305,6 +305,7 @@ module kmc_ref (
 
   genvar rank;
   genvar bank;
+  genvar node;
   generate
     for (rank = 0; rank < RANKS; rank = rank + 1) begin : g_rank
       reg [FRAC_W-1:0] phase_reg;
@@ -349,22 +350,25 @@ module kmc_ref (
       end
 
       // Largest age of the rank
-      // It is registered to keep the 16-way compare out of the conversion
-      // path. Ages stand still from SRE, many cycles before the swap, so
-      // the registered value is exact when it is used.
-      reg [AGE_W-1:0] age_top;
+      // A balanced tree of compare-and-select nodes, leaves from node
+      // BANKS - 1 on. The result is registered to keep the compare out of
+      // the conversion path. Ages stand still from SRE, many cycles before
+      // the swap, so the registered value is exact when it is used.
+      wire [AGE_W-1:0] age_node[0:2*BANKS-2];
       reg [AGE_W-1:0] age_top_reg;
-      integer k;
 
-      always @(*) begin
-        age_top = {AGE_W{1'b0}};
-        for (k = 0; k < BANKS; k = k + 1) begin
-          if (age_reg[k] > age_top) age_top = age_reg[k];
-        end
+      for (node = 0; node < BANKS; node = node + 1) begin : g_age_leaf
+        assign age_node[BANKS-1+node] = age_reg[node];
+      end
+
+      for (node = 0; node < BANKS - 1; node = node + 1) begin : g_age_tree
+        wire [AGE_W-1:0] left = age_node[2*node+1];
+        wire [AGE_W-1:0] right = age_node[2*node+2];
+        assign age_node[node] = right > left ? right : left;
       end
 
       always @(posedge clk) begin
-        age_top_reg <= age_top;
+        age_top_reg <= age_node[0];
       end
 
       wire [AGE_W-1:0] age_top_new = rescale(age_top_reg, from_log, to_log);
