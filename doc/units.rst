@@ -147,60 +147,13 @@ kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
 
 Row pick priority is maintenance, an urgent MR4 poll, urgent refresh,
-capped entries, ACT, the idle bank bypass (below), PRE, refresh requests
-that are not urgent, MRR for MR4 polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
+capped entries, ACT, PRE, refresh requests that are not urgent, MRR for MR4
+polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
 for 32 cycles, counted from its first cycle and restarted by every cycle
 with ``ref_mrr_grant`` high. While a poll is urgent there is no column pick,
 and no row pick to its rank but the MRR, maintenance and urgent refresh. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
 cycle the row pick register holds that command. The column tag of an MRR is
 ``{rank, owner}`` in its two low bits, owner 1 for kmc_ref.
-
-Scheduler pick pipeline
------------------------
-
-The pick starts at flops. In cycle t - 1 every queue entry looks up the
-bank flags that kmc_bank will show in cycle t for its own rank and bank,
-together with the cap block of that bank, and registers them. kmc_bank
-gives these flags before its flag registers:
-
-===============  ==========  ===================================================
-port             direction   meaning
-===============  ==========  ===================================================
-``act_ok_next``  bank out    value ``act_ok`` takes at the next edge, per bank
-``pre_ok_next``  bank out    value ``pre_ok`` takes at the next edge, per bank
-``rd_ok_next``   bank out    value ``rd_ok`` takes at the next edge, per bank
-``wr_ok_next``   bank out    value ``wr_ok`` takes at the next edge, per bank
-===============  ==========  ===================================================
-
-In cycle t the entry combines its registered lookups with its own valid,
-ready, hit and capped bits of cycle t, the direction and the masks of the
-pick being placed. The blocks of cycle t (urgent refresh, maintenance, an
-urgent MR4 poll, traffic hold) are applied in the same way. Each of these is
-found by comparing the entry's rank and bank with the one request behind
-it, so no per-bank vector is indexed by entry in the pick cycle. The class
-filter and the age pick then run on these candidates, and the winner fields
-go to the pick registers. The flags an entry uses are therefore exactly the
-flags of cycle t, as before.
-
-Two rules differ from a pick made from the queue of cycle t alone:
-
-* An entry is a candidate only when the previous cycle presented it valid
-  with the same rank and bank. A new entry waits one cycle, except through
-  the bypass below.
-* The cap block of a bank (a ready capped miss and no ready capped hit) is
-  the one of the previous cycle.
-
-An ACT for a new entry in an idle bank is taken in its first cycle by a
-bypass, so that AR accept to ACT stays at 6 cycles in an idle controller.
-It applies when the entry is the only new entry of its queue in that cycle,
-its bank held no entry in the previous cycle, and the ACT is allowed by the
-flags and masks of cycle t. A read is taken before a write. The bypass
-ranks below every entry row pick, so it is used only when no entry that
-has its lookups has a row pick.
-
-The bound checker asserts that every column pick and every ACT was allowed
-by the ready flags of its pick cycle, and that a bypass ACT serves a live
-entry with its row in a bank that held no entry in the cycle before.
 
 Issued column commands and data
 -------------------------------

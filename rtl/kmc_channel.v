@@ -163,10 +163,6 @@ module kmc_channel #(
     wire [NB-1:0]                  rd_ok;
     wire [NB-1:0]                  wr_ok;
     wire [NB-1:0]                  refpb_ok;
-    wire [NB-1:0]                  act_ok_next;
-    wire [NB-1:0]                  pre_ok_next;
-    wire [NB-1:0]                  rd_ok_next;
-    wire [NB-1:0]                  wr_ok_next;
     wire [NR-1:0]                  prea_ok;
     wire [NR-1:0]                  refab_ok;
     wire [NR-1:0]                  mrw_ok;
@@ -448,10 +444,6 @@ module kmc_channel #(
         .sre_ok        (sre_ok),
         .srx_ok        (srx_ok),
         .bank_open     (bank_open),
-        .act_ok_next   (act_ok_next),
-        .pre_ok_next   (pre_ok_next),
-        .rd_ok_next    (rd_ok_next),
-        .wr_ok_next    (wr_ok_next),
         .ref_req       (ref_req),
         .ref_urgent    (ref_urgent),
         .ref_type      (ref_type),
@@ -520,10 +512,6 @@ module kmc_channel #(
         .pdx_ok         (pdx_ok),
         .sre_ok         (sre_ok),
         .srx_ok         (srx_ok),
-        .act_ok_next    (act_ok_next),
-        .pre_ok_next    (pre_ok_next),
-        .rd_ok_next     (rd_ok_next),
-        .wr_ok_next     (wr_ok_next),
         .bank_open      (bank_open),
         .bank_row       (bank_row),
         .rank_pd        (rank_pd),

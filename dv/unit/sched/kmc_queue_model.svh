@@ -31,8 +31,6 @@ class kmc_queue_model;
     longint issued = 0;
     longint oldest_wait = 0;
     int wait_limit = 3000;
-    bit rd_new[RDQ];  // entries the scheduler has not looked up yet
-    bit wr_new[WRQ];
 
     function void reset();
         foreach (rd[i]) rd[i].valid = 0;
@@ -158,7 +156,6 @@ class kmc_queue_model;
         for (int i = 0; i < size; i++) begin
             entry_t e = write ? wr[i] : rd[i];
             if (!e.valid || !ready(write, i) || !hit(e) || blocked[e.rank][e.bank]) continue;
-            if (write ? wr_new[i] : rd_new[i]) continue;
             if (!rules.col_allowed(write ? `KMC_CMD_WR : `KMC_CMD_RD, e.rank, e.bank)) continue;
             if (winner < 0 || beats(write, i, winner)) winner = i;
         end
