@@ -166,33 +166,6 @@ module kmc_ref (
 
   wire [INTERVAL_W-1:0] interval_want = interval_raw < INTERVAL_MIN ? INTERVAL_MIN : interval_raw;
 
-  // Interval held against every source, compared ahead of the set and
-  // granularity select, because step_ready leaves the unit in the same cycle.
-  function interval_held;
-    input [INTERVAL_W-1:0] raw;
-    input [INTERVAL_W-1:0] held;
-    begin
-      interval_held = (raw < INTERVAL_MIN ? INTERVAL_MIN : raw) == held;
-    end
-  endfunction
-
-  wire [1:0] active_granularity = timing_active[`KMC_T_REFGRAN];
-  wire [1:0] target_granularity = timing_target[`KMC_T_REFGRAN];
-  wire active_held = (active_granularity == `KMC_REFGRAN_PB) ? interval_held(
-      timing_active[`KMC_T_REFIPB], interval_reg
-  ) : (active_granularity == `KMC_REFGRAN_P2B) ? interval_held(
-      timing_active[`KMC_T_REFIP2B], interval_reg
-  ) : interval_held(
-      timing_active[`KMC_T_REFI], interval_reg
-  );
-  wire target_held = (target_granularity == `KMC_REFGRAN_PB) ? interval_held(
-      timing_target[`KMC_T_REFIPB], interval_reg
-  ) : (target_granularity == `KMC_REFGRAN_P2B) ? interval_held(
-      timing_target[`KMC_T_REFIP2B], interval_reg
-  ) : interval_held(
-      timing_target[`KMC_T_REFI], interval_reg
-  );
-
   // The dividend is 2^(FRAC_W + 1) - 1, all ones, so every step shifts
   // in a one
   wire [INTERVAL_W:0] div_shifted = {div_rem_reg, 1'b1};
@@ -233,7 +206,7 @@ module kmc_ref (
   end
 
   assign step_ready = step_valid_reg & (step_divisor_reg == interval_reg) &
-        (step_target ? target_held : active_held);
+        (interval_reg == interval_want);
 
   // =====================================================================
   // MR4 POLLING
