@@ -8,7 +8,7 @@ COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_co
 SIMFLAGS   := --binary --timing --assert -j $(JOBS) -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -CFLAGS "-O2" -Idv/tb -Irtl $(COVERAGE)
 
-.PHONY: all ci lint elab test coverage coverage-report model mutants equiv formal synth clean
+.PHONY: all ci lint elab test coverage coverage-report model mutants equiv formal synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
@@ -147,6 +147,53 @@ synth:
 	$(SYNTH_FLOW) floorplan
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl > $(CURDIR)/$(SYNTH_DIR)/corners.txt
 	syn/report.sh $(SYNTH_DIR) $(UNIT)
+
+# LAYOUT, OUTSIDE CONTINUOUS INTEGRATION
+# Placement, clock tree, routing and final reports of one module, from the
+# same config and SDC. About 60,000 cells take 18 GB to route, so large
+# builds are laid out unit by unit.
+PNR_CORES   ?= 2
+pnr:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_FLOW) NUM_CORES=$(PNR_CORES) finish
+	$(SYNTH_FLOW) NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl > $(CURDIR)/$(SYNTH_DIR)/pnr.txt
+	syn/pnr_report.sh $(SYNTH_DIR) $(UNIT)
+
+# GATE-LEVEL REPLAY, OUTSIDE CONTINUOUS INTEGRATION
+# The single build runs top_bursts_single in RTL with its ports recorded,
+# then Icarus replays the recorded inputs on the synthesized netlist, with
+# every flop starting unknown, and compares the outputs.
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST := $(BUILD)/syn/kmc_single/results/asap7/kmc_single/base/1_2_yosys.v
+GLS_TRACER  := $(GLS_DIR)/tb_trace/Vtb_top
+GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_SOURCES := syn/gls/kmc_gls_tb.v $(GLS_NETLIST) $(wildcard rtl/fake*.v) \
+               $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v
+
+$(GLS_TRACER): $(TB_DEPENDS) $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv \
+	  syn/gls/kmc_gls_trace.sv syn/gls/kmc_gls_ports.vh
+	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 -Isyn/gls \
+	  -Mdir $(GLS_DIR)/tb_trace -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut_single.sv $(TB_SOURCES) \
+	  $(COVER_SINGLE) syn/gls/kmc_gls_trace.sv
+
+$(GLS_NETLIST):
+	$(MAKE) UNIT=kmc_single gls-synth
+
+gls-synth:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_FLOW) synth
+
+gls: $(GLS_TRACER) $(GLS_NETLIST)
+	mkdir -p $(GLS_DIR)
+	$(GLS_TRACER) +test=bursts +seed=102 +verilator+seed+102 $(TB_RUN) +gls_trace=$(GLS_DIR)/bursts.trace \
+	  > $(GLS_DIR)/rtl.log 2>&1
+	grep -q '^TEST PASSED' $(GLS_DIR)/rtl.log
+	syn/gls/kmc_gls_flops.py $(GLS_NETLIST) kmc_single u_build > $(GLS_DIR)/kmc_gls_flops.vh
+	iverilog -g2012 -o $(GLS_DIR)/gls.vvp -s kmc_gls_tb -Irtl -Isyn/gls -I$(GLS_DIR) $(GLS_SOURCES) \
+	  > $(GLS_DIR)/iverilog.log 2>&1
+	vvp -n $(GLS_DIR)/gls.vvp +trace=$(GLS_DIR)/bursts.trace > $(GLS_DIR)/gls.log 2>&1
+	tail -n 3 $(GLS_DIR)/gls.log
+	grep -q '^GLS PASSED' $(GLS_DIR)/gls.log
 
 clean:
 	rm -rf $(BUILD)

@@ -31,3 +31,8 @@ export GDS_ALLOW_EMPTY     = fake.*
 
 export CORE_UTILIZATION    = 50
 export PLACE_DENSITY       = 0.60
+
+# A unit alone brings every internal bus out as pins, far more than its
+# core perimeter holds at the default spacing of two tracks, so pins are
+# placed one track apart.
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks

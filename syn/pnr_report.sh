@@ -1,0 +1,107 @@
+#!/bin/sh
+# Print cells, area, utilization, slack per corner, DRC count, wire length
+# and wall time of one layout run. Any missing section or line that cannot
+# be parsed fails the report.
+set -e
+dir=$1
+design=$2
+summary=$dir/pnr.txt
+drc=$dir/reports/asap7/$design/base/5_route_drc.rpt
+route_log=$dir/logs/asap7/$design/base/5_2_route.log
+logs=$dir/logs/asap7/$design/base
+
+for file in "$summary" "$route_log"; do
+  if [ ! -s "$file" ]; then
+    echo "pnr: $design has no $(basename "$file")" >&2
+    exit 1
+  fi
+done
+if [ ! -f "$drc" ]; then
+  echo "pnr: $design has no $(basename "$drc")" >&2
+  exit 1
+fi
+
+echo "design $design"
+
+# CELLS, AREA, WIRE LENGTH AND SLACK
+awk -v design="$design" '
+function fail(text) {
+  print "pnr: " design " summary: " text > "/dev/stderr"
+  failed = 1
+  exit 1
+}
+function number(text) {
+  if (text !~ /^-?[0-9]+(\.[0-9]+)?([eE][+-]?[0-9]+)?$/) fail("cannot parse \"" $0 "\"")
+  return text + 0
+}
+/^== cells / { cells = number($3); next }
+/^== area$/ { area_section = 1; next }
+area_section && /^Design area / {
+  area = number($3)
+  utilization = $5
+  sub(/%$/, "", utilization)
+  utilization = number(utilization)
+  area_section = 0
+  next
+}
+/^== wire length / { length = number($4); next }
+/^== corner / {
+  name = $3 " " $4
+  if ($5 != "worst" || $7 != "total") fail("cannot parse \"" $0 "\"")
+  worst[name] = number($6)
+  total[name] = number($8)
+  next
+}
+/^== worst setup endpoints/ { endpoints = 1; next }
+endpoints && /\((MET|VIOLATED)\)$/ && shown < 5 { path[++shown] = $0; next }
+END {
+  if (failed) exit 1
+  if (cells == "") fail("no cell count")
+  if (area == "") fail("no design area")
+  if (length == "") fail("no wire length")
+  printf "cells %d area %.1f um2 utilization %.1f%%\n", cells, area, utilization
+  printf "wire length %d um\n", length
+  count = split("WC setup,WC hold,BC setup,BC hold", wanted, ",")
+  for (n = 1; n <= count; n++) {
+    if (!(wanted[n] in worst)) fail("no section " wanted[n])
+    printf "%s worst %.1f ps total %.1f ps\n", wanted[n], worst[wanted[n]], total[wanted[n]]
+  }
+  if (!endpoints || shown == 0) fail("no worst setup endpoints")
+  for (n = 1; n <= shown; n++) print path[n]
+}
+' "$summary"
+
+# DRC
+# The router log gives the count after its last iteration, which must agree
+# with the violations listed in its report.
+listed=$(grep -c '^ *violation type' "$drc" || true)
+logged=$(awk '/Number of violations = / { value = $NF; sub(/\.$/, "", value) } END { print value }' "$route_log")
+case $logged in
+  '' | *[!0-9]*)
+    echo "pnr: $design route log has no violation count" >&2
+    exit 1
+    ;;
+esac
+if [ "$listed" -ne "$logged" ]; then
+  echo "pnr: $design route log counts $logged violations, its report lists $listed" >&2
+  exit 1
+fi
+echo "drc $logged"
+
+# WALL TIME
+awk -v design="$design" '
+/^Elapsed time: / {
+  count = split($3, part, ":")
+  seconds = 0
+  for (n = 1; n <= count; n++) seconds = seconds * 60 + part[n]
+  total += seconds
+  steps++
+}
+END {
+  if (steps == 0) {
+    print "pnr: " design " logs have no elapsed times" > "/dev/stderr"
+    exit 1
+  }
+  printf "wall time %d min over %d steps\n", total / 60 + 0.5, steps
+}
+' "$logs"/*.log
