@@ -172,6 +172,7 @@ GLS_SOURCES := syn/gls/kmc_gls_tb.v $(GLS_NETLIST) $(wildcard rtl/fake*.v) \
 
 $(GLS_TRACER): $(TB_DEPENDS) $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv \
 	  syn/gls/kmc_gls_trace.sv syn/gls/kmc_gls_ports.vh
+	mkdir -p $(GLS_DIR)
 	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 -Isyn/gls \
 	  -Mdir $(GLS_DIR)/tb_trace -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut_single.sv $(TB_SOURCES) \
 	  $(COVER_SINGLE) syn/gls/kmc_gls_trace.sv

@@ -254,6 +254,70 @@ full build is far above that, because it holds four reorder buffers of
 78,000 gates before mapping and two schedulers, so it can only be laid out
 unit by unit.
 
+### Layout
+
+`make pnr UNIT=<module>` continues the synthesis run of one module through
+placement, clock tree synthesis, global and detailed routing and the final
+reports of the stock flow, from the same `syn/config.mk` and
+`syn/constraint.sdc`, on two flow cores (`PNR_CORES`). `syn/pnr_corners.tcl`
+reads the final database with its extracted parasitics at both corners, and
+`syn/pnr_report.sh` prints the cells (fill and tap cells left out), area,
+utilization, worst and total negative setup and hold slack per corner, the
+router's DRC count, the wire length and the wall time summed over the flow
+logs. It fails when a section is missing, a line cannot be parsed, or the
+router log and its DRC report disagree on the count.
+
+A unit alone brings every internal bus out as a pin. kmc_arb has 2,176
+pins, and its core at 50% utilization has room for 1,692 at the default
+spacing of two tracks, so `syn/config.mk` places pins one track apart.
+
+| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | wire length | wall time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| kmc_arb | not routed | | | | | | | | | |
+
+The kmc_arb run went through placement, clock tree synthesis and global
+routing. Its detailed routing was killed by the kernel's out-of-memory
+killer at 60% of the first iteration, after 27 minutes, while the machine
+had no free memory left (the router itself peaked at 2.2 GB). It could not
+be restarted before these notes were written, because the machine stayed
+without free memory. The other units, in order of size kmc_init, kmc_pwr,
+kmc_csr, kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank and kmc_sched,
+have not been started. kmc_cmdq waits for its restructure, as its synthesis
+stalls in ABC.
+
+Neither build can be routed whole on this machine. The full build is
+described above. The single build holds one kmc_bank (27,075 cells), one
+reorder buffer (15,531 cells) and one command queue, which entered ABC with
+75,422 gates, so it is also well above 60,000 cells.
+
+### Gate-level simulation
+
+`make gls` checks the single build on gates in two steps. First a Verilator
+build of the top-level testbench, with `syn/gls/kmc_gls_trace.sv` bound
+into kmc_single, runs top_bursts_single (seed 102) and records every input
+and output port of kmc_single once a cycle, 0.4 ns after the falling edge.
+The run must print `TEST PASSED`, so the recorded outputs are those that the
+reference model accepted. Then Icarus runs `syn/gls/kmc_gls_tb.v` on the
+synthesized netlist (`1_2_yosys.v`) with the ASAP7 cell models of the
+platform (`*RVT*.v` and `empty.v`) and the macro models of `rtl/`. It
+applies the recorded inputs and compares the outputs every cycle. Handshake
+and status outputs are compared in every cycle, and a payload only while its
+valid is asserted. The cell models hold their state in UDPs with no initial
+value, so every flop starts unknown. When reset is released,
+`syn/gls/kmc_gls_flops.py` lists every flop that synthesis mapped with a
+synchronous reset and the testbench fails if any of them is still unknown.
+Flops without a reset are counted and printed. The target passes on
+`GLS PASSED`.
+
+`make gls` has not passed yet, because no netlist of kmc_single exists.
+`make synth UNIT=kmc_single SYNTH_CORES=2` was stopped at its one-hour limit
+while ABC was mapping kmc_sched, after kmc_cmdq had been mapped. The target
+should be run again once the restructured kmc_cmdq is on main. So far the
+replay testbench has been compiled in Icarus against the RTL of
+kmc_single, and the flop list was checked on the netlist of kmc_arb, whose
+512 flops all read unknown before any clock edge. The recording testbench
+has not been compiled, because the machine had no free memory.
+
 Mutants (`make mutants`): deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
 Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
