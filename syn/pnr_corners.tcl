@@ -17,16 +17,6 @@ puts "== cells $cells"
 puts "== area"
 report_design_area
 
-# WIRE LENGTH
-set length 0
-foreach net [$block getNets] {
-  set wire [$net getWire]
-  if {$wire ne "NULL"} {
-    set length [expr {$length + [$wire getLength]}]
-  }
-}
-puts [format "== wire length %.0f um" [expr {double($length) / [$block getDbUnitsPerMicron]}]]
-
 # SLACK PER CORNER
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {

@@ -44,7 +44,6 @@ area_section && /^Design area / {
   area_section = 0
   next
 }
-/^== wire length / { length = number($4); next }
 /^== corner / {
   name = $3 " " $4
   if ($5 != "worst" || $7 != "total") fail("cannot parse \"" $0 "\"")
@@ -58,9 +57,7 @@ END {
   if (failed) exit 1
   if (cells == "") fail("no cell count")
   if (area == "") fail("no design area")
-  if (length == "") fail("no wire length")
   printf "cells %d area %.1f um2 utilization %.1f%%\n", cells, area, utilization
-  printf "wire length %d um\n", length
   count = split("WC setup,WC hold,BC setup,BC hold", wanted, ",")
   for (n = 1; n <= count; n++) {
     if (!(wanted[n] in worst)) fail("no section " wanted[n])
@@ -88,10 +85,22 @@ if [ "$listed" -ne "$logged" ]; then
 fi
 echo "drc $logged"
 
+# WIRE LENGTH
+length=$(awk '/^Total wire length = / { value = $5 } END { print value }' "$route_log")
+case $length in
+  '' | *[!0-9]*)
+    echo "pnr: $design route log has no total wire length" >&2
+    exit 1
+    ;;
+esac
+echo "wire length $length um"
+
 # WALL TIME
 awk -v design="$design" '
 /^Elapsed time: / {
-  count = split($3, part, ":")
+  time = $3
+  sub(/\[.*$/, "", time)
+  count = split(time, part, ":")
   seconds = 0
   for (n = 1; n <= count; n++) seconds = seconds * 60 + part[n]
   total += seconds

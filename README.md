@@ -271,16 +271,23 @@ A unit alone brings every internal bus out as a pin. kmc_arb has 2,176
 pins, and its core at 50% utilization has room for 1,692 at the default
 spacing of two tracks, so `syn/config.mk` places pins one track apart.
 
-| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | wire length | wall time |
+| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | wire length (um) | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
-| kmc_arb | not routed | | | | | | | | | |
+| kmc_arb | 8,232 | 968 | 60% | +21.3 ps | +10.9 ps | +384.7 ps | +43.2 ps | 0 | 38,706 | 39 min |
 
-The kmc_arb run went through placement, clock tree synthesis and global
-routing. Its detailed routing was killed by the kernel's out-of-memory
-killer at 60% of the first iteration, after 27 minutes, while the machine
-had no free memory left (the router itself peaked at 2.2 GB). It could not
-be restarted before these notes were written, because the machine stayed
-without free memory. The other units, in order of size kmc_init, kmc_pwr,
+Slack is taken on the final database with the extracted parasitics and
+propagated clocks, and no corner has a negative total. The cell count
+includes the buffers and clock tree added by the flow (6,309 cells after
+synthesis), and the wall time is summed over the logs of the steps that
+produced the result, at a load average between 5 and 36 on 8 cores. The
+worst setup paths of kmc_arb end at its rdreq_ready and wrreq_ready
+outputs, which carry the 30% output budget.
+
+The first attempt at detailed routing of kmc_arb was killed by the
+kernel's out-of-memory killer after 27 minutes, while the machine had no
+free memory left (the router itself held 2.2 GB). That attempt is not in
+the wall time. The rerun took 27 minutes, peaked at 2.8 GB and reached zero
+violations in its fifth iteration. The other units, in order of size kmc_init, kmc_pwr,
 kmc_csr, kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank and kmc_sched,
 have not been started. kmc_cmdq waits for its restructure, as its synthesis
 stalls in ABC.
