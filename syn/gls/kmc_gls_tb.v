@@ -137,13 +137,22 @@ module kmc_gls_tb;
   assign care_apb_pslverr = apb_psel & apb_penable & expected_apb_pready;
   assign care_phy0_cmd_valid = {`KMC_SLOTS{1'b1}};
   assign care_phy0_wr_valid = 1'b1;
-  assign care_phy0_wr_data = {`KMC_DATA_W{expected_phy0_wr_valid}};
   assign care_phy0_wr_mask = {`KMC_STRB_W{expected_phy0_wr_valid}};
   assign care_phy0_train_req = 1'b1;
   assign care_phy0_train_step = {4{expected_phy0_train_req}};
   assign care_phy0_freq_req = 1'b1;
   assign care_phy0_freq_point = {2{expected_phy0_freq_req}};
   assign care_phy0_dram_reset_n = 1'b1;
+
+  // A write byte is compared only where the mask lets it through, as the
+  // masked bytes of a partial write may come from never written memory.
+  genvar byte_index;
+  generate
+    for (byte_index = 0; byte_index < `KMC_STRB_W; byte_index = byte_index + 1) begin : g_byte
+      assign care_phy0_wr_data[byte_index*8+:8] =
+          {8{expected_phy0_wr_valid & ~expected_phy0_wr_mask[byte_index]}};
+    end
+  endgenerate
 
   genvar slot;
   generate

@@ -309,7 +309,8 @@ synthesized netlist (`1_2_yosys.v`) with the ASAP7 cell models of the
 platform (`*RVT*.v` and `empty.v`) and the macro models of `rtl/`. It
 applies the recorded inputs and compares the outputs every cycle. Handshake
 and status outputs are compared in every cycle, and a payload only while its
-valid is asserted. The cell models hold their state in UDPs with no initial
+valid is asserted, and a byte of write data only where its mask bit is
+clear. The cell models hold their state in UDPs with no initial
 value, so every flop starts unknown. When reset is released,
 `syn/gls/kmc_gls_flops.py` lists every flop that synthesis mapped with a
 synchronous reset and the testbench fails if any of them is still unknown.
@@ -319,11 +320,14 @@ Flops without a reset are counted and printed. The target passes on
 `make gls` has not passed yet, because no netlist of kmc_single exists.
 `make synth UNIT=kmc_single SYNTH_CORES=2` was stopped at its one-hour limit
 while ABC was mapping kmc_sched, after kmc_cmdq had been mapped. The target
-should be run again once the restructured kmc_cmdq is on main. So far the
-replay testbench has been compiled in Icarus against the RTL of
-kmc_single, and the flop list was checked on the netlist of kmc_arb, whose
-512 flops all read unknown before any clock edge. The recording testbench
-has not been compiled, because the machine had no free memory.
+should be run again once the restructured kmc_cmdq is on main. The steps
+that do not need the netlist have been run. The recording build passed
+top_bursts_single and recorded 37,156 cycles (11,738 responses checked by
+the model). The flop list was checked on the netlist of kmc_arb, whose 512
+flops all read unknown before any clock edge. As a check of the replay
+itself, the testbench was compiled in Icarus against the RTL of kmc_single,
+whose registers also start unknown there, and all 37,156 recorded cycles
+matched (that run has no flop list, so it does not pass the reset check).
 
 Mutants (`make mutants`): deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
