@@ -287,9 +287,10 @@ The first attempt at detailed routing of kmc_arb was killed by the
 kernel's out-of-memory killer after 27 minutes, while the machine had no
 free memory left (the router itself held 2.2 GB). That attempt is not in
 the wall time. The rerun took 27 minutes, peaked at 2.8 GB and reached zero
-violations in its fifth iteration. The other units, in order of size kmc_init, kmc_pwr,
-kmc_csr, kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank and kmc_sched,
-have not been started. kmc_cmdq waits for its restructure, as its synthesis
+violations in its fifth iteration. kmc_init (21,158 cells after synthesis)
+was in detailed routing when these notes were written. kmc_pwr, kmc_csr,
+kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank and kmc_sched have not been
+started. kmc_cmdq waits for its restructure, as its synthesis
 stalls in ABC.
 
 Neither build can be routed whole on this machine. The full build is
