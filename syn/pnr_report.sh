@@ -1,7 +1,4 @@
 #!/bin/sh
-# Print cells, area, utilization, slack per corner, DRC count, wire length
-# and wall time of one layout run. Any missing section or line that cannot
-# be parsed fails the report.
 set -e
 dir=$1
 design=$2

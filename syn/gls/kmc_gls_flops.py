@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Write the flop check task of the gate-level replay from a netlist."""
 import re
 import sys
 
