@@ -338,6 +338,82 @@ full build is far above that, because it holds four reorder buffers of
 78,000 gates before mapping and two schedulers, so it can only be laid out
 unit by unit.
 
+### Layout
+
+`make pnr UNIT=<module>` continues the synthesis run of one module through
+placement, clock tree synthesis, global and detailed routing and the final
+reports of the stock flow, from the same `syn/config.mk` and
+`syn/constraint.sdc`, on two flow cores (`PNR_CORES`). `syn/pnr_corners.tcl`
+reads the final database with its extracted parasitics at both corners, and
+`syn/pnr_report.sh` prints the cells (fill and tap cells left out), area,
+utilization, worst and total negative setup and hold slack per corner, the
+router's DRC count, the wire length and the wall time summed over the flow
+logs. It fails when a section is missing, a line cannot be parsed, or the
+router log and its DRC report disagree on the count.
+
+A unit alone brings every internal bus out as a pin. kmc_arb has 2,176
+pins, and its core at 50% utilization has room for 1,692 at the default
+spacing of two tracks, so `syn/config.mk` places pins one track apart.
+
+| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | wire length (um) | wall time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| kmc_arb | 8,232 | 968 | 60% | +21.3 ps | +10.9 ps | +384.7 ps | +43.2 ps | 0 | 38,706 | 39 min |
+
+Slack is taken on the final database with the extracted parasitics and
+propagated clocks, and no corner has a negative total. The cell count
+includes the buffers and clock tree added by the flow (6,309 cells after
+synthesis), and the wall time is summed over the logs of the steps that
+produced the result, at a load average between 5 and 36 on 8 cores. The
+worst setup paths of kmc_arb end at its rdreq_ready and wrreq_ready
+outputs, which carry the 30% output budget.
+
+The first attempt at detailed routing of kmc_arb was killed by the
+kernel's out-of-memory killer after 27 minutes, while the machine had no
+free memory left (the router itself held 2.2 GB). That attempt is not in
+the wall time. The rerun took 27 minutes, peaked at 2.8 GB and reached zero
+violations in its fifth iteration. kmc_init (21,158 cells after synthesis)
+was in detailed routing when these notes were written. kmc_pwr, kmc_csr,
+kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank and kmc_sched have not been
+started. kmc_cmdq waits for its restructure, as its synthesis
+stalls in ABC.
+
+Neither build can be routed whole on this machine. The full build is
+described above. The single build holds one kmc_bank (27,075 cells), one
+reorder buffer (15,531 cells) and one command queue, which entered ABC with
+75,422 gates, so it is also well above 60,000 cells.
+
+### Gate-level simulation
+
+`make gls` checks the single build on gates in two steps. First a Verilator
+build of the top-level testbench, with `syn/gls/kmc_gls_trace.sv` bound
+into kmc_single, runs top_bursts_single (seed 102) and records every input
+and output port of kmc_single once a cycle, 0.4 ns after the falling edge.
+The run must print `TEST PASSED`, so the recorded outputs are those that the
+reference model accepted. Then Icarus runs `syn/gls/kmc_gls_tb.v` on the
+synthesized netlist (`1_2_yosys.v`) with the ASAP7 cell models of the
+platform (`*RVT*.v` and `empty.v`) and the macro models of `rtl/`. It
+applies the recorded inputs and compares the outputs every cycle. Handshake
+and status outputs are compared in every cycle, and a payload only while its
+valid is asserted, and a byte of write data only where its mask bit is
+clear. The cell models hold their state in UDPs with no initial
+value, so every flop starts unknown. When reset is released,
+`syn/gls/kmc_gls_flops.py` lists every flop that synthesis mapped with a
+synchronous reset and the testbench fails if any of them is still unknown.
+Flops without a reset are counted and printed. The target passes on
+`GLS PASSED`.
+
+`make gls` has not passed yet, because no netlist of kmc_single exists.
+`make synth UNIT=kmc_single SYNTH_CORES=2` was stopped at its one-hour limit
+while ABC was mapping kmc_sched, after kmc_cmdq had been mapped. The target
+should be run again once the restructured kmc_cmdq is on main. The steps
+that do not need the netlist have been run. The recording build passed
+top_bursts_single and recorded 37,156 cycles (11,738 responses checked by
+the model). The flop list was checked on the netlist of kmc_arb, whose 512
+flops all read unknown before any clock edge. As a check of the replay
+itself, the testbench was compiled in Icarus against the RTL of kmc_single,
+whose registers also start unknown there, and all 37,156 recorded cycles
+matched (that run has no flop list, so it does not pass the reset check).
+
 Mutants (`make mutants`): deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
 Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
