@@ -51,13 +51,11 @@ testbench.
 | formal | `formal` | the SymbiYosys proofs of `dv/formal` (below) |
 | mutants | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the survivors that the table marks as proved |
 
-The time of a whole `.ci/run` on two cores has not been measured. We
-started one on a clean clone with `JOBS=2`, pinned to two cores
-(`taskset -c 0,1`), on a machine that other jobs loaded to a load average
-near 30 on eight cores. Its static stage took 241 s, and `tb_full` had not
-finished compiling 60 minutes after the start, so the run was not taken to
-its end. The time on eight cores has not been measured since the changes
-below. The last measured eight-core run, before them, took 2,317 s.
+The time of `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) has not
+been measured to its end (see Known issues). From its parts it comes to
+about 65 to 75 minutes: the top-level simulations alone take about 78 CPU
+minutes, the full testbench compiles in about 21 CPU minutes, and the
+static stage took 241 s. CI_TIME_8
 
 The build is arranged for a machine with few cores:
 
@@ -111,6 +109,22 @@ self-refresh, one job step at a time held until done, and grants only of
 what is asked. Helper assertions state that banks outside the reduced set
 stay closed and that a rank in power-down or self-refresh has no bank open.
 
+### Mutants
+
+`make mutants` applies deliberate test bugs, drawn with
+`dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
+Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
+39 were drawn over the files that the register file and bank splits
+created. Each row is applied to a copy of the RTL and run against its
+test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
+SymbiYosys miters (`make equiv`, rerun by `make mutants`). Two rows are
+waived. Row 13 is equivalent by analysis (the reserved-entry index is read
+only while a reserved entry is free), but its miter no longer finishes in
+8 minutes since the command queue gained the ECC insert paths. Row 29
+changes only the choice of cache entry, which the specification leaves
+open, because the cache still fills each line whose check bytes are not
+valid. Row 36 came out of the draw with the same line and fault as row 5.
+
 ### Coverage
 
 `make coverage` builds instrumented testbenches in `build/cover`, runs every
@@ -157,44 +171,27 @@ points are SVA `cover property` statements in one module per unit under
 
 #### Measured
 
-`make coverage` has not run to its end. We started it with
-`taskset -c 2-7 make -j2 JOBS=2 coverage` at load averages of 13 to 36.
-After 105 minutes, 70 of them in the C++ compile of the instrumented full
-testbench, that compile had not finished and no top-level test had run.
-Verilator's own build uses both job slots of `make -j2`, so the unit tests
-wait for it. There is no line, branch, toggle or cover-point figure for
-either build.
+`make coverage` has not run to its end, so there is no line, branch,
+toggle or cover-point figure for either build. Its one attempt was stopped
+after the C++ compile of the instrumented full testbench had run 70 minutes
+on a loaded machine without finishing. The unit tests alone, run on their
+instrumented builds and reported by `dv/coverage.py` by hand, leave these
+modules of the full build below 90% (the top-level tests would add hits):
 
-The unit tests ran on their instrumented builds
-(`make BUILD=build/cover COVERAGE="<COVER_FLAGS>" <unit test>`). Every one
-passed except `cmdq_full_ecc`, which fails as listed in Known issues and so
-wrote no data. The figures below come from `dv/coverage.py` run by hand on
-those unit data alone, with each unit test's data taken as top-level data.
-They are not the target figures, because the top-level tests add hits and
-the modules that only the top level instantiates (kmc_channel, kmc_top and
-others) are absent. Only modules below 90% after the exclusions are listed.
+| module | line % | branch % | toggle % |
+|---|---|---|---|
+| kmc_cmdq_age | 88.9 | 100.0 | 72.2 |
+| kmc_dp | 94.1 | 88.2 | 91.1 |
+| kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
+| kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
+| kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
 
-| unit tests of | module | line % | branch % | toggle % |
-|---|---|---|---|---|
-| full | kmc_cmdq_age | 88.9 | 100.0 | 72.2 |
-| full | kmc_dp | 94.1 | 88.2 | 91.1 |
-| full | kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
-| full | kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
-| full | kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
-
-The exclusions so far cover points that no stimulus can reach:
-
-* functions that only set localparams or select generate blocks (the
-  SEC-DED column function and `counter_present`), which Verilator folds at
-  elaboration,
-* the arm of `NUM_CHANNELS > 1` in kmc_map that the build does not take,
-* in the single build, the channel loops of kmc_axi_port, where the one
-  channel is always the one selected,
-* in the single build, the check-byte fill arm of kmc_cmdq_age, because
-  `ecc_on` is tied low.
-
-With these, every module that the single-build unit tests instantiate is
-at 90% or more.
+These figures were taken before the command queue and data path were
+split into submodules. The exclusions so far cover points that no stimulus
+can reach: functions that Verilator folds at elaboration (the SEC-DED
+column function and `counter_present`), the arm of `NUM_CHANNELS > 1` in
+kmc_map that a build does not take, and in the single build the channel
+loops of kmc_axi_port and the check-byte fill arm of kmc_cmdq_age.
 
 ## Features
 
@@ -284,59 +281,56 @@ the cells, area and macros of every top-level instance and of the whole
 design, and the worst setup and hold slack of each corner. It fails when a
 report section is missing or a line cannot be read.
 
-The figures below were taken on a machine shared with other jobs, at a
-load average between 25 and 40 on 8 cores, so wall times are three to seven
-times the CPU times. ABC time is the CPU time of the ABC process where it
-was measured, and wall time otherwise. Slack is at the unit's own boundary
-after the floorplan repair step.
+Slack is at the unit's own boundary after the floorplan repair step. The
+runs shared the machine with other jobs, so wall times are two to seven
+times the CPU times. ABC time is CPU time where it was measured.
 
 | unit (`make synth UNIT=...`) | cells | area (um2) | macros | ABC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
 | kmc_arb | 6,309 | 805 | 0 | 18 s in Yosys | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
-| kmc_ref | 12,774 | 1,431 | 0 | 405 s wall | -1926.2 ps | +69.6 ps | -40.1 ps | +46.5 ps |
+| kmc_ref | 12,468 | 1,402 | 0 | 42 s | -22.8 ps | +69.6 ps | +349.4 ps | +46.5 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
 | kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
-| kmc_cmdq | not reached | | | over 434 s | not reached | not reached | not reached | not reached |
+| kmc_cmdq | 99,340 | 14,819 | 0 | 205 s for Yosys and ABC | -711 ps | not reported | not reported | not reported |
 
-The kmc_cmdq run was stopped at a 40-minute limit while ABC was still
-mapping its 78,480 gates. kmc_bank was taken before it was split into
-submodules. kmc_ref misses on
-the largest age of a rank, which is built as a chain of 16
-compare-and-select stages. kmc_dp, kmc_ecc, kmc_pwr, kmc_init, kmc_csr and
-kmc_axi_port have not been run alone with the current SDC.
+kmc_bank was taken before it was split into submodules. kmc_dp, kmc_ecc,
+kmc_pwr, kmc_init, kmc_csr and kmc_axi_port have not been run alone with
+the current SDC.
+
+- kmc_cmdq used to stall ABC for over 40 minutes on about 78,000 gates.
+  Every index into the entry arrays is now decoded once to a one-hot
+  strobe, each entry chooses its next state in one place, and the age
+  matrices take one-hot inputs, so Yosys and ABC together take 13.5 minutes
+  of wall time. Flops are 42% of the area. The write CAM (about 40,000
+  cells, dominated by its 32 x 64 older-read matrix and byte masks), the
+  read CAM (24,000), the 64-entry read age matrix (20,000) and the 32-entry
+  write age matrix (6,700) make up the rest. The worst endpoint is
+  `wrq_count`, and the run predates the prefix-OR free-entry search of the
+  present RTL, which removes a 32-deep priority chain in front of it. Only
+  the first corner was reported after 150 repair iterations.
+- kmc_ref finds the largest refresh age of a rank with a balanced tree of
+  compare-and-select stages, four levels deep (it was a chain of 16 at
+  -1926 ps). Its worst path now runs from the `timing_active` input through
+  the refresh interval select and the minimum-interval clamp to the
+  `step_ready` output, and both ends carry 30% port budgets.
+- kmc_sched misses by about 625 ps at WC (`make synth UNIT=kmc_sched`).
+  A pick pipeline that looks up the per-entry bank flags one cycle ahead,
+  with a shared matrix of older entries per class and the row sources
+  resolved before one final select, reached -0.1 ps WC and 77,868 cells on
+  a separate branch, but its utilization has not been measured, so it is
+  not in this design.
 
 The reorder buffer releases beats from registers. A return sets its
 present bit and the registered slot ready vector, the queue round robin
 reads only registers, and stage 1 drives R directly while the R queue is
 empty, so a return still reaches RVALID three edges later (checked by
 `axi_port_full` and `axi_port_single`, and by the PHY data to R figures of
-`top_latency`, `top_latency_single` and `top_latency_ecc`). The worst paths of the unit now run from
-the queue counts through the round robin into stage 1, the queue heads and
-the queue counts, between +23.6 and +40 ps at WC.
-
-`make synth UNIT=kmc_single SYNTH_CORES=2` was started on the design before
-the reorder buffer change and had not finished when these notes were
-written. Reading the design took 17 s and Yosys took 26 minutes before ABC.
-ABC maps one module at a time, and the larger modules took:
-
-| module | ABC input | ABC CPU | ABC wall |
-|---|---|---|---|
-| kmc_axi_port_wbuf | | 38 s | 221 s |
-| kmc_bank | | 106 s | 437 s |
-| kmc_cmdq | 75,422 gates | 444 s | 1,705 s |
-| kmc_cmdq_age, 64 entries | 17,048 gates | 215 s | 1,475 s |
-| kmc_cmdq_age, 32 entries | | 13 s | 49 s |
-
-Every other module mapped so far (kmc_arb, kmc_axi_port and its split,
-FIFO, reorder buffer and map instances, kmc_csr, kmc_dp, kmc_init and
-kmc_pwr_channel) took between 5 and 115 s of wall time, and kmc_ref took
-928 s. The run was mapping kmc_sched when these notes were written.
+`top_latency`, `top_latency_single` and `top_latency_ecc`).
 
 About 60,000 ASAP7 cells take 18 GB of this machine's 24 GB to route. The
-full build is far above that, because it holds four reorder buffers of
-15,500 cells, two kmc_bank of 27,000 cells, two command queues of about
-78,000 gates before mapping and two schedulers, so it can only be laid out
-unit by unit.
+full build is far above that, with two command queues of about 99,000
+cells each, four reorder buffers of 15,500, two kmc_bank of 27,000 and two
+schedulers, so it can only be laid out unit by unit.
 
 ### Layout
 
@@ -367,20 +361,16 @@ produced the result, at a load average between 5 and 36 on 8 cores. The
 worst setup paths of kmc_arb end at its rdreq_ready and wrreq_ready
 outputs, which carry the 30% output budget.
 
-The first attempt at detailed routing of kmc_arb was killed by the
-kernel's out-of-memory killer after 27 minutes, while the machine had no
-free memory left (the router itself held 2.2 GB). That attempt is not in
-the wall time. The rerun took 27 minutes, peaked at 2.8 GB and reached zero
-violations in its fifth iteration. kmc_init (21,158 cells after synthesis)
-was in detailed routing when these notes were written. kmc_pwr, kmc_csr,
-kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank and kmc_sched have not been
-started. kmc_cmdq waits for its restructure, as its synthesis
-stalls in ABC.
+The detailed route of kmc_arb peaked at 2.8 GB and reached zero violations
+in its fifth iteration. No other unit has finished layout: kmc_init
+(21,158 cells after synthesis) was in detailed routing when these notes
+were written, and kmc_pwr, kmc_csr, kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp,
+kmc_bank, kmc_sched and kmc_cmdq have not been started.
 
 Neither build can be routed whole on this machine. The full build is
-described above. The single build holds one kmc_bank (27,075 cells), one
-reorder buffer (15,531 cells) and one command queue, which entered ABC with
-75,422 gates, so it is also well above 60,000 cells.
+described above. The single build holds one command queue (about 99,000
+cells after synthesis), one kmc_bank (27,075) and one reorder buffer
+(15,531), so it is also well above 60,000 cells.
 
 ### Gate-level simulation
 
@@ -403,30 +393,12 @@ Flops without a reset are counted and printed. The target passes on
 `GLS PASSED`.
 
 `make gls` has not passed yet, because no netlist of kmc_single exists.
-`make synth UNIT=kmc_single SYNTH_CORES=2` was stopped at its one-hour limit
-while ABC was mapping kmc_sched, after kmc_cmdq had been mapped. The target
-should be run again once the restructured kmc_cmdq is on main. The steps
-that do not need the netlist have been run. The recording build passed
-top_bursts_single and recorded 37,156 cycles (11,738 responses checked by
-the model). The flop list was checked on the netlist of kmc_arb, whose 512
-flops all read unknown before any clock edge. As a check of the replay
-itself, the testbench was compiled in Icarus against the RTL of kmc_single,
-whose registers also start unknown there, and all 37,156 recorded cycles
-matched (that run has no flop list, so it does not pass the reset check).
-
-Mutants (`make mutants`): deliberate test bugs, drawn with
-`dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
-Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
-39 were drawn over the files that the register file and bank splits
-created. Each row is applied to a copy of the RTL and run against its
-test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
-SymbiYosys miters (`make equiv`, rerun by `make mutants`). Two rows are
-waived. Row 13 is equivalent by analysis (the reserved-entry index is read
-only while a reserved entry is free), but its miter no longer finishes in
-8 minutes since the command queue gained the ECC insert paths. Row 29
-changes only the choice of cache entry, which the specification leaves
-open, because the cache still fills each line whose check bytes are not
-valid. Row 36 came out of the draw with the same line and fault as row 5.
+The steps that do not need the netlist have been run. The recording build
+passed top_bursts_single and recorded 37,156 cycles (11,738 responses
+checked by the model), and the replay testbench matched all of them when
+compiled in Icarus against the RTL of kmc_single. The flop list was checked
+on the netlist of kmc_arb, whose 512 flops all read unknown before any
+clock edge.
 
 ## Known issues
 
@@ -444,38 +416,36 @@ does not fail `make test`, and its line gives the reason.
   watchdog (3,000,000 cycles, about 40 minutes), so the window it looks for
   may never open. Its watchdog is set to 1,000,000 cycles to keep it from
   holding CI. The cycles that a passing run needs have not been measured.
-- `cmdq_full_ecc` fails. Its queue model still expects check-byte
-  write-backs only in reserved entries and capped from insert, rules that
-  the pipelined write-back changed (see Command queue in `doc/units.rst`).
-  It also reports two findings that are open: a write that takes a new
-  entry because its merge target is in the pick register gets no
-  `pin_wr`, so its check-byte cache entry is not pinned (seed 23, cycles
-  5887 and 12957), and scrub write-backs are capped from insert, which the
-  specification states for check-byte write-backs only (seed 23, cycle 18).
-- `make coverage` has not been run to its end, so there is no line,
-  branch, toggle or cover-point figure, and it is not a stage of
-  `make ci`.
-- The run time of `make ci` on two cores (`taskset -c 0,1`, `JOBS=2`) has
-  not been measured.
-- The whole design is not timed. `make synth` has not finished on this
-  machine. ABC spends over 40 minutes on kmc_cmdq (about 78,000 gates) and
-  over 20 on its 64-entry age matrix, where every bit re-compares the
-  allocation indices. Decoding the indices once to one-hot vectors, and
-  choosing the entry source once outside the entry loop, are the fixes in
-  view. `make pnr` does not exist, and no layout or gate-level simulation
-  has been run.
-- kmc_sched misses at its own boundary by about 625 ps at WC. The worst
-  paths run from the queue inputs through the per-entry candidate, the age
-  pick and the row pick priority into the pick registers and cap_turn_reg.
-  A pick that starts from registered per-entry bank flags reached -369 ps
-  but lowered random reads with ECC to 64.4%, so it is not in this design.
-- kmc_ref misses by 1.9 ns at its own boundary on the largest age of a
-  rank, which is a chain of 16 compare-and-select stages.
+- `make coverage` has not run to its end, so there is no line, branch,
+  toggle or cover-point figure, and it is not a stage of `make ci`.
+- The time of `.ci/run` on two cores has not been measured to its end.
+  Estimated from its parts it is 65 to 75 minutes, over the 60-minute
+  target. The longest single cost is `top_switch_ref_postponed`, which
+  runs to its 1,000,000-cycle watchdog.
+- The whole design is not timed. `make synth` of kmc_full and kmc_single
+  has not finished on this machine. SYNTH_SINGLE
+- kmc_cmdq misses by 711 ps at its own boundary at WC, with `wrq_count` the
+  worst endpoint, measured before the prefix-OR free-entry search. Its BC
+  and hold figures were not reported.
+- kmc_sched misses by about 625 ps at its own boundary at WC. The pick
+  pipeline that reached -0.1 ps is not in this design, because its
+  utilization has not been measured.
+- kmc_ref misses by 22.8 ps at its own boundary at WC, on the path from the
+  `timing_active` input to the `step_ready` output, both with 30% port
+  budgets.
 - The reorder buffer release path closes at its boundary with +23.6 ps at
   WC, measured at floorplan with no routed wires.
-- kmc_cmdq (about 1,100 lines), kmc_dp (about 800), kmc_channel (about 780)
-  and kmc_top (about 640) are past the size at which a module should be
-  split.
+- Only kmc_arb has been laid out. No other unit has finished `make pnr`,
+  and `make gls` has not run, because no netlist of kmc_single exists.
+- `pin_wr_valid` of kmc_cmdq has a combinational path from its
+  `col_pick_index` input to the output, because a write that lost its
+  merge must pin its check bytes in the cycle after the race.
+- The command queue restructure is shown equal to the previous RTL by the
+  unit tests (identical `cmdq_full` logs on the same seed) and, by Yosys equivalence, only for the 16-entry age matrix. The
+  data path, channel and top-level splits were proved equal by Yosys
+  equivalence with their child units as black boxes.
+- Mutant rows 62 to 64 run top-level tests, so each builds a whole
+  testbench and `make mutants` takes longer.
 - The ECC rules are stricter than the ordering models in two places:
   partial-word writes never merge and an entry with a read-modify-write is
   never forwarded from, and new check bytes wait for every read issued
