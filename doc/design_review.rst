@@ -155,4 +155,4 @@ does not pass yet, and the row says so.
      - high
      - After a per-bank or per-2-bank refresh pick, ACT and refresh to the
        rank are masked, and after an ACT refresh is masked.
-     - sched_unit
+     - sched_unit, top_trace_pbr2act

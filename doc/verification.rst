@@ -348,7 +348,7 @@ Flow
      - stage of ``make ci``, four units
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 36 rows, 2 waived, 6 proved equivalent
+     - stage of ``make ci``, 44 rows, 2 waived, 6 proved equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
      - no result. The target has not been run to its end and is not a stage
@@ -356,8 +356,9 @@ Flow
      - ``make model``
      - outside ``make ci``, as required
    * - layout at the stated clock and gate-level simulation
-     - none
-     - ``make pnr`` does not exist, ``make synth`` has not finished
+     - ``make pnr``, ``make gls``
+     - outside ``make ci``. Only kmc_arb is laid out, and ``make gls`` waits
+       for a netlist of kmc_single
 
 Design review rows
 ------------------
@@ -460,9 +461,6 @@ Without a passing test
   ports.
 * Coverage has no figure, because ``make coverage`` has not been run to its
   end.
-* Layout, timing at 575 MHz and gate-level simulation have no run.
-* top_sr5 (scrub write-backs) and cmdq_full_ecc fail, as the README lists.
-* The trace tests (top_trace_faw, top_trace_faw_single, top_trace_pbr2act,
-  top_trace_ecc_cache, top_trace_switch_mrw and top_trace_switch_mrw_single)
-  pass Verilator's parser in both builds but have not been run, so the rows
-  that name them rest on their reading alone.
+* Timing of the whole design at 575 MHz and gate-level simulation have no
+  run, and only kmc_arb has been laid out.
+* top_sr5 (scrub write-backs) fails, as the README lists.

@@ -114,9 +114,9 @@ stay closed and that a rank in power-down or self-refresh has no bank open.
 `make mutants` applies deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
 Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
-39 were drawn over the files that the register file and bank splits
-created. Each row is applied to a copy of the RTL and run against its
-test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
+42 and 60 to 64 were drawn over the files that the splits of the register
+file, bank, command queue, data path, channel and top level created.
+Each row is applied to a copy of the RTL and run against its test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
 SymbiYosys miters (`make equiv`, rerun by `make mutants`). Two rows are
 waived. Row 13 is equivalent by analysis (the reserved-entry index is read
 only while a reserved entry is free), but its miter no longer finishes in
