@@ -116,7 +116,8 @@ stay closed and that a rank in power-down or self-refresh has no bank open.
 Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
 42 and 60 to 64 were drawn over the files that the splits of the register
 file, bank, command queue, data path, channel and top level created.
-Each row is applied to a copy of the RTL and run against its test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
+Each row of an active unit (`dv/mutants/active.txt`) is applied to a copy of
+the RTL and run against its test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
 SymbiYosys miters (`make equiv`, rerun by `make mutants`). Two rows are
 waived. Row 13 is equivalent by analysis (the reserved-entry index is read
 only while a reserved entry is free), but its miter no longer finishes in
@@ -444,8 +445,11 @@ does not fail `make test`, and its line gives the reason.
   unit tests (identical `cmdq_full` logs on the same seed) and, by Yosys equivalence, only for the 16-entry age matrix. The
   data path, channel and top-level splits were proved equal by Yosys
   equivalence with their child units as black boxes.
-- Mutant rows 62 to 64 run top-level tests, so each builds a whole
-  testbench and `make mutants` takes longer.
+- Mutant rows 62 to 64, over the wiring submodules of the channel and the
+  top level, are in the table but their units are not in
+  `dv/mutants/active.txt`, so `make mutants` does not run them. Their
+  smallest tests are top-level tests, and a whole testbench build with one
+  compile job did not finish within the 900 s limit of a mutant run.
 - The ECC rules are stricter than the ordering models in two places:
   partial-word writes never merge and an entry with a read-modify-write is
   never forwarded from, and new check bytes wait for every read issued
