@@ -348,7 +348,8 @@ Flow
      - stage of ``make ci``, four units
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 44 rows, 2 waived, 6 proved equivalent
+     - stage of ``make ci``, 44 rows of which 41 active, 2 waived, 6 proved
+       equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
      - no result. The target has not been run to its end and is not a stage
