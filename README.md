@@ -55,7 +55,11 @@ The time of `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) has not
 been measured to its end (see Known issues). From its parts it comes to
 about 65 to 75 minutes: the top-level simulations alone take about 78 CPU
 minutes, the full testbench compiles in about 21 CPU minutes, and the
-static stage took 241 s. CI_TIME_8
+static stage took 241 s on two cores. A clean-clone `.ci/run` pinned to six cores
+(`taskset -c 2-7`, `JOBS=6`) took 31 min 21 s (static 68 s, test 1,473 s,
+formal 82 s, mutants 258 s) and 114 minutes of user CPU time, so two cores
+need at least 57 minutes even when both are busy throughout. The run on
+eight cores has not been timed since these changes.
 
 The build is arranged for a machine with few cores:
 
@@ -282,6 +286,40 @@ the cells, area and macros of every top-level instance and of the whole
 design, and the worst setup and hold slack of each corner. It fails when a
 report section is missing or a line cannot be read.
 
+`make synth UNIT=kmc_single` runs the whole single build to floorplan
+timing. Yosys with ABC took 14 min 51 s (ABC 710 s), and the floorplan step
+with its repair 28 min 47 s, at a load average near 8. Slack is after the
+floorplan repair step, with the 30% port budgets at the block's own ports
+only:
+
+| instance of kmc_single | cells | area (um2) | macros |
+|---|---|---|---|
+| kmc_axi_port | 53,794 | 8,221 | 4 |
+| kmc_cmdq | 99,568 | 14,852 | 0 |
+| kmc_sched | 57,309 | 6,142 | 0 |
+| kmc_dp_write | 31,414 | 5,010 | 12 |
+| kmc_dp_read | 12,600 | 1,776 | 0 |
+| kmc_bank | 26,942 | 3,603 | 0 |
+| kmc_init | 21,039 | 2,866 | 0 |
+| kmc_ref | 12,085 | 1,360 | 0 |
+| kmc_csr (apb, shadow, counters) | 15,364 | 2,004 | 0 |
+| kmc_arb | 1,071 | 149 | 0 |
+| kmc_pwr_channel | 723 | 88 | 0 |
+| whole design | 334,601 | 46,359 | 16 |
+
+| corner | worst setup | worst hold |
+|---|---|---|
+| WC | -243.3 ps | +47.3 ps |
+| BC | +775.7 ps | -2.3 ps |
+
+The worst setup paths end in kmc_sched (`cap_turn_reg`, `row_cmd_bank`,
+`ref_grant`), so the scheduler pick is the path that holds the single
+build back. The BC hold figure is before clock tree synthesis, which the
+layout flow adds.
+
+`make synth` of the full build (`kmc_full`) has not finished on this
+machine.
+
 Slack is at the unit's own boundary after the floorplan repair step. The
 runs shared the machine with other jobs, so wall times are two to seven
 times the CPU times. ABC time is CPU time where it was measured.
@@ -393,8 +431,10 @@ synchronous reset and the testbench fails if any of them is still unknown.
 Flops without a reset are counted and printed. The target passes on
 `GLS PASSED`.
 
-`make gls` has not passed yet, because no netlist of kmc_single exists.
-The steps that do not need the netlist have been run. The recording build
+`make gls` has not been run on gates. The netlist of kmc_single now exists
+(334,601 cells), but the replay of 37,156 cycles on it in Icarus was not
+attempted, as the RTL replay alone took 370 s. The steps that do not need
+the netlist have been run. The recording build
 passed top_bursts_single and recorded 37,156 cycles (11,738 responses
 checked by the model), and the replay testbench matched all of them when
 compiled in Icarus against the RTL of kmc_single. The flop list was checked
@@ -420,11 +460,14 @@ does not fail `make test`, and its line gives the reason.
 - `make coverage` has not run to its end, so there is no line, branch,
   toggle or cover-point figure, and it is not a stage of `make ci`.
 - The time of `.ci/run` on two cores has not been measured to its end.
-  Estimated from its parts it is 65 to 75 minutes, over the 60-minute
-  target. The longest single cost is `top_switch_ref_postponed`, which
+  A six-core run used 114 CPU minutes, so two cores need at least 57
+  minutes, and about 65 to 75 with the compile and the long tests
+  serialized, over the 60-minute target. The longest single cost is `top_switch_ref_postponed`, which
   runs to its 1,000,000-cycle watchdog.
-- The whole design is not timed. `make synth` of kmc_full and kmc_single
-  has not finished on this machine. SYNTH_SINGLE
+- The single build misses timing at floorplan by 243.3 ps at WC (setup, in
+  the kmc_sched pick) and by 2.3 ps at BC (hold, before clock tree
+  synthesis), from `make synth UNIT=kmc_single`. `make synth`
+  of kmc_full has not finished.
 - kmc_cmdq misses by 711 ps at its own boundary at WC, with `wrq_count` the
   worst endpoint, measured before the prefix-OR free-entry search. Its BC
   and hold figures were not reported.
@@ -436,8 +479,9 @@ does not fail `make test`, and its line gives the reason.
   budgets.
 - The reorder buffer release path closes at its boundary with +23.6 ps at
   WC, measured at floorplan with no routed wires.
-- Only kmc_arb has been laid out. No other unit has finished `make pnr`,
-  and `make gls` has not run, because no netlist of kmc_single exists.
+- Only kmc_arb has been laid out. No other unit has finished `make pnr`.
+  `make gls` has not been run on gates: the netlist of kmc_single exists
+  now, but at 334,601 cells the replay in Icarus was not attempted.
 - `pin_wr_valid` of kmc_cmdq has a combinational path from its
   `col_pick_index` input to the output, because a write that lost its
   merge must pin its check bytes in the cycle after the race.
