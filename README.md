@@ -482,6 +482,10 @@ does not fail `make test`, and its line gives the reason.
 - Only kmc_arb has been laid out. No other unit has finished `make pnr`.
   `make gls` has not been run on gates: the netlist of kmc_single exists
   now, but at 334,601 cells the replay in Icarus was not attempted.
+- kmc_sched (777 lines) is not split into submodules, because its split
+  came with the pick pipeline that is not in this design. kmc_cmdq.v is
+  957 lines, of which about 500 are logic and the rest ports, declarations
+  and instance connections.
 - `pin_wr_valid` of kmc_cmdq has a combinational path from its
   `col_pick_index` input to the output, because a write that lost its
   merge must pin its check bytes in the cycle after the race.
