@@ -391,6 +391,7 @@ spacing of two tracks, so `syn/config.mk` places pins one track apart.
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | wire length (um) | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | kmc_arb | 8,232 | 968 | 60% | +21.3 ps | +10.9 ps | +384.7 ps | +43.2 ps | 0 | 38,706 | 39 min |
+| kmc_init | 20,204 | 2,970 | 51% | -10.0 ps | +29.5 ps | +340.6 ps | +38.1 ps | 0 | 116,951 | 80 min |
 
 Slack is taken on the final database with the extracted parasitics and
 propagated clocks, and no corner has a negative total. The cell count
@@ -401,10 +402,11 @@ worst setup paths of kmc_arb end at its rdreq_ready and wrreq_ready
 outputs, which carry the 30% output budget.
 
 The detailed route of kmc_arb peaked at 2.8 GB and reached zero violations
-in its fifth iteration. No other unit has finished layout: kmc_init
-(21,158 cells after synthesis) was in detailed routing when these notes
-were written, and kmc_pwr, kmc_csr, kmc_ref, kmc_axi_port, kmc_ecc, kmc_dp,
-kmc_bank, kmc_sched and kmc_cmdq have not been started.
+in its fifth iteration. kmc_init misses setup at WC by 10.0 ps (total
+-14.5 ps) on its `store_rd_data` outputs, which carry the 30% output
+budget. Its detailed route peaked at 6.6 GB. kmc_pwr, kmc_csr, kmc_ref,
+kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank, kmc_sched and kmc_cmdq have not
+been started.
 
 Neither build can be routed whole on this machine. The full build is
 described above. The single build holds one command queue (about 99,000
@@ -479,7 +481,9 @@ does not fail `make test`, and its line gives the reason.
   budgets.
 - The reorder buffer release path closes at its boundary with +23.6 ps at
   WC, measured at floorplan with no routed wires.
-- Only kmc_arb has been laid out. No other unit has finished `make pnr`.
+- Only kmc_arb and kmc_init have been laid out, and kmc_init misses setup
+  at WC by 10.0 ps on its `store_rd_data` outputs (`make pnr
+  UNIT=kmc_init`). No other unit has been through `make pnr`.
   `make gls` has not been run on gates: the netlist of kmc_single exists
   now, but at 334,601 cells the replay in Icarus was not attempted.
 - kmc_sched (777 lines) is not split into submodules, because its split
