@@ -317,8 +317,10 @@ The worst setup paths end in kmc_sched (`cap_turn_reg`, `row_cmd_bank`,
 build back. The BC hold figure is before clock tree synthesis, which the
 layout flow adds.
 
-`make synth` of the full build (`kmc_full`) has not finished on this
-machine.
+`make synth` of the full build (`kmc_full`) now gets through Yosys and ABC
+in 48 min 37 s (ABC 2,268 s), with 1,181,790 cells and 163,392 um2 (38% of
+it flops), while a CI run loaded six of the eight cores. Its floorplan step
+had not finished when these notes were written, so it has no slack figure.
 
 Slack is at the unit's own boundary after the floorplan repair step. The
 runs shared the machine with other jobs, so wall times are two to seven
@@ -468,8 +470,9 @@ does not fail `make test`, and its line gives the reason.
   runs to its 1,000,000-cycle watchdog.
 - The single build misses timing at floorplan by 243.3 ps at WC (setup, in
   the kmc_sched pick) and by 2.3 ps at BC (hold, before clock tree
-  synthesis), from `make synth UNIT=kmc_single`. `make synth`
-  of kmc_full has not finished.
+  synthesis), from `make synth UNIT=kmc_single`. `make synth` of kmc_full
+  gets through synthesis (1,181,790 cells) but its floorplan timing has
+  not been read.
 - kmc_cmdq misses by 711 ps at its own boundary at WC, with `wrq_count` the
   worst endpoint, measured before the prefix-OR free-entry search. Its BC
   and hold figures were not reported.
