@@ -9,7 +9,11 @@ TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/
 # The ECC datapath and its cover points exist in the full build only
 COVER_FULL   := $(sort $(wildcard dv/cover/*.sv))
 COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
-TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) -MAKEFLAGS OPT_FAST=-O2 --timescale 1ns/1ps -Idv/model --top-module tb_top
+# Verilator joins its output into as many C++ files as build jobs, and one
+# compile of a very large file costs far more than several of a fraction of
+# its size, so the number of files is fixed here whatever the job count.
+TB_GROUPS  ?= 16
+TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) --output-groups $(TB_GROUPS) -MAKEFLAGS OPT_FAST=-O2 --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
 TB_RUN     := +verilator+rand+reset+2 +verilator+quiet
