@@ -441,12 +441,21 @@ kmc_cmdq_wr_cam    write entries, their line compares, merge and hold
                    counts, waits, masks and B state
 kmc_cmdq_age       age matrix and age-cap flags, one per CAM
 kmc_cmdq_hit       row-hit update of a set of entries by the row pick
+kmc_cmdq_count     occupancy counts and the arbiter credits
 =================  =====================================================
 
 kmc_cmdq itself holds the insert select, the hazard decisions, the merge
-and forward checks against the pick register, the free entry search, the
-occupancy counts and the output registers. Every index it receives is
-decoded to a one-hot vector once, and the CAMs see only those strobes.
+and forward checks against the pick register, the free entry search and
+the output registers. Every index it receives is decoded to a one-hot
+vector once, and the CAMs see only those strobes.
+
+The merge decision of a write comes from the line compare late in G, so
+the write CAM does not wait for it. The free entry that the insert would
+take is claimed in G from the insert select alone, and it loads the
+fields, the control state and the age matrix row of the new write. Only
+its valid, ready and row-hit bits wait for the decision. A write that
+merges therefore leaves new fields in a free entry, which no unit reads
+because the entry is not valid.
 
 Bank state and timers (kmc_bank):
 

@@ -257,10 +257,10 @@ module kmc_cmdq #(
   reg     [         WI-1:0] fwd_slot_reg;
   reg     [         RI-1:0] fwd_entry_reg;
   reg     [     CTAG_W-1:0] fwd_ctag_reg;
-  reg     [           RI:0] rd_free_reg;
-  reg     [           WI:0] wr_free_reg;
-  reg     [           RI:0] rd_count_reg;
-  reg     [           WI:0] wr_count_reg;
+  wire    [           RI:0] rd_free_reg;
+  wire    [           WI:0] wr_free_reg;
+  wire    [           RI:0] rd_count_reg;
+  wire    [           WI:0] wr_count_reg;
   reg                       rd_wait_wr_reg;
   reg                       wr_wait_rd_reg;
   reg     [         NB-1:0] bank_busy_reg;
@@ -396,15 +396,21 @@ module kmc_cmdq #(
 
   // HAZARD COMPARE
   // At most one unissued write per line is not superseded. An entry whose
-  // pick is in the pick register now counts as issued.
-  wire [WRQ-1:0] wr_cand = wr_valid_reg & wr_match & ~wr_issued_reg & ~wr_picked & ~wr_superseded_reg & ~wr_retire;
+  // pick is in the pick register now counts as issued. Because there is at
+  // most one candidate, what it allows is found per entry from registers
+  // before the line compare, and the compare result only passes through one
+  // OR across the CAM.
+  wire [WRQ-1:0] wr_open_line = wr_valid_reg & ~wr_issued_reg & ~wr_superseded_reg;
+  wire [WRQ-1:0] wr_cand = wr_open_line & wr_match & ~wr_picked & ~wr_retire;
+  wire [WRQ-1:0] wr_fwd_source = wr_full_reg & ~wr_merging;
+  wire [WRQ-1:0] wr_merge_target = ~wr_held & ~wr_internal_reg & ~wr_merge_full & ~({WRQ{ecc_on}} & wr_rmw_reg);
   wire cand_any = |wr_cand;
+  wire cand_fwd = |(wr_cand & wr_fwd_source);
+  wire cand_merge = |(wr_cand & wr_merge_target);
+  // Kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire cand_full = |(wr_cand & wr_full_reg);
-  wire cand_merging = |(wr_cand & wr_merging);
-  wire cand_held = |(wr_cand & wr_held);
-  wire cand_internal = |(wr_cand & wr_internal_reg);
-  wire cand_merge_full = |(wr_cand & wr_merge_full);
-  wire cand_rmw = |(wr_cand & wr_rmw_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [WI-1:0] cand_slot;
   always @(*) begin
     cand_slot = {WI{1'b0}};
@@ -435,7 +441,7 @@ module kmc_cmdq #(
   // READ DECISION
   // A merge-pending source is not forwarded because its merged bytes may
   // not be in the buffer yet. The read waits for the pick instead.
-  wire rd_do_fwd = ~pm_line_match & cand_any & cand_full & ~cand_merging & ~(ins_internal & ecc_on);
+  wire rd_do_fwd = ~pm_line_match & cand_fwd & ~(ins_internal & ecc_on);
   wire rd_do_wait = pm_line_match | (cand_any & ~rd_do_fwd);
   wire [WI-1:0] rd_wait_slot_new = pm_line_match ? pm_slot : cand_slot;
 
@@ -447,9 +453,10 @@ module kmc_cmdq #(
   wire [WI-1:0] rd_wait_slot_all = ins_is_rmw ? rmw_waw_slot : rd_wait_slot_new;
 
   // WRITE DECISION
-  wire wr_do_merge = ~ins_internal & cand_any & ~cand_held & ~cand_internal & ~cand_merge_full &
-        ~ins_rmw & ~(ecc_on & cand_rmw);
+  wire wr_do_merge = ~ins_internal & ~ins_rmw & cand_merge;
   wire wr_do_waw = cand_any & ~wr_do_merge;
+  wire [WRQ-1:0] wr_hold_add = wr_cand & {WRQ{ins_read & rd_do_fwd}};
+  wire [WRQ-1:0] wr_merge_add = wr_cand & {WRQ{ins_write & wr_do_merge}};
   wire [RDQ-1:0] war_new = rd_valid_reg & rd_match & ~rd_fwd_live & ~rd_picked;
 
   // FREE ENTRY SELECT
@@ -537,8 +544,11 @@ module kmc_cmdq #(
   wire [WRQ-1:0] pm_new_select = {{(WRQ - 1) {1'b0}}, 1'b1} << pm_new_reg;
   wire [WRQ-1:0] int_alloc_select = int_use_open ? wr_open_select : wr_res_select;
   wire wr_alloc_any = wr_ins_alloc | race_lost;
-  wire [WRQ-1:0] wr_alloc = {WRQ{wr_alloc_any}} &
+  // The free entry that an insert may take is claimed from early signals,
+  // and only the late merge decision turns the claim into an allocation
+  wire [WRQ-1:0] wr_claim = {WRQ{race_lost | ins_write}} &
       (race_lost ? pm_new_select : ins_internal ? int_alloc_select : wr_open_select);
+  wire [WRQ-1:0] wr_alloc = wr_claim & {WRQ{wr_alloc_any}};
 
   // ROW HIT AT INSERT
   // bank_open covers the commands placed before this cycle, and the row
@@ -644,6 +654,7 @@ module kmc_cmdq #(
       .clk              (clk),
       .rst_n            (rst_n),
       .alloc            (wr_alloc),
+      .claim            (wr_claim),
       .race_lost        (race_lost),
       .ins_rank         (ins_rank),
       .ins_bank         (ins_bank),
@@ -672,9 +683,9 @@ module kmc_cmdq #(
       .pm_cidx          (pm_cidx_reg),
       .pm_hit           (pm_hit_now),
       .pm_war           (pm_war_reg),
-      .hold_add         (wr_cand & {WRQ{ins_read & rd_do_fwd}}),
+      .hold_add         (wr_hold_add),
       .hold_drop        (wr_hold_drop | wr_hold_cancel),
-      .merge_add        (wr_cand & {WRQ{ins_write & wr_do_merge}}),
+      .merge_add        (wr_merge_add),
       .merge_done       (wr_merge_done),
       .merge_commit     (pm_target_select & {WRQ{pm_commit}}),
       .merge_lost       (pm_target_select & {WRQ{race_lost}}),
@@ -737,24 +748,34 @@ module kmc_cmdq #(
   wire rd_fwd_free = |(rd_fwd_done & rd_valid_reg);
   wire wr_done_free = |(wr_data_done & wr_release);
   wire wr_hold_free = |(wr_hold_drop & wr_release) & ~(wr_done_valid & (wr_done_slot == fwd_done_slot));
-  wire rd_pick_open = {1'b0, col_pick_index} < RD_OPEN[RI:0];
-  wire rd_fwd_open = {1'b0, fwd_done_entry} < RD_OPEN[RI:0];
-  wire wr_done_open = {1'b0, wr_done_slot} < WR_OPEN[WI:0];
-  wire retire_open = {1'b0, rmw_done_slot} < WR_OPEN[WI:0];
-  wire wr_hold_open = {1'b0, fwd_done_slot} < WR_OPEN[WI:0];
 
-  // A granted write holds a credit from G even when it merges, and gives
-  // it back once the merge is confirmed in G + 1.
-  wire [RI:0] rd_free_next = rd_free_reg - {{RI{1'b0}}, ins_read & ~ins_internal} +
-        {{RI{1'b0}}, rd_pick_free & rd_pick_open} + {{RI{1'b0}}, rd_fwd_free & rd_fwd_open};
-  wire [WI:0] wr_free_next = wr_free_reg - {{WI{1'b0}}, ins_port_write} + {{WI{1'b0}}, pm_commit} -
-        {{WI{1'b0}}, int_fire & int_use_open} + {{WI{1'b0}}, retire_now & retire_open} +
-        {{WI{1'b0}}, wr_done_free & wr_done_open} + {{WI{1'b0}}, wr_hold_free & wr_hold_open};
-  wire [RI:0] rd_count_next = rd_count_reg + {{RI{1'b0}}, ins_read} + {{RI{1'b0}}, fill_companion} -
-        {{RI{1'b0}}, rd_pick_free} -
-        {{RI{1'b0}}, rd_fwd_free};
-  wire [WI:0] wr_count_next = wr_count_reg + {{WI{1'b0}}, wr_alloc_any} - {{WI{1'b0}}, wr_done_free} -
-        {{WI{1'b0}}, wr_hold_free} - {{WI{1'b0}}, retire_now};
+  kmc_cmdq_count #(
+      .ECC_PRESENT(ECC_PRESENT)
+  ) u_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_insert      (ins_read),
+      .rd_insert_port (ins_read & ~ins_internal),
+      .rd_insert_fill (fill_companion),
+      .rd_pick_free   (rd_pick_free),
+      .rd_pick_index  (col_pick_index),
+      .rd_fwd_free    (rd_fwd_free),
+      .rd_fwd_index   (fwd_done_entry),
+      .wr_grant       (ins_port_write),
+      .wr_merge_commit(pm_commit),
+      .wr_int_open    (int_fire & int_use_open),
+      .wr_alloc       (wr_alloc_any),
+      .wr_retire      (retire_now),
+      .wr_retire_slot (rmw_done_slot),
+      .wr_done_free   (wr_done_free),
+      .wr_done_slot   (wr_done_slot),
+      .wr_hold_free   (wr_hold_free),
+      .wr_hold_slot   (fwd_done_slot),
+      .rd_free_reg    (rd_free_reg),
+      .wr_free_reg    (wr_free_reg),
+      .rd_count_reg   (rd_count_reg),
+      .wr_count_reg   (wr_count_reg)
+  );
 
   // BANK BUSY
   wire [NB-1:0] bank_busy_next = rd_bank_live | wr_bank_live | (ins_rb_select & {NB{ins_valid}}) |
@@ -768,10 +789,6 @@ module kmc_cmdq #(
       wb_second_valid_reg <= 1'b0;
       wdone_valid_reg     <= 1'b0;
       fwd_valid_reg       <= 1'b0;
-      rd_free_reg         <= RD_OPEN[RI:0];
-      wr_free_reg         <= WR_OPEN[WI:0];
-      rd_count_reg        <= {(RI + 1) {1'b0}};
-      wr_count_reg        <= {(WI + 1) {1'b0}};
       rd_wait_wr_reg      <= 1'b0;
       wr_wait_rd_reg      <= 1'b0;
       bank_busy_reg       <= {NB{1'b0}};
@@ -789,10 +806,6 @@ module kmc_cmdq #(
       wdone_valid_reg     <= wdone_now | bsend_fire;
       rmw_req_valid_reg   <= ins_rmw;
       fwd_valid_reg       <= ins_read & rd_do_fwd;
-      rd_free_reg         <= rd_free_next;
-      wr_free_reg         <= wr_free_next;
-      rd_count_reg        <= rd_count_next;
-      wr_count_reg        <= wr_count_next;
       rd_wait_wr_reg      <= rd_wait_any | (ins_read & rd_wait_all) | (fill_companion & |fill_cand);
       wr_wait_rd_reg      <= wr_war_any | (wr_ins_alloc & (|war_new)) | (race_lost & (|(pm_war_reg & ~rd_picked)));
       bank_busy_reg       <= bank_busy_next;
@@ -878,7 +891,7 @@ module kmc_cmdq #(
   ) u_wr_age (
       .clk          (clk),
       .rst_n        (rst_n),
-      .alloc        (wr_alloc),
+      .alloc        (wr_claim),
       .alloc_capped (ins_internal & ~race_lost & ecc_on & ~int_check_wb),
       .extra        ({WRQ{1'b0}}),
       .valid        (wr_valid_reg),

@@ -9,6 +9,7 @@ module kmc_cmdq_wr_cam #(
 
     // INSERT
     input wire [  `KMC_WRQ_DEPTH-1:0] alloc,
+    input wire [  `KMC_WRQ_DEPTH-1:0] claim,
     input wire                        race_lost,
     input wire [     `KMC_RANK_W-1:0] ins_rank,
     input wire [     `KMC_BANK_W-1:0] ins_bank,
@@ -135,23 +136,30 @@ module kmc_cmdq_wr_cam #(
   reg [WRQ*PORT_W-1:0] wr_port_reg;
   reg [WRQ*TAG_W-1:0] wr_tag_reg;
 
-  // Insert strobes, one source per entry and cycle
-  wire [WRQ-1:0] take_pm = alloc & {WRQ{race_lost}};
-  wire [WRQ-1:0] take_ins = alloc & {WRQ{~race_lost}};
-  wire [WRQ-1:0] rmw_internal = ~alloc & rmw_done & wr_internal_reg;
-  wire [WRQ-1:0] rmw_port = ~alloc & rmw_done & ~wr_internal_reg;
-  wire [WRQ-1:0] merge_in = ~alloc & ~rmw_done & merge_commit;
+  // Insert strobes, one source per entry and cycle. A free entry named by
+  // the insert select is claimed before the merge decision is known and
+  // takes the fields and control state of the insert either way. Only its
+  // valid, ready and row-hit bits wait for alloc, because the merge decision
+  // comes late from the line compare and the claimed entry is free.
+  wire [WRQ-1:0] take_pm = claim & {WRQ{race_lost}};
+  wire [WRQ-1:0] take_ins = claim & {WRQ{~race_lost}};
+  wire [WRQ-1:0] rmw_internal = ~claim & rmw_done & wr_internal_reg;
+  wire [WRQ-1:0] rmw_port = ~claim & rmw_done & ~wr_internal_reg;
+  wire [WRQ-1:0] merge_in = ~claim & ~rmw_done & merge_commit;
 
   wire [WRQ-1:0] hit_kept;
   wire [WRQ-1:0] ready_next;
   wire [WRQ-1:0] war_kept;
+  wire [WRQ-1:0] war_left_any;
+  wire ins_war_any = |ins_war;
+  wire pm_war_any = |(pm_war & ~rd_picked);
   wire [NB*WRQ-1:0] bank_live_oh;  // bank-major
   wire [WRQ-1:0] written_next = wr_written_reg | data_done;
-  wire [WRQ-1:0] issued_next = ~alloc & (wr_issued_reg | picked);
+  wire [WRQ-1:0] issued_next = ~claim & (wr_issued_reg | picked);
   wire [        WRQ-1:0] nodata_next = (take_ins & {WRQ{ins_internal & ecc_on & ~ins_scrub_wb}}) |
-      (~alloc & wr_nodata_reg & ~int_done);
-  wire [WRQ-1:0] rmw_next = (take_ins & {WRQ{ins_rmw | ins_scrub_wb}}) | (~alloc & wr_rmw_reg & ~rmw_done);
-  wire [WRQ-1:0] bsend_next = ~alloc & ((wr_bsend_reg & ~bsend_take) | (rmw_done & ~wr_internal_reg));
+      (~claim & wr_nodata_reg & ~int_done);
+  wire [WRQ-1:0] rmw_next = (take_ins & {WRQ{ins_rmw | ins_scrub_wb}}) | (~claim & wr_rmw_reg & ~rmw_done);
+  wire [WRQ-1:0] bsend_next = ~claim & ((wr_bsend_reg & ~bsend_take) | (rmw_done & ~wr_internal_reg));
   reg [WRQ*HOLD_W-1:0] wr_holds_next;
   reg [WRQ*MERGE_W-1:0] merges_next;
   reg [WRQ*RDQ-1:0] war_next;
@@ -174,23 +182,30 @@ module kmc_cmdq_wr_cam #(
   );
 
   // COUNTERS AND WAITS
-  reg [WRQ*HOLD_W-1:0] holds_left;
-  reg [   MERGE_W-1:0] merges_tmp;
+  // The hold and merge added by an insert come late from its line compare,
+  // so each count is formed without them first and the add only selects
+  // the incremented copy. An entry takes a hold only while unissued, which
+  // lets release look at the holds after the drops alone.
+  reg [WRQ*HOLD_W-1:0] holds_kept;
+  reg [WRQ*MERGE_W-1:0] merges_kept;
+  reg [HOLD_W-1:0] holds_left;
+  reg [MERGE_W-1:0] merges_left;
   integer j;
   always @(*) begin
     for (j = 0; j < WRQ; j = j + 1) begin
-      holds_left[j*HOLD_W+:HOLD_W] = wr_holds_reg[j*HOLD_W+:HOLD_W] + {{(HOLD_W - 1) {1'b0}}, hold_add[j]} -
-          {{(HOLD_W - 1) {1'b0}}, hold_drop[j]};
-      merges_tmp = wr_merges_reg[j*MERGE_W+:MERGE_W] + {{(MERGE_W - 1) {1'b0}}, merge_add[j]} -
-                {{(MERGE_W - 1) {1'b0}}, merge_done[j]} - {{(MERGE_W - 1) {1'b0}}, merge_lost[j]};
-      if (alloc[j]) begin
+      holds_kept[j*HOLD_W+:HOLD_W] = wr_holds_reg[j*HOLD_W+:HOLD_W] - {{(HOLD_W - 1) {1'b0}}, hold_drop[j]};
+      merges_kept[j*MERGE_W+:MERGE_W] = wr_merges_reg[j*MERGE_W+:MERGE_W] -
+          {{(MERGE_W - 1) {1'b0}}, merge_done[j]} - {{(MERGE_W - 1) {1'b0}}, merge_lost[j]};
+      holds_left = holds_kept[j*HOLD_W+:HOLD_W] + {{(HOLD_W - 1) {1'b0}}, 1'b1};
+      merges_left = merges_kept[j*MERGE_W+:MERGE_W] + {{(MERGE_W - 1) {1'b0}}, 1'b1};
+      if (claim[j]) begin
         wr_holds_next[j*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
         merges_next[j*MERGE_W+:MERGE_W] = {MERGE_W{1'b0}};
         waw_next[j] = ~race_lost & ins_waw;
         war_next[j*RDQ+:RDQ] = race_lost ? (pm_war & ~rd_picked) : ins_war;
       end else begin
-        wr_holds_next[j*HOLD_W+:HOLD_W] = holds_left[j*HOLD_W+:HOLD_W];
-        merges_next[j*MERGE_W+:MERGE_W] = merges_tmp;
+        wr_holds_next[j*HOLD_W+:HOLD_W] = hold_add[j] ? holds_left : holds_kept[j*HOLD_W+:HOLD_W];
+        merges_next[j*MERGE_W+:MERGE_W] = merge_add[j] ? merges_left : merges_kept[j*MERGE_W+:MERGE_W];
         waw_next[j] = wr_waw_reg[j] &
             ~(wr_pick_valid & (wr_pick_slot == wr_waw_slot_reg[j*WI+:WI])) &
             ~(retire_valid & (retire_slot == wr_waw_slot_reg[j*WI+:WI]));
@@ -215,12 +230,17 @@ module kmc_cmdq_wr_cam #(
       assign wr_merging[i] = |wr_merges_reg[i*MERGE_W+:MERGE_W];
       assign wr_merge_full[i] = &wr_merges_reg[i*MERGE_W+:MERGE_W];
       assign wr_release[i] = wr_valid_reg[i] &
-          ((written_next[i] & ~|holds_left[i*HOLD_W+:HOLD_W] & ~wr_bsend_reg[i]) | retire[i]);
-      assign war_kept[i] = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] &
-          (|(wr_war_reg[i*RDQ+:RDQ] & ~rd_picked));
-      assign ready_next[i] = wr_valid_next[i] & ~issued_next[i] & ~waw_next[i] & ~|war_next[i*RDQ+:RDQ] &
-          ~|merges_next[i*MERGE_W+:MERGE_W] & ~|wr_holds_next[i*HOLD_W+:HOLD_W] & ~nodata_next[i] &
-          ~rmw_next[i];
+          ((written_next[i] & ~|holds_kept[i*HOLD_W+:HOLD_W] & ~wr_bsend_reg[i]) | retire[i]);
+      assign war_left_any[i] = |(wr_war_reg[i*RDQ+:RDQ] & ~rd_picked);
+      assign war_kept[i] = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] & war_left_any[i];
+
+      // Ready is formed from the one-bit summary of each wait, with the late
+      // insert decisions in the last gates. A count never wraps, so a hold or
+      // merge added in this cycle is enough to keep the entry waiting.
+      wire ready_kept = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] & ~waw_next[i] & ~war_left_any[i] &
+          ~|merges_kept[i*MERGE_W+:MERGE_W] & ~|holds_kept[i*HOLD_W+:HOLD_W] & ~nodata_next[i] & ~rmw_next[i];
+      wire ready_taken = (race_lost ? ~pm_war_any : ~ins_waw & ~ins_war_any) & ~nodata_next[i] & ~rmw_next[i];
+      assign ready_next[i] = claim[i] ? alloc[i] & ready_taken : ready_kept & ~merge_add[i] & ~hold_add[i];
 
       for (b = 0; b < NB; b = b + 1) begin : g_bank
         assign bank_live_oh[b*WRQ+i] = wr_valid_reg[i] & ~wr_release[i] & (entry_rb == b[RB_W-1:0]);
@@ -255,9 +275,9 @@ module kmc_cmdq_wr_cam #(
       wr_valid_reg      <= wr_valid_next;
       wr_ready_reg      <= ready_next;
       wr_issued_reg     <= issued_next;
-      wr_written_reg    <= ~alloc & written_next;
-      wr_superseded_reg <= ~alloc & (wr_superseded_reg | supersede);
-      wr_internal_reg   <= (take_ins & {WRQ{ins_internal}}) | (~alloc & wr_internal_reg);
+      wr_written_reg    <= ~claim & written_next;
+      wr_superseded_reg <= ~claim & (wr_superseded_reg | supersede);
+      wr_internal_reg   <= (take_ins & {WRQ{ins_internal}}) | (~claim & wr_internal_reg);
       wr_waw_reg        <= waw_next;
       wr_merges_reg     <= merges_next;
       wr_holds_reg      <= wr_holds_next;
@@ -266,7 +286,7 @@ module kmc_cmdq_wr_cam #(
       wr_rmw_reg        <= rmw_next;
       wr_bsend_reg      <= bsend_next;
     end
-    wr_hit_reg <= (take_pm & {WRQ{pm_hit}}) | (take_ins & {WRQ{ins_hit}}) | (~alloc & hit_kept);
+    wr_hit_reg <= (alloc & {WRQ{race_lost ? pm_hit : ins_hit}}) | (~alloc & hit_kept);
   end
 
   // ENTRY FIELDS

@@ -54,6 +54,9 @@ module kmc_cmdq_chk #(
     input logic cand_full,
     input logic [`KMC_RDQ_IDX_W-1:0] rd_alloc_index,
     input logic [`KMC_WRQ_DEPTH-1:0] wr_alloc,
+    input logic [`KMC_WRQ_DEPTH-1:0] wr_claim,
+    input logic [`KMC_WRQ_DEPTH-1:0] wr_hold_add,
+    input logic [`KMC_WRQ_DEPTH-1:0] wr_data_done,
     input logic [`KMC_WRQ_IDX_W-1:0] wr_alloc_index,
     input logic [`KMC_RDQ_IDX_W:0] rd_free_reg,
     input logic [`KMC_WRQ_IDX_W:0] wr_free_reg,
@@ -125,6 +128,8 @@ module kmc_cmdq_chk #(
   logic companion_reserved;
   logic last_entry_fills;
   logic retire_unissued;
+  logic claim_free;
+  logic no_hold_when_written;
 
   always_comb begin
     int open_rd_free;
@@ -207,6 +212,10 @@ module kmc_cmdq_chk #(
     retire_unissued = !retire_now || (wr_internal_reg[rmw_done_slot] && wr_rmw_reg[rmw_done_slot] &&
         !wr_issued_reg[rmw_done_slot] && !(col_pick_valid && col_pick_write &&
         col_pick_index[WI-1:0] == rmw_done_slot));
+    // A claimed entry takes the insert fields before the merge decision, and
+    // release ignores the holds added in its cycle
+    claim_free = !(|(wr_claim & wr_valid_reg)) && ((wr_alloc & ~wr_claim) == '0);
+    no_hold_when_written = !(|(wr_hold_add & (wr_written_reg | wr_data_done)));
   end
 
   // CONCURRENT FORM
@@ -248,6 +257,10 @@ module kmc_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) last_entry_fills);
   a_retire_unissued :
   assert property (@(posedge clk) disable iff (!rst_n) retire_unissued);
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_free);
+  a_no_hold_when_written :
+  assert property (@(posedge clk) disable iff (!rst_n) no_hold_when_written);
   a_int_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !int_ready);
 
@@ -273,6 +286,8 @@ module kmc_cmdq_chk #(
       f_companion_reserved : assert (companion_reserved);
       f_last_entry_fills : assert (last_entry_fills);
       f_retire_unissued : assert (retire_unissued);
+      f_claim_free : assert (claim_free);
+      f_no_hold_when_written : assert (no_hold_when_written);
     end else begin
       f_int_ready_reset : assert (!int_ready);
     end

@@ -117,11 +117,13 @@ stay closed and that a rank in power-down or self-refresh has no bank open.
 
 `make mutants` applies deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
-Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
-42 and 60 to 64 were drawn over the files that the splits of the register
-file, bank, command queue, data path, channel and top level created.
+Rows 12, 16, 32 and 42 left the table because their lines are gone (row 42
+with the hold count of the write CAM, which now adds a hold by selecting an
+incremented copy). Rows 33 to 41 and 60 to 65 were drawn over the files
+that the splits of the register file, bank, command queue, data path,
+channel and top level created.
 Each row of an active unit (`dv/mutants/active.txt`) is applied to a copy of
-the RTL and run against its test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
+the RTL and run against its test. Survivors of rows 6, 10, 14, 15, 20, 38 and 65 are proved equivalent by
 SymbiYosys miters (`make equiv`, rerun by `make mutants`). Two rows are
 waived. Row 13 is equivalent by analysis (the reserved-entry index is read
 only while a reserved entry is free), but its miter no longer finishes in
