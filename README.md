@@ -334,7 +334,7 @@ times the CPU times. ABC time is CPU time where it was measured.
 | kmc_ref | 12,468 | 1,402 | 0 | 42 s | -22.8 ps | +69.6 ps | +349.4 ps | +46.5 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
 | kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
-| kmc_cmdq | 99,722 | 14,848 | 0 | about 7 min for Yosys and ABC | -713.3 ps | +69.6 ps | +294.2 ps | +48.7 ps |
+| kmc_cmdq | 98,997 | 14,822 | 0 | 231 s | +0.6 ps | +69.6 ps | +410.4 ps | +46.8 ps |
 
 kmc_bank was taken before it was split into submodules. kmc_dp, kmc_ecc,
 kmc_pwr, kmc_init, kmc_csr and kmc_axi_port have not been run alone with
@@ -348,24 +348,21 @@ the current SDC.
   cells, dominated by its 32 x 64 older-read matrix and byte masks), the
   read CAM (24,000), the 64-entry read age matrix (20,000) and the 32-entry
   write age matrix (6,700) make up the rest.
-- The kmc_cmdq row is the RTL with the prefix-OR free-entry search but
-  before the write CAM took the merge decision off its state, and its slack
-  is before the floorplan repair. That repair was stopped after about 3,700
-  iterations with WC setup at -505.0 ps, because 7,853 endpoints failed and
-  it was still working through them. Every failing endpoint was on the
-  write side. The worst path ran from `grant_valid` through the insert
-  select, the line compare of the write CAM, the forward decision, the hold
-  added to the source write and its release, and the write count
-  (`wrq_count`), arriving at 2,444 ps. The other failing endpoints were the
-  free count, `bank_busy`, the write age matrix and caps, and the fields,
-  masks and wait vectors of the write entries, all of which waited for the
-  merge decision. The insert decision itself was ready at about 1,500 ps.
-- The present kmc_cmdq has not been through `make synth`. It takes the
-  merge decision off every write entry register except valid, ready and
-  the row hit, releases an entry without the holds added in its cycle,
-  adds holds, merges and the write count by selecting an incremented copy,
-  and finds what a candidate write allows from registers before the line
-  compare. Its unit tests give the same logs as before on the same seeds.
+- kmc_cmdq used to miss by 713.3 ps at WC before floorplan repair, with
+  7,853 failing endpoints, all on the write side. The merge and forward
+  decision of an insert is ready only after the line compare of the write
+  CAM, at about 1,500 ps, and the write count, the free count, `bank_busy`,
+  the write age matrix and every field of the write entries waited for it.
+  The worst path went through the hold added to the source write and its
+  release into `wrq_count`. The write CAM now claims the free entry from
+  the insert select, so only the valid, ready and row-hit bits wait for the
+  decision. An entry is released without the holds added in its cycle,
+  holds, merges and the write count are added by selecting an incremented
+  copy, and what a candidate write allows is found from registers before
+  the compare. Before repair WC setup is now -245.1 ps on 306 endpoints,
+  and the floorplan repair closes it with 234 resized cells. The worst
+  endpoints are the ready bits of the write entries, behind the read CAM
+  compare of a new write.
 - kmc_ref finds the largest refresh age of a rank with a balanced tree of
   compare-and-select stages, four levels deep (it was a chain of 16 at
   -1926 ps). Its worst path now runs from the `timing_active` input through
@@ -490,10 +487,9 @@ does not fail `make test`, and its line gives the reason.
   synthesis), from `make synth UNIT=kmc_single`. `make synth` of kmc_full
   gets through synthesis (1,181,790 cells) but its floorplan timing has
   not been read.
-- kmc_cmdq missed by 713.3 ps at its own boundary at WC before floorplan
-  repair (`make synth UNIT=kmc_cmdq`), with `wrq_count` the worst endpoint,
-  and its repair was stopped at -505.0 ps. The present RTL, restructured for
-  those paths, has not been synthesized, so its slack is not known.
+- kmc_cmdq closes at its own boundary with +0.6 ps at WC
+  (`make synth UNIT=kmc_cmdq`), measured at floorplan with no routed wires,
+  so the layout may take that margin.
 - kmc_sched misses by about 625 ps at its own boundary at WC. The pick
   pipeline that reached -0.1 ps is not in this design, because its
   utilization has not been measured.
@@ -516,7 +512,7 @@ does not fail `make test`, and its line gives the reason.
 - `pin_wr_valid` of kmc_cmdq has a combinational path from its
   `col_pick_index` input to the output, because a write that lost its
   merge must pin its check bytes in the cycle after the race. With both
-  30% port budgets it had +197.3 ps at WC in the run above.
+  30% port budgets it had +197.3 ps at WC before the write CAM change.
 - The command queue restructure is shown equal to the previous RTL by the
   unit tests (identical `cmdq_full` logs on the same seed) and, by Yosys equivalence, only for the 16-entry age matrix. The
   data path, channel and top-level splits were proved equal by Yosys
