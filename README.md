@@ -117,11 +117,13 @@ stay closed and that a rank in power-down or self-refresh has no bank open.
 
 `make mutants` applies deliberate test bugs, drawn with
 `dv/mutants/draw.sh` over every unit and kept in `dv/mutants/mutants.tsv`.
-Rows 12, 16 and 32 left the table because their lines are gone. Rows 33 to
-42 and 60 to 64 were drawn over the files that the splits of the register
-file, bank, command queue, data path, channel and top level created.
+Rows 12, 16, 32 and 42 left the table because their lines are gone (row 42
+with the hold count of the write CAM, which now adds a hold by selecting an
+incremented copy). Rows 33 to 41 and 60 to 65 were drawn over the files
+that the splits of the register file, bank, command queue, data path,
+channel and top level created.
 Each row of an active unit (`dv/mutants/active.txt`) is applied to a copy of
-the RTL and run against its test. Survivors of rows 6, 10, 14, 15, 20 and 38 are proved equivalent by
+the RTL and run against its test. Survivors of rows 6, 10, 14, 15, 20, 38 and 65 are proved equivalent by
 SymbiYosys miters (`make equiv`, rerun by `make mutants`). Two rows are
 waived. Row 13 is equivalent by analysis (the reserved-entry index is read
 only while a reserved entry is free), but its miter no longer finishes in
@@ -332,7 +334,7 @@ times the CPU times. ABC time is CPU time where it was measured.
 | kmc_ref | 12,468 | 1,402 | 0 | 42 s | -22.8 ps | +69.6 ps | +349.4 ps | +46.5 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
 | kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
-| kmc_cmdq | 99,340 | 14,819 | 0 | 205 s for Yosys and ABC | -711 ps | not reported | not reported | not reported |
+| kmc_cmdq | 98,997 | 14,822 | 0 | 231 s | +0.6 ps | +69.6 ps | +410.4 ps | +46.8 ps |
 
 kmc_bank was taken before it was split into submodules. kmc_dp, kmc_ecc,
 kmc_pwr, kmc_init, kmc_csr and kmc_axi_port have not been run alone with
@@ -345,10 +347,22 @@ the current SDC.
   of wall time. Flops are 42% of the area. The write CAM (about 40,000
   cells, dominated by its 32 x 64 older-read matrix and byte masks), the
   read CAM (24,000), the 64-entry read age matrix (20,000) and the 32-entry
-  write age matrix (6,700) make up the rest. The worst endpoint is
-  `wrq_count`, and the run predates the prefix-OR free-entry search of the
-  present RTL, which removes a 32-deep priority chain in front of it. Only
-  the first corner was reported after 150 repair iterations.
+  write age matrix (6,700) make up the rest.
+- kmc_cmdq used to miss by 713.3 ps at WC before floorplan repair, with
+  7,853 failing endpoints, all on the write side. The merge and forward
+  decision of an insert is ready only after the line compare of the write
+  CAM, at about 1,500 ps, and the write count, the free count, `bank_busy`,
+  the write age matrix and every field of the write entries waited for it.
+  The worst path went through the hold added to the source write and its
+  release into `wrq_count`. The write CAM now claims the free entry from
+  the insert select, so only the valid, ready and row-hit bits wait for the
+  decision. An entry is released without the holds added in its cycle,
+  holds, merges and the write count are added by selecting an incremented
+  copy, and what a candidate write allows is found from registers before
+  the compare. Before repair WC setup is now -245.1 ps on 306 endpoints,
+  and the floorplan repair closes it with 234 resized cells. The worst
+  endpoints are the ready bits of the write entries, behind the read CAM
+  compare of a new write.
 - kmc_ref finds the largest refresh age of a rank with a balanced tree of
   compare-and-select stages, four levels deep (it was a chain of 16 at
   -1926 ps). Its worst path now runs from the `timing_active` input through
@@ -473,9 +487,9 @@ does not fail `make test`, and its line gives the reason.
   synthesis), from `make synth UNIT=kmc_single`. `make synth` of kmc_full
   gets through synthesis (1,181,790 cells) but its floorplan timing has
   not been read.
-- kmc_cmdq misses by 711 ps at its own boundary at WC, with `wrq_count` the
-  worst endpoint, measured before the prefix-OR free-entry search. Its BC
-  and hold figures were not reported.
+- kmc_cmdq closes at its own boundary with +0.6 ps at WC
+  (`make synth UNIT=kmc_cmdq`), measured at floorplan with no routed wires,
+  so the layout may take that margin.
 - kmc_sched misses by about 625 ps at its own boundary at WC. The pick
   pipeline that reached -0.1 ps is not in this design, because its
   utilization has not been measured.
@@ -491,11 +505,14 @@ does not fail `make test`, and its line gives the reason.
   now, but at 334,601 cells the replay in Icarus was not attempted.
 - kmc_sched (777 lines) is not split into submodules, because its split
   came with the pick pipeline that is not in this design. kmc_cmdq.v is
-  957 lines, of which about 500 are logic and the rest ports, declarations
-  and instance connections.
+  970 lines, of which about 500 are logic and the rest ports, declarations
+  and instance connections. The occupancy counts and credits moved to
+  kmc_cmdq_count, but the instance connections took as many lines as the
+  logic that left.
 - `pin_wr_valid` of kmc_cmdq has a combinational path from its
   `col_pick_index` input to the output, because a write that lost its
-  merge must pin its check bytes in the cycle after the race.
+  merge must pin its check bytes in the cycle after the race. With both
+  30% port budgets it had +197.3 ps at WC before the write CAM change.
 - The command queue restructure is shown equal to the previous RTL by the
   unit tests (identical `cmdq_full` logs on the same seed) and, by Yosys equivalence, only for the 16-entry age matrix. The
   data path, channel and top-level splits were proved equal by Yosys
