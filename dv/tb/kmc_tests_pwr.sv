@@ -422,22 +422,16 @@
   endtask
 
   // DR-6: SWITCH WITH PER-BANK REFRESH POSTPONED TO ITS LIMIT AND A FULL WRITE QUEUE
-  // A long periodic training step holds channel 0, as a PHY may ask for, while its ports keep
-  // writing, so the write queue fills and refresh debt climbs to P. Debt and write queue are
-  // read from the bound checker of kmc_ref and the write count at the scheduler. In the hold an urgent refresh is
-  // placed a few cycles after debt reaches P, so the start is timed from the refresh clock to
-  // complete inside that window. Each writer walks lines of its own, so nothing merges.
-  task automatic walk_writes(int port);
-    int index = 0;
-    while (!traffic_stop) begin
-      while (aw_queue[port].size() >= 4 && !traffic_stop) @(posedge clk);
-      if (traffic_stop) break;
-      void'(queue_write(port, range(0, 7), line_at(0, 0, index % 16, 200 + port, (index / 16) % 32),
-                        2, 5, BURST_INCR, STRB_FULL));
-      index++;
-    end
-    traffic_running--;
-  endtask
+  // The PHY holds back the acknowledge of a periodic training step, so channel 0 stays held
+  // while only urgent refresh is served. Debt of rank 0 then reaches P once an interval and
+  // every write to the channel stays queued. Debt and queue level are read from the design,
+  // because no register shows them.
+  localparam int DR6_POSTPONE = 4;
+  localparam int DR6_WM_HIGH = 12;
+  localparam int DR6_HOLD = 15000;  // training step length, under TRAIN_TIMEOUT
+  localparam int DR6_REACH = 12;  // intervals allowed to reach debt P with the queue full
+  localparam int DR6_SETTLE = 6;  // idle intervals before the refresh count
+  localparam int DR6_ROW_LINES = 2 * 16 * 28;
 
   // Design state of channel 0, rank 0
   wire signed [6:0] dr6_debt = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
@@ -449,6 +443,7 @@
   longint start_done_at;
   int     start_debt;
   int     start_writes;
+  bit     start_training;
 
   always @(posedge clk) begin
     if (rst_n && apb_psel && apb_penable && apb_pready) begin
@@ -457,6 +452,27 @@
         start_done_at = cycle;
         start_debt = int'(dr6_debt);
         start_writes = int'(dr6_writes);
+        start_training = phy_train_req[0];
+      end
+    end
+  end
+
+  // Refresh intervals owed to every rank in the set in force, stopped in self-refresh, and
+  // the refresh commands that paid them
+  bit     dr6_counting;
+  real    dr6_owed[NUM_CHANNELS][2];
+  int     dr6_paid[NUM_CHANNELS][2];
+
+  always @(posedge clk) begin
+    if (rst_n && dr6_counting) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int r = 0; r < 2; r++)
+          if (rank_power[c][r] != RANK_SELF_REFRESH)
+            dr6_owed[c][r] += 2.0 * real'(refresh_rate[c][r]) / real'(u_fw.refresh_interval(timing_active));
+        for (int s = 0; s < 2; s++)
+          if (phy_cmd_valid[c*2+s] &&
+              phy_cmd_type[(c*2+s)*4+:4] inside {`KMC_CMD_REFAB, `KMC_CMD_REFPB, `KMC_CMD_REFP2B})
+            dr6_paid[c][int'(phy_cmd_rank[c*2+s])]++;
       end
     end
   end
@@ -471,91 +487,161 @@
     idle(6);
   endtask
 
-  task automatic test_switch_ref_postponed();
+  // Each writer walks lines of its own row, so nothing merges and every line reads back
+  longint dr6_lines[$];
+
+  task automatic dr6_writer(int port, int row);
+    int index = 0;
+    while (!traffic_stop && index < DR6_ROW_LINES) begin
+      longint addr;
+      while (aw_queue[port].size() >= 4 && !traffic_stop) @(posedge clk);
+      if (traffic_stop) break;
+      addr = line_at(0, index % 2, (index / 2) % 16, row, index / 32);
+      void'(queue_write(port, range(0, 7), addr, 2, 5, BURST_INCR, STRB_FULL));
+      dr6_lines.push_back(addr);
+      index++;
+    end
+    traffic_running--;
+  endtask
+
+  task automatic dr6_read_back();
+    foreach (dr6_lines[i]) begin
+      wait_queue(i % NUM_PORTS, 8);
+      queue_read(i % NUM_PORTS, range(8, 15), dr6_lines[i], 2, 5, BURST_INCR);
+    end
+    drain();
+    dr6_lines.delete();
+  endtask
+
+  task automatic dr6_end_hold();
+    phy_train_latency = 20;
+    ->phy_update;
+  endtask
+
+  task automatic dr6_corner(int corner);
+    string  what;
     traffic_t reads;
-    int     postpone;
-    int     high;
+    int     interval;
     int     latency;
+    int     offset;
     int     window;
-    int     waited;
     int     finished;
+    longint limit;
+    longint carry_at;
     longint rise;
     longint target;
     longint trains_before;
-    postpone = 4;
-    high = 12;
-    u_fw.defaults(1'b0);
-    u_fw.ref0 = u_fw.ref_word(1'b1, postpone, 0, 1'b0);
-    u_fw.sched0 = u_fw.sched_word(high, 4, 0);
-    phy_freq_latency = 120;
-    pwr_boot();
-    idle(3000);
+    what = $sformatf("DR-6 corner %0d", corner);
+    interval = (u_fw.refresh_interval(timing_active) + 1) / 2;
+    trains_before = periodic_trains;
 
-    reads = line_traffic(64'h1300_0000, 1 << 18, 100);
+    // Hold channel 0 in a training step
+    phy_train_latency = DR6_HOLD;
+    phy_training_request[0] = 1'b1;
+    ->phy_update;
+    limit = cycle + 8 * interval;
+    while (!phy_train_req[0] && cycle < limit) @(posedge clk);
+    if (!phy_train_req[0]) begin
+      tb_error($sformatf("%s: no training step on channel 0", what));
+      return;
+    end
+
+    // Reads and writes of channel 0 queue up behind the hold
+    reads = line_traffic(64'h1300_0000 + 64'h0100_0000 * corner, 1 << 14, 100);
     reads.channel = 0;
     start_traffic(0, reads, -1, 4);
     /* verilator unroll_disable */
     for (int p = 1; p < NUM_PORTS; p++) begin
       automatic int port = p;
+      automatic int row = 200 + 8 * corner + p;
       traffic_running++;
       fork
-        walk_writes(port);
+        dr6_writer(port, row);
       join_none
     end
-    idle(2000);
 
-    // Training holds channel 0 for P + 8 refresh intervals
-    phy_train_latency = (postpone + 8) * u_fw.timing[0].refipb / 2;
-    ->phy_update;
-    trains_before = periodic_trains;
-    phy_training_request[0] = 1'b1;
-    ->phy_update;
-    waited = 0;
-    while (!(phy_train_req[0] && dr6_debt == 7'(postpone) && int'(dr6_writes) > high) &&
-           waited < phy_train_latency) begin
+    // Debt at P with the write queue above wm_high, seen once to learn where the urgent
+    // window sits after the carry and how long it lasts
+    limit = cycle + DR6_REACH * interval;
+    while (!(int'(dr6_writes) > DR6_WM_HIGH && dr6_debt == 7'(DR6_POSTPONE - 1) && dr6_to_carry >= 8) &&
+           cycle < limit)
       @(posedge clk);
-      waited++;
+    carry_at = cycle + longint'(dr6_to_carry);
+    while (dr6_debt != 7'(DR6_POSTPONE) && cycle < limit) @(posedge clk);
+    if (dr6_debt != 7'(DR6_POSTPONE) || int'(dr6_writes) <= DR6_WM_HIGH || !phy_train_req[0]) begin
+      tb_error($sformatf("%s: debt %0d and write queue %0d after %0d intervals of hold, P %0d and above %0d expected",
+                         what, dr6_debt, dr6_writes, DR6_REACH, DR6_POSTPONE, DR6_WM_HIGH));
+      dr6_end_hold();
+      stop_traffic();
+      drain();
+      return;
     end
-    if (!phy_train_req[0] || dr6_debt != 7'(postpone) || int'(dr6_writes) <= high)
-      tb_error($sformatf("DR-6: debt %0d and write queue %0d in the training hold, P %0d and above %0d expected",
-                         dr6_debt, dr6_writes, postpone, high));
-
-    // Length of the urgent window at P, then the APB latency
-    while (dr6_debt == 7'(postpone)) @(posedge clk);
-    while (dr6_debt != 7'(postpone)) @(posedge clk);
     rise = cycle;
-    while (dr6_debt == 7'(postpone)) @(posedge clk);
+    offset = int'(rise - carry_at);
+    while (dr6_debt == 7'(DR6_POSTPONE)) @(posedge clk);
     window = int'(cycle - rise);
     apb_latency(latency);
 
     // Start timed to complete in the middle of the next window. The switch task takes one
-    // more cycle before its write, to hand the points to the PHY models.
+    // cycle to hand the points to the PHY models before its write.
     @(posedge clk);
     while (dr6_to_carry < 32'(latency + 8)) @(posedge clk);
-    target = cycle + longint'(dr6_to_carry) + 2 + longint'((window - 1) / 2) - longint'(latency) - 1;
+    target = cycle + longint'(dr6_to_carry) + longint'(offset) + longint'((window - 1) / 2) -
+        longint'(latency) - 1;
     while (cycle < target) @(posedge clk);
     finished = switches_finished;
     start_done_at = -1;
     fork
-      background_switch("DR-6 switch");
+      background_switch(what);
     join_none
     while (start_done_at < 0) @(posedge clk);
-    $display("[%0d] DR-6 corner: start completed at %0d with debt %0d (P %0d) and write queue %0d (wm_high %0d), window %0d cycles, APB latency %0d, training %0s",
-             cycle, start_done_at, start_debt, postpone, start_writes, high, window, latency,
-             phy_train_req[0] ? "running" : "not running");
-    if (start_debt != postpone || start_writes <= high || !phy_train_req[0])
-      tb_error("DR-6: refresh debt at P with the write queue above wm_high was not met by the start");
-    wait_switches(finished + 1);
-    phy_train_latency = 20;
-    ->phy_update;
-    if (periodic_trains == trains_before) tb_error("DR-6: no periodic training step was seen");
+    $display("[%0d] %s: start completed at %0d with debt %0d (P %0d), write queue %0d (wm_high %0d), training %0s; urgent window %0d cycles from %0d after the carry, APB latency %0d",
+             cycle, what, start_done_at, start_debt, DR6_POSTPONE, start_writes, DR6_WM_HIGH,
+             start_training ? "running" : "ended", window, offset, latency);
+    if (start_debt != DR6_POSTPONE || start_writes <= DR6_WM_HIGH || !start_training)
+      tb_error($sformatf("%s: the start did not complete with debt at P, the write queue above wm_high and the hold on",
+                         what));
 
-    // The same load after the switch, so refreshes skipped at SRE would pass the deadline
-    idle(8 * 16 * u_fw.timing[timing_active].refipb / 2);
-    background_switch("DR-6 switch back");
-    idle(4000);
+    // The step ends, then the switch runs with the queues full
+    dr6_end_hold();
+    wait_switches(finished + 1);
+    if (periodic_trains == trains_before) tb_error($sformatf("%s: no periodic training step", what));
+
+    // Nothing lost or duplicated: every write answered once and every line holds its data
     stop_traffic();
     drain();
+    dr6_read_back();
+  endtask
+
+  task automatic test_switch_ref_postponed();
+    u_fw.defaults(1'b0);
+    u_fw.short_refresh(0);
+    u_fw.ref0 = u_fw.ref_word(1'b1, DR6_POSTPONE, 0, 1'b0);
+    u_fw.sched0 = u_fw.sched_word(DR6_WM_HIGH, 4, 0);
+    phy_freq_latency = 120;
+    pwr_boot();
+    foreach (dr6_owed[c, r]) begin
+      dr6_owed[c][r] = 0.0;
+      dr6_paid[c][r] = 0;
+    end
+    dr6_counting = 1'b1;
+
+    dr6_corner(0);
+    dr6_corner(1);
+
+    // Debt owed at SRE must be paid after SRX, so once the ranks have caught up the refresh
+    // commands of every rank match the intervals that passed outside self-refresh
+    idle(DR6_SETTLE * (u_fw.refresh_interval(timing_active) + 1) / 2);
+    dr6_counting = 1'b0;
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int r = 0; r < 2; r++) begin
+        $display("[%0d] DR-6 refresh channel %0d rank %0d: %0d commands, %0.2f intervals", cycle, c, r,
+                 dr6_paid[c][r], dr6_owed[c][r]);
+        if (real'(dr6_paid[c][r]) > dr6_owed[c][r] + 2.0 || real'(dr6_paid[c][r]) < dr6_owed[c][r] - 2.0)
+          tb_error($sformatf("DR-6: channel %0d rank %0d issued %0d refreshes for %0.2f intervals", c, r,
+                             dr6_paid[c][r], dr6_owed[c][r]));
+      end
   endtask
 
   // SELF-REFRESH EXIT GOING STRAIGHT INTO A SWITCH
