@@ -128,6 +128,7 @@
   int     scrub_window[NUM_CHANNELS];
   longint scrub_read_at[longint];
   longint scrub_read_lines[$];
+  longint scrub_read_cycles[NUM_CHANNELS][$];
   int     scrub_write_races;
   int     rmw_reads[NUM_CHANNELS];  // data RDs outside the watched row
   int     rmw_reads_since[NUM_CHANNELS];
@@ -197,6 +198,7 @@
                              col == scrub_next_col[c]) begin
                   if (!recently_accessed(key)) begin
                     scrub_reads[c]++;
+                    scrub_read_cycles[c].push_back(cycle);
                     scrub_read_at[key] = cycle;
                     scrub_read_lines.push_back(key);
                     if (rmw_reads_since[c] > rmw_reads_most[c]) rmw_reads_most[c] = rmw_reads_since[c];
@@ -812,6 +814,29 @@
     drain();
   endtask
 
+  // Spacing of the scrub reads of each channel, with the longest gaps
+  task automatic scrub_pace(longint started);
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      longint gaps[$];
+      longint last;
+      int longest[$];
+      last = started;
+      foreach (scrub_read_cycles[c][i]) begin
+        gaps.push_back(scrub_read_cycles[c][i] - last);
+        last = scrub_read_cycles[c][i];
+      end
+      if (gaps.size() == 0) continue;
+      $display("[%0d] channel %0d: %0d scrub reads from cycle %0d, first after %0d cycles, mean spacing %0.1f cycles",
+               cycle, c, gaps.size(), started, gaps[0], real'(last - started) / real'(gaps.size()));
+      longest = gaps.find_index with (item > 200);
+      foreach (longest[k])
+        if (k < 40)
+          $display("[%0d] channel %0d: scrub read %0d at cycle %0d, %0d cycles after the previous one", cycle,
+                   c, longest[k], scrub_read_cycles[c][longest[k]], gaps[longest[k]]);
+    end
+  endtask
+
   // TOP_SR5: A SCRUB WRITES ONLY A CORRECTED LINE
   // No port touches the scrubbed row, so every data-column RD and WR of it
   // on the PHY is the scrubber's. After one pass, the WRs must match the
@@ -819,13 +844,16 @@
   // those errors must be gone from the PHY model.
   task automatic test_scrub_writes();
     localparam int ROW_LINES = 2 * 16 * ECC_FIRST_CHECK_COL;
+    localparam int SCRUB_SLACK = 1000;  // row commands, refresh and read latency
     longint injected[$];
     int injected_word[$];
     bit correctable[longint];
     bit uncorrectable[longint];
     int expected;
-    int waited;
     int fewest;
+    int stalled;
+    int stall_limit;
+    longint scrub_started;
     ecc_boot();
     ecc_track = 1'b1;
     watch_row = ROW_SCRUB;
@@ -849,16 +877,28 @@
     foreach (correctable[a]) if (!uncorrectable.exists(a)) expected++;
 
     u_fw.set_scrub(1'b1, SCRUB_FASTEST, ROW_SCRUB, ROW_SCRUB);
-    waited = 0;
+    // A scrub may wait out the read age cap for its fill and for its data read, and the write
+    // age cap for its write-back and for that of its check bytes. A longer gap between two scrub
+    // reads of a channel is a stall.
+    stall_limit = 2 * int'(u_fw.sched1[15:0]) + 2 * int'(u_fw.sched1[31:16]) + SCRUB_SLACK;
+    scrub_started = cycle;
     do begin
       @(posedge clk);
-      waited++;
       fewest = scrub_reads[0];
+      stalled = -1;
       /* verilator unroll_disable */
-      for (int c = 1; c < NUM_CHANNELS; c++) if (scrub_reads[c] < fewest) fewest = scrub_reads[c];
-    end while (fewest < ROW_LINES && waited < 400 * ROW_LINES);
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        longint last;
+        last = scrub_reads[c] == 0 ? scrub_started : scrub_read_cycles[c][scrub_read_cycles[c].size() - 1];
+        if (scrub_reads[c] < fewest) fewest = scrub_reads[c];
+        if (scrub_reads[c] < ROW_LINES && cycle - last > longint'(stall_limit)) stalled = c;
+      end
+    end while (fewest < ROW_LINES && stalled < 0);
     if (fewest < ROW_LINES)
-      tb_error($sformatf("only %0d scrub reads of a channel in %0d cycles, a pass is %0d", fewest, waited, ROW_LINES));
+      tb_error($sformatf("channel %0d: no scrub read for %0d cycles, %0d of the %0d lines of a pass read", stalled,
+                         stall_limit, scrub_reads[stalled], ROW_LINES));
+    $display("[%0d] a scrub pass on every channel took %0d cycles", cycle, cycle - scrub_started);
+    scrub_pace(scrub_started);
     ecc_quiet();
 
     $display("[%0d] %0d scrub reads, %0d lines injected, %0d scrub WRs, %0d lines to write back", cycle,
