@@ -62,7 +62,7 @@ does not pass yet, and the row says so.
      - high
      - Debt and ages freeze from SRE to SRX.
      - unit_ref, pwr_unit, top_sr3; top_switch_ref_postponed (known issue:
-       the test does not reach debt P before the switch)
+       rewritten and not yet run)
    * - DR-7
      - Per-bank debt counters each grew every tREFIpb, so every bank went
        urgent at once.

@@ -151,7 +151,7 @@ Units
      - stored check byte of every audited word against the SEC-DED model,
        DECERR on line columns 28 to 31, exact counter and log values for
        injected errors, 32 fills then none for 32 check-byte lines a channel
-       (top_trace_ecc_cache). top_sr5 fails (known issue)
+       (top_trace_ecc_cache). top_sr5 has not passed (known issue)
    * - kmc_dp: write and read datapaths with tag return
      - unit_dp, every top-level test
      - unit scoreboard, transaction model on every beat
@@ -279,10 +279,14 @@ Corner cases
    * - a switch requested while per-bank refresh is postponed to its limit
        and the write queue is above its high watermark
      - top_switch_ref_postponed (has not passed), unit_ref
-     - the test fails unless debt is at P and the write queue above
-       wm_high when the start completes, then the net's deadline. It reads
-       both from inside the design. unit_ref checks that debt and ages
-       freeze at SRE against its model
+     - the test fails unless debt is at P, the write queue above wm_high
+       and the training hold on when the start completes, in both
+       directions. It reads debt and queue level from inside the design.
+       Then the switch checks of ``run_switch``, the net's deadline, the
+       transaction model on a read-back of every written line, and a
+       refresh count per rank that must match the intervals spent outside
+       self-refresh within 2, so debt dropped at SRE fails. unit_ref
+       checks that debt and ages freeze at SRE against its model
    * - a partial write whose ECC read returns a double-bit error
      - top_ecc_rmw_double, unit_ecc_code
      - transaction model expects SLVERR for the poisoned word, CNT_ECC_UNCORR
@@ -396,7 +400,8 @@ Design review rows
      - unit_ref, pwr_unit, top_sr3, top_switch_ref_postponed (has not
        passed)
      - unit refresh model through SRE and SRX, the net's deadline across
-       switches in top_sr3
+       switches in top_sr3, the refresh count per rank across switches in
+       top_switch_ref_postponed
    * - DR-7
      - unit_ref, top_dr7_pb, top_dr7_p2b
      - refresh count per rank against elapsed intervals, rotation order
@@ -464,4 +469,4 @@ Without a passing test
   end.
 * Timing of the whole design at 575 MHz and gate-level simulation have no
   run, and only kmc_arb has been laid out.
-* top_sr5 (scrub write-backs) fails, as the README lists.
+* top_sr5 (scrub write-backs) has not passed, as the README lists.

@@ -450,24 +450,39 @@ clock edge.
 Failing tests stay in the suite. A test named at the start of a line below
 does not fail `make test`, and its line gives the reason.
 
-- `top_sr5` fails. In its window the scrubber read 770 of the 896 lines of
-  a pass on one channel, so 3 of the 28 lines with only correctable errors
-  were not yet rewritten (25 scrub WRs on the PHY). Whether the scrub rate
-  or the test window is short has not been worked out.
-- `top_switch_ref_postponed` has not passed. The test now reads refresh
-  debt and the write-queue count from the design and holds channel 0 in
-  training until debt is at P and the write queue is above the high
-  watermark. In its last run it did not end before the default cycle
-  watchdog (3,000,000 cycles, about 40 minutes), so the window it looks for
-  may never open. Its watchdog is set to 1,000,000 cycles to keep it from
-  holding CI. The cycles that a passing run needs have not been measured.
+- `top_sr5` has not passed. In its old fixed window of 400 cycles a line
+  (358,400 cycles for the 896 lines of a pass) the scrubber read 770 lines
+  on one channel, so 3 of the 28 lines with only correctable errors were
+  not yet rewritten. The specification does not promise that window.
+  ECC_CTRL gives only the least spacing between scrub reads (1 cycle here),
+  a scrub starts only once the previous one has finished, and its fill,
+  read and write-back are scheduled under the SCHED1 age caps (400 and 800
+  cycles here). An average of 465 cycles a line is well within that, so the
+  run does not show the design scrubbing slower than specified, and the
+  window was too short. The test now waits until
+  every channel has read a whole pass and fails only when a channel goes
+  3,400 cycles without a scrub read (twice each age cap plus 1,000). The
+  write-back check is unchanged. The new version has not been run yet.
+- `top_switch_ref_postponed` has not passed. It has been rewritten and the
+  new version has not been run yet. The PHY holds back the acknowledge of
+  a periodic training step on channel 0, so only urgent refresh is served
+  and debt of rank 0 reaches P (4) once per interval (tREFIpb cut to 480
+  ticks), while full-line writes to closed banks of the channel fill the
+  write queue above wm_high (12). The switch start is timed from the
+  refresh clock of the design to complete while debt is at P, then the
+  step is acknowledged. This is done in both directions, every written
+  line is read back, and the refresh commands of each rank must match the
+  intervals spent outside self-refresh within 2. Every wait has its own
+  bound, so a failing run ends early, but the 1,000,000-cycle watchdog
+  stays until a passing run has been measured.
 - `make coverage` has not run to its end, so there is no line, branch,
   toggle or cover-point figure, and it is not a stage of `make ci`.
 - The time of `.ci/run` on two cores has not been measured to its end.
   A six-core run used 114 CPU minutes, so two cores need at least 57
   minutes, and about 65 to 75 with the compile and the long tests
-  serialized, over the 60-minute target. The longest single cost is `top_switch_ref_postponed`, which
-  runs to its 1,000,000-cycle watchdog.
+  serialized, over the 60-minute target. The longest single cost was
+  `top_switch_ref_postponed`, which ran to its 1,000,000-cycle watchdog.
+  Its rewritten version has not been timed.
 - The single build misses timing at floorplan by 243.3 ps at WC (setup, in
   the kmc_sched pick) and by 2.3 ps at BC (hold, before clock tree
   synthesis), from `make synth UNIT=kmc_single`. `make synth` of kmc_full
