@@ -328,15 +328,21 @@ times the CPU times. ABC time is CPU time where it was measured.
 
 | unit (`make synth UNIT=...`) | cells | area (um2) | macros | ABC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
+| kmc_pwr | 2,055 | 255 | 0 | 7 s | +576.4 ps | +89.2 ps | +636.1 ps | +48.8 ps |
 | kmc_arb | 6,309 | 805 | 0 | 18 s in Yosys | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
 | kmc_ref | 12,468 | 1,402 | 0 | 42 s | -22.8 ps | +69.6 ps | +349.4 ps | +46.5 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
+| kmc_csr | 19,793 | 2,585 | 0 | 41 s | +531.4 ps | +88.2 ps | +964.7 ps | +48.2 ps |
 | kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
 | kmc_cmdq | 99,340 | 14,819 | 0 | 205 s for Yosys and ABC | -711 ps | not reported | not reported | not reported |
 
-kmc_bank was taken before it was split into submodules. kmc_dp, kmc_ecc,
-kmc_pwr, kmc_init, kmc_csr and kmc_axi_port have not been run alone with
-the current SDC.
+kmc_bank was taken before it was split into submodules. kmc_pwr and
+kmc_csr are taken with the parameters of the full build (two channels, four
+ports). The worst setup path of kmc_pwr runs from the `init_maint_valid`
+input to the `maint_mrd` outputs of the channel, both with port budgets, and
+that of kmc_csr from the APB address register to the timing set shadow.
+kmc_dp, kmc_ecc, kmc_init and kmc_axi_port have not been run alone with the
+current SDC.
 
 - kmc_cmdq used to stall ABC for over 40 minutes on about 78,000 gates.
   Every index into the entry arrays is now decoded once to a one-hot
