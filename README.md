@@ -335,14 +335,30 @@ times the CPU times. ABC time is CPU time where it was measured.
 | kmc_csr | 19,793 | 2,585 | 0 | 41 s | +531.4 ps | +88.2 ps | +964.7 ps | +48.2 ps |
 | kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
 | kmc_cmdq | 99,340 | 14,819 | 0 | 205 s for Yosys and ABC | -711 ps | not reported | not reported | not reported |
+| kmc_ecc | 136,463 | 18,670 | 0 | 490 s | -241.5 ps (repair not finished) | not reported | not reported | not reported |
 
 kmc_bank was taken before it was split into submodules. kmc_pwr and
 kmc_csr are taken with the parameters of the full build (two channels, four
 ports). The worst setup path of kmc_pwr runs from the `init_maint_valid`
 input to the `maint_mrd` outputs of the channel, both with port budgets, and
 that of kmc_csr from the APB address register to the timing set shadow.
-kmc_dp, kmc_ecc, kmc_init and kmc_axi_port have not been run alone with the
-current SDC.
+kmc_dp, kmc_init and kmc_axi_port have not been run alone with the current
+SDC.
+
+kmc_ecc (one channel, `CIDX_W` 5) is far above 60,000 cells. Its 23,432
+flops hold 46% of the area, and most of them are the check-byte cache RAM.
+The RAM is built as 32 byte lanes of 64 x 8 bits, and each lane is under
+the 4,096-bit limit of kmc_ram_1r1w, so all 16,384 bits and their 64-way
+read muxes stay in flops instead of going to a register file macro. The
+valid and dirty bits of the 32 entries add another 4,096 flops. The
+floorplan repair was stopped after 1,310 iterations with 541
+failing endpoints, a worst slack of -241.5 ps at WC and a total of
+-43,782 ps, so its hold and BC figures were not reported. The worst
+endpoint is the `ecc_fill_now` output, and its start point was not read.
+In the RTL that output depends in the same cycle on the grant inputs,
+through the 32-entry tag compare, the encoded hit index and the valid bits
+of the hit entry, so it has only the 40% of the cycle that the two port
+budgets leave.
 
 - kmc_cmdq used to stall ABC for over 40 minutes on about 78,000 gates.
   Every index into the entry arrays is now decoded once to a one-hot
@@ -376,8 +392,9 @@ empty, so a return still reaches RVALID three edges later (checked by
 
 About 60,000 ASAP7 cells take 18 GB of this machine's 24 GB to route. The
 full build is far above that, with two command queues of about 99,000
-cells each, four reorder buffers of 15,500, two kmc_bank of 27,000 and two
-schedulers, so it can only be laid out unit by unit.
+cells each, two check-byte caches (kmc_ecc) of about 136,000, four reorder
+buffers of 15,500, two kmc_bank of 27,000 and two schedulers, so it can only
+be laid out unit by unit.
 
 ### Layout
 
@@ -485,6 +502,11 @@ does not fail `make test`, and its line gives the reason.
 - kmc_sched misses by about 625 ps at its own boundary at WC. The pick
   pipeline that reached -0.1 ps is not in this design, because its
   utilization has not been measured.
+- kmc_ecc misses by 241.5 ps at its own boundary at WC, with 541 failing
+  endpoints when the floorplan repair was stopped (`make synth
+  UNIT=kmc_ecc`). The worst endpoint is `ecc_fill_now`, and the unit is
+  136,463 cells because its check-byte cache RAM is built from flops. No
+  fix has been tried yet.
 - kmc_ref misses by 22.8 ps at its own boundary at WC, on the path from the
   `timing_active` input to the `step_ready` output, both with 30% port
   budgets.
