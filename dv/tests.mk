@@ -239,6 +239,16 @@ top_trace_switch_mrw: $(TB_FULL)
 top_trace_switch_mrw_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=trace_switch_mrw +seed=246 +verilator+seed+246 $(TB_RUN))
 
+# SHORT LOAD, ALSO REPLAYED ON GATES BY make gls
+TOP_TESTS += top_gls_single
+
+.PHONY: top_gls_single
+
+GLS_RUN := +test=gls_mix +seed=251 +verilator+seed+251 $(TB_RUN)
+
+top_gls_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) $(GLS_RUN))
+
 # RUN ORDER
 # make starts the prerequisites of test in the order given, so the longest
 # tests come first and the two job slots of a two-core run end close

@@ -1297,6 +1297,37 @@
     drain();
   endtask
 
+  // SHORT MIXED LOAD
+  // Sized for the gate-level replay, which runs a few thousand cycles in the
+  // time that Verilator takes for millions.
+  task automatic test_gls_mix();
+    traffic_t t;
+    u_fw.defaults(1'b0);
+    boot();
+    set_knobs(80, 70, 70);
+    t = traffic(64'h0500_0000, 512, 50);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, 300 / NUM_PORTS * scale, 6);
+
+    // Live register accesses under traffic
+    /* verilator unroll_disable */
+    for (int i = 0; i < 12; i++) begin
+      int high;
+      u_fw.check_reg(`KMC_REG_ID, `KMC_ID_VALUE);
+      u_fw.check_reg(`KMC_REG_STATUS, 32'(1 << u_fw.STATUS_INIT_DONE), 32'h7);
+      high = range(12, 24);
+      u_fw.set_sched(high, high - 8 - range(0, 4), 0, range(50, 1000), range(50, 2000));
+      u_fw.check_reg(`KMC_REG_SCHED0, u_fw.sched0);
+      u_fw.check_reg(`KMC_REG_SCHED1, u_fw.sched1);
+      idle(range(20, 80));
+    end
+
+    wait_traffic();
+    drain();
+    u_fw.set_sched(20, 8, 0, 400, 800);
+    set_knobs(100, 100, 100);
+  endtask
+
   // DISPATCH
   // Each test runs from its own initial block, so every test becomes a
   // separate function in the compiled model and builds in parallel.
@@ -1334,7 +1365,7 @@
              "latency_pd", "dr15", "sr3", "commit_live", "irq", "ecc_errors", "ecc_rmw_double", "dr9",
              "dr10", "sr1", "dr11", "sr2", "sr4", "sr5", "sr6", "perf_seq_ecc", "perf_random_ecc",
              "perf_mix_ecc", "reset_traffic", "reset_switch", "reset_train", "reset_sr",
-             "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw"};
+             "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw", "gls_mix"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);
@@ -1378,6 +1409,7 @@
   `KMC_TOP_TEST("perf_random_ab", test_perf(1, `KMC_REFGRAN_AB))
   `KMC_TOP_TEST("perf_mix_ab", test_perf(2, `KMC_REFGRAN_AB))
   `KMC_TOP_TEST("ecc_random", test_ecc_random())
+  `KMC_TOP_TEST("gls_mix", test_gls_mix())
 
 `include "kmc_tests_refresh.sv"
 
