@@ -199,7 +199,7 @@ pnr:
 	syn/pnr_report.sh $(SYNTH_DIR) $(UNIT)
 
 # GATE-LEVEL REPLAY, OUTSIDE CONTINUOUS INTEGRATION
-# The single build runs top_bursts_single in RTL with its ports recorded,
+# The single build runs top_gls_single in RTL with its ports recorded,
 # then Icarus replays the recorded inputs on the synthesized netlist, with
 # every flop starting unknown, and compares the outputs.
 GLS_DIR     := $(BUILD)/gls
@@ -209,7 +209,7 @@ GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_SOURCES := syn/gls/kmc_gls_tb.v $(GLS_NETLIST) $(wildcard rtl/fake*.v) \
                $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v
 
-$(GLS_TRACER): $(TB_DEPENDS) $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv \
+$(GLS_TRACER): $(TB_DEPENDS) dv/tb/kmc_tests_trace.sv $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv \
 	  syn/gls/kmc_gls_trace.sv syn/gls/kmc_gls_ports.vh
 	mkdir -p $(GLS_DIR)
 	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 -Isyn/gls \
@@ -225,13 +225,13 @@ gls-synth:
 
 gls: $(GLS_TRACER) $(GLS_NETLIST)
 	mkdir -p $(GLS_DIR)
-	$(GLS_TRACER) +test=bursts +seed=102 +verilator+seed+102 $(TB_RUN) +gls_trace=$(GLS_DIR)/bursts.trace \
+	$(GLS_TRACER) $(GLS_RUN) +gls_trace=$(GLS_DIR)/gls_mix.trace \
 	  > $(GLS_DIR)/rtl.log 2>&1
 	grep -q '^TEST PASSED' $(GLS_DIR)/rtl.log
 	syn/gls/kmc_gls_flops.py $(GLS_NETLIST) kmc_single u_build > $(GLS_DIR)/kmc_gls_flops.vh
 	iverilog -g2012 -o $(GLS_DIR)/gls.vvp -s kmc_gls_tb -Irtl -Isyn/gls -I$(GLS_DIR) $(GLS_SOURCES) \
 	  > $(GLS_DIR)/iverilog.log 2>&1
-	vvp -n $(GLS_DIR)/gls.vvp +trace=$(GLS_DIR)/bursts.trace > $(GLS_DIR)/gls.log 2>&1
+	vvp -n $(GLS_DIR)/gls.vvp +trace=$(GLS_DIR)/gls_mix.trace > $(GLS_DIR)/gls.log 2>&1
 	tail -n 3 $(GLS_DIR)/gls.log
 	grep -q '^GLS PASSED' $(GLS_DIR)/gls.log
 

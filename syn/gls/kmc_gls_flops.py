@@ -2,7 +2,8 @@
 import re
 import sys
 
-INSTANCE = re.compile(r"^\s+([A-Za-z_][\w$]*)\s+(\\\S+ |[A-Za-z_][\w$]*)\s*\(\s*$")
+# Hierarchical netlists name each uniquified module with an escaped identifier
+INSTANCE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+ |[A-Za-z_][\w$]*)\s*\(\s*$")
 OUTPUT_PIN = re.compile(r"^\s*\.(QN?)\s*\(")
 
 

@@ -6,6 +6,7 @@
 module kmc_gls_tb;
 
   localparam SHOW_LIMIT = 20;
+  localparam PROGRESS_EVERY = 250;
 
   // CLOCK
   // The recording testbench starts low and rises 870 ps into each 1739 ps
@@ -239,6 +240,10 @@ module kmc_gls_tb;
                  cycle, reset_unknown, reset_flops, other_unknown, other_flops);
       end
       cycle = cycle + 1;
+      if (cycle % PROGRESS_EVERY == 0) begin
+        $display("cycle %0d, %0d with differing outputs", cycle, mismatches);
+        $fflush;
+      end
     end
 
     $display("replayed %0d cycles, %0d with differing outputs", cycle, mismatches);
