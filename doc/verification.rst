@@ -358,8 +358,8 @@ Flow
      - outside ``make ci``, as required
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. Only kmc_arb is laid out, and ``make gls`` waits
-       for a netlist of kmc_single
+     - outside ``make ci``. Only kmc_arb and kmc_init are laid out, and the
+       replay of ``make gls`` on the netlist of kmc_single has not been run
 
 Design review rows
 ------------------

@@ -419,7 +419,7 @@ cells after synthesis), one kmc_bank (27,075) and one reorder buffer
 
 `make gls` checks the single build on gates in two steps. First a Verilator
 build of the top-level testbench, with `syn/gls/kmc_gls_trace.sv` bound
-into kmc_single, runs top_bursts_single (seed 102) and records every input
+into kmc_single, runs top_gls_single (seed 251) and records every input
 and output port of kmc_single once a cycle, 0.4 ns after the falling edge.
 The run must print `TEST PASSED`, so the recorded outputs are those that the
 reference model accepted. Then Icarus runs `syn/gls/kmc_gls_tb.v` on the
@@ -435,15 +435,36 @@ synchronous reset and the testbench fails if any of them is still unknown.
 Flops without a reset are counted and printed. The target passes on
 `GLS PASSED`.
 
-`make gls` has not been run on gates. The netlist of kmc_single now exists
-(334,601 cells), but the replay of 37,156 cycles on it in Icarus was not
-attempted, as the RTL replay alone took 370 s. The steps that do not need
-the netlist have been run. The recording build
-passed top_bursts_single and recorded 37,156 cycles (11,738 responses
-checked by the model), and the replay testbench matched all of them when
-compiled in Icarus against the RTL of kmc_single. The flop list was checked
-on the netlist of kmc_arb, whose 512 flops all read unknown before any
-clock edge.
+The replayed test is kept short because the netlist of kmc_single holds
+334,601 cells, and top_bursts_single (37,156 cycles) already took 370 s to
+replay on the RTL in Icarus. top_gls_single (test `gls_mix`) boots the
+controller and then runs 300 random AXI reads and writes (lengths 1 to 8,
+every burst type, narrow and unaligned, with valid and ready backpressure)
+on one port. While they run, 12 rounds of APB reads of ID and STATUS and
+live commits of new SCHED0 and SCHED1 values, each read back, are made. The
+recording must start at cycle 0, because the replay starts every flop
+unknown and needs the whole boot. Reset is held for the first 10 cycles,
+and the register programming with its read-back and the init routine end at
+cycle 1,393 (the init routine itself takes 186 cycles). The whole test is
+3,167 cycles, and the model checks 782 responses (147 reads of 629 beats
+and 153 writes).
+
+The netlist was made with `make gls-synth UNIT=kmc_single` and the steps
+of `make gls` up to the replay were run on it.
+
+| step | result |
+|---|---|
+| `make gls-synth UNIT=kmc_single` | 334,601 cells, 60 min wall time (31 min CPU) on a loaded machine, 1.0 GB peak |
+| flops in the netlist | 43,308, of which 16,578 have a synchronous reset and 26,730 have none |
+| recording run of top_gls_single | `TEST PASSED`, 3,167 cycles, 1.7 s |
+| Icarus compile of the netlist | 78 s, 3.8 GB peak |
+| replay in Icarus | not run |
+
+Of the flops without a reset, 26,699 were mapped without one and 31 lost
+the instance name that marks a reset during synthesis, so they are counted
+there whether or not they have one. The RAM macro models are not counted
+as flops. The replay has not been run, so there is no figure for its speed
+and no `GLS PASSED` result.
 
 ## Known issues
 
@@ -487,8 +508,9 @@ does not fail `make test`, and its line gives the reason.
 - Only kmc_arb and kmc_init have been laid out, and kmc_init misses setup
   at WC by 10.0 ps on its `store_rd_data` outputs (`make pnr
   UNIT=kmc_init`). No other unit has been through `make pnr`.
-  `make gls` has not been run on gates: the netlist of kmc_single exists
-  now, but at 334,601 cells the replay in Icarus was not attempted.
+  `make gls` has not been run to its end. The netlist of kmc_single, the
+  recording of top_gls_single and the Icarus compile exist, but the replay
+  on gates has not been run.
 - kmc_sched (777 lines) is not split into submodules, because its split
   came with the pick pipeline that is not in this design. kmc_cmdq.v is
   957 lines, of which about 500 are logic and the rest ports, declarations
