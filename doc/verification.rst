@@ -358,8 +358,9 @@ Flow
      - outside ``make ci``, as required
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. Only kmc_arb and kmc_init are laid out, and the
-       replay of ``make gls`` on the netlist of kmc_single has not been run
+     - outside ``make ci``. Only kmc_arb and kmc_init are laid out, and
+       ``make gls`` fails, because ``phy0_cmd_valid`` is unknown on gates
+       from cycle 20 of top_gls_single
 
 Design review rows
 ------------------
@@ -462,6 +463,7 @@ Without a passing test
   ports.
 * Coverage has no figure, because ``make coverage`` has not been run to its
   end.
-* Timing of the whole design at 575 MHz and gate-level simulation have no
-  run, and only kmc_arb has been laid out.
+* Timing of the whole design at 575 MHz has no run, only kmc_arb and
+  kmc_init have been laid out, and ``make gls`` fails on the netlist of
+  kmc_single.
 * top_sr5 (scrub write-backs) fails, as the README lists.

@@ -449,8 +449,8 @@ cycle 1,393 (the init routine itself takes 186 cycles). The whole test is
 3,167 cycles, and the model checks 782 responses (147 reads of 629 beats
 and 153 writes).
 
-The netlist was made with `make gls-synth UNIT=kmc_single` and the steps
-of `make gls` up to the replay were run on it.
+We made the netlist with `make gls-synth UNIT=kmc_single` and ran
+`make gls` to its end on it. It prints `GLS FAILED`.
 
 | step | result |
 |---|---|
@@ -458,13 +458,24 @@ of `make gls` up to the replay were run on it.
 | flops in the netlist | 43,308, of which 16,578 have a synchronous reset and 26,730 have none |
 | recording run of top_gls_single | `TEST PASSED`, 3,167 cycles, 1.7 s |
 | Icarus compile of the netlist | 78 s, 3.8 GB peak |
-| replay in Icarus | not run |
+| replay in Icarus | about 45 s to load, then about 10 cycles a second, 1.3 GB peak, about 6 min in all |
+| flops unknown when reset is released (cycle 10) | 1,192 of the 16,578 with a reset, 24,770 of the 26,730 without |
+| cycles compared | 3,167, of which 3,147 differ (cycle 20 to the end) |
 
-Of the flops without a reset, 26,699 were mapped without one and 31 lost
-the instance name that marks a reset during synthesis, so they are counted
-there whether or not they have one. The RAM macro models are not counted
-as flops. The replay has not been run, so there is no figure for its speed
-and no `GLS PASSED` result.
+The first difference is at cycle 20, where `phy0_cmd_valid[1:0]` reads
+`xx` on gates and was recorded as `00`. It stays unknown in every later
+cycle, so the replay never matches after it. The testbench prints only the
+first 20 differing cycles, so the other outputs that go unknown later have
+not been listed, and the cause has not been traced.
+
+The reset check is not exact. The flop list takes every flop that Yosys
+mapped to a synchronous reset cell, and Yosys also maps a plain synchronous
+clear that way. The 20 unknown flops printed are all bits of `older_reg` in
+the read age matrix (kmc_cmdq_age), which has no reset in the RTL and is
+cleared column by column on insert. Whether the rest of the 1,192 are of
+the same kind has not been checked. Of the flops counted without a reset,
+31 lost the instance name that marks a reset during synthesis. The RAM
+macro models are not counted as flops.
 
 ## Known issues
 
@@ -508,9 +519,10 @@ does not fail `make test`, and its line gives the reason.
 - Only kmc_arb and kmc_init have been laid out, and kmc_init misses setup
   at WC by 10.0 ps on its `store_rd_data` outputs (`make pnr
   UNIT=kmc_init`). No other unit has been through `make pnr`.
-  `make gls` has not been run to its end. The netlist of kmc_single, the
-  recording of top_gls_single and the Icarus compile exist, but the replay
-  on gates has not been run.
+  `make gls` fails on the netlist of kmc_single. `phy0_cmd_valid` is
+  unknown on gates from cycle 20 of top_gls_single, and 1,192 flops that
+  the flop list counts as reset are unknown after reset (see Gate-level
+  simulation). The cause has not been traced.
 - kmc_sched (777 lines) is not split into submodules, because its split
   came with the pick pipeline that is not in this design. kmc_cmdq.v is
   957 lines, of which about 500 are logic and the rest ports, declarations
