@@ -313,8 +313,11 @@ still high in that cycle is ignored.
 
 While ``ref_step_target`` is high, kmc_ref works out its phase step from the
 set named by ``ref_target_sel`` instead of the active one. ``step_ready``
-is high once the step in use belongs to the interval now selected, at most
-two divider rounds (52 cycles) after a change. In the ``swap_done`` cycle,
+is registered. It is high once the step in use belongs to the interval
+selected in the cycle before, at most two divider rounds (52 cycles) after
+a change, so it can stay high for one cycle after the selection changes.
+kmc_pwr raises ``ref_step_target`` in FREQ, at least one cycle before it
+reads ``step_ready`` in SWAP. In the ``swap_done`` cycle,
 when the granularity changes, kmc_ref converts ages, debt and rotation
 pointer in place of that cycle's own update.
 
@@ -345,7 +348,7 @@ rank_pd, rank_sr   kmc_bank power state, commands placed before the cycle
 rank_ready         ``prea_ok`` of kmc_bank (tXP, tXSR, tRFCab, open banks)
 ref_owed, ref_due  kmc_ref, registered
 poll_waiting       kmc_ref, registered
-step_ready         kmc_ref
+step_ready         kmc_ref, registered
 swap_done          kmc_bank
 =================  =====================================================
 

@@ -205,8 +205,26 @@ module kmc_ref (
     end
   end
 
-  assign step_ready = step_valid_reg & (step_divisor_reg == interval_reg) &
-        (interval_reg == interval_want);
+  // Step ready
+  // The flag is registered to keep the interval select off the output.
+  // It compares the step of the next cycle with this cycle's select, so
+  // it can stay high for one cycle after the select changes. kmc_pwr
+  // raises step_target a cycle before it can read the flag in SWAP.
+  reg step_ready_reg;
+
+  wire step_valid_next = step_valid_reg | (div_count_reg == 1);
+  wire [INTERVAL_W-1:0] step_divisor_next = div_count_reg == 1 ? div_divisor_reg :
+        step_divisor_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_ready_reg <= 1'b0;
+    end else begin
+      step_ready_reg <= step_valid_next & (step_divisor_next == interval_want);
+    end
+  end
+
+  assign step_ready = step_ready_reg;
 
   // =====================================================================
   // MR4 POLLING
