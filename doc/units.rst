@@ -9,7 +9,10 @@ vectors by entry, and flat buses put element ``i`` in field ``i``.
 The fields of a bus that has a valid carry meaning only in cycles with that
 valid high, and may hold any value otherwise. The store address and data from
 kmc_csr to kmc_init are used only with ``store_wr_valid`` or in the cycles of
-an APB access.
+an APB access. kmc_init registers its store read, so ``store_rd_data`` holds
+the word addressed in the cycle before. kmc_csr therefore presents the
+address from the APB bus in the setup cycle and from its own register after
+it.
 
 Pipeline of a read in an idle controller
 ----------------------------------------

@@ -356,12 +356,17 @@ module kmc_csr_apb #(
   assign start_request       = write_ctrl & strb_reg[0] & wdata_reg[CTRL_INIT_START];
   assign switch_request      = write_switch_ctrl & strb_reg[0] & wdata_reg[SWITCH_START];
 
+  // STORE ADDRESS
+  // The store address is taken from the bus in the setup cycle, because
+  // kmc_init registers its read and answers one cycle later.
+  wire [8:2] store_addr = (apb_psel & ~apb_penable) ? apb_paddr[8:2] : addr_reg[8:2];
+
   // OUTPUTS
   assign apb_pready          = pready_reg & rst_n;
   assign apb_pslverr         = pslverr_reg;
   assign apb_prdata          = prdata_reg;
-  assign store_wr_table      = addr_reg[8];
-  assign store_index         = {1'b0, addr_reg[7:2]};
+  assign store_wr_table      = store_addr[8];
+  assign store_index         = {1'b0, store_addr[7:2]};
   assign wdata               = wdata_reg;
 
 endmodule

@@ -114,9 +114,22 @@ module kmc_init #(
     end
   endfunction
 
-  assign store_rd_data = store_wr_table ? unpack_entry(
-      mrw_table_reg[store_word]
-  ) : ucode_reg[store_word];
+  // The read is registered to keep the word select off the output. kmc_csr
+  // presents the address in the APB setup cycle, so the word is ready in
+  // the access cycle.
+  reg [WORD_W-1:0] store_rd_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_rd_data_reg <= {WORD_W{1'b0}};
+    end else if (store_wr_table) begin
+      store_rd_data_reg <= unpack_entry(mrw_table_reg[store_word]);
+    end else begin
+      store_rd_data_reg <= ucode_reg[store_word];
+    end
+  end
+
+  assign store_rd_data = store_rd_data_reg;
 
   // ENGINE STATE
   reg busy_reg;

@@ -351,10 +351,10 @@ module mutant15 #(
   end
 
   // The captured address and data reach the rest of the register file only
-  // through an access or the store write that follows it, so only those
-  // cycles are compared.
+  // through an access or the store write that follows it, and the store
+  // address also in the setup cycle, so only those cycles are compared.
   always @(*) begin
-    if (original.access_reg | original.pready_reg) begin
+    if ((apb_psel & ~apb_penable) | original.access_reg | original.pready_reg) begin
       assert (store_wr_table_a == store_wr_table_b);
       assert (store_index_a == store_index_b);
       assert (wdata_a == wdata_b);

@@ -168,11 +168,12 @@ module tb_kmc_csr #(
   endtask
 
   // MICROCODE STORE STAND-IN
-  // Plays the part of kmc_init: one word per index, read combinationally.
+  // Plays the part of kmc_init: one word per index, read data registered
+  // from the address of the cycle before.
   logic [31:0] store_mem[2][64];
   int unsigned store_writes_seen = 0;
 
-  always_comb store_rd_data = store_mem[store_wr_table][store_index[5:0]];
+  always @(posedge clk) store_rd_data <= store_mem[store_wr_table][store_index[5:0]];
 
   // MODEL
   localparam logic [11:0] A_ID = 12'h000, A_CTRL = 12'h004, A_STATUS = 12'h008;
