@@ -351,12 +351,14 @@ module mutant15 #(
   end
 
   // The captured address and data reach the rest of the register file only
-  // through an access or the store write that follows it, and the store
-  // address also in the setup cycle, so only those cycles are compared.
+  // through an access or the store write that follows it, so only those
+  // cycles are compared. The store address is also read in the setup cycle.
   always @(*) begin
     if ((apb_psel & ~apb_penable) | original.access_reg | original.pready_reg) begin
       assert (store_wr_table_a == store_wr_table_b);
       assert (store_index_a == store_index_b);
+    end
+    if (original.access_reg | original.pready_reg) begin
       assert (wdata_a == wdata_b);
       assert (byte_mask_a == byte_mask_b);
       assert (map_index_a == map_index_b);
