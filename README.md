@@ -329,7 +329,7 @@ times the CPU times. ABC time is CPU time where it was measured.
 | unit (`make synth UNIT=...`) | cells | area (um2) | macros | ABC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
 | kmc_arb | 6,309 | 805 | 0 | 18 s in Yosys | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
-| kmc_ref | 12,468 | 1,402 | 0 | 42 s | -22.8 ps | +69.6 ps | +349.4 ps | +46.5 ps |
+| kmc_ref | 11,930 | 1,345 | 0 | 52 s | +69.9 ps | +69.6 ps | +672.4 ps | +46.4 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
 | kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
 | kmc_cmdq | 99,340 | 14,819 | 0 | 205 s for Yosys and ABC | -711 ps | not reported | not reported | not reported |
@@ -351,9 +351,11 @@ the current SDC.
   the first corner was reported after 150 repair iterations.
 - kmc_ref finds the largest refresh age of a rank with a balanced tree of
   compare-and-select stages, four levels deep (it was a chain of 16 at
-  -1926 ps). Its worst path now runs from the `timing_active` input through
-  the refresh interval select and the minimum-interval clamp to the
-  `step_ready` output, and both ends carry 30% port budgets.
+  -1926 ps). The path from the `timing_active` input through the refresh
+  interval select and the minimum-interval clamp to the `step_ready`
+  output missed by 22.8 ps, with 30% port budgets at both ends.
+  `step_ready` is now registered, and the worst endpoints at WC are the
+  MR4 poll counter and the refresh debt.
 - kmc_sched misses by about 625 ps at WC (`make synth UNIT=kmc_sched`).
   A pick pipeline that looks up the per-entry bank flags one cycle ahead,
   with a shared matrix of older entries per class and the row sources
@@ -404,11 +406,18 @@ worst setup paths of kmc_arb end at its rdreq_ready and wrreq_ready
 outputs, which carry the 30% output budget.
 
 The detailed route of kmc_arb peaked at 2.8 GB and reached zero violations
-in its fifth iteration. kmc_init misses setup at WC by 10.0 ps (total
--14.5 ps) on its `store_rd_data` outputs, which carry the 30% output
-budget. Its detailed route peaked at 6.6 GB. kmc_pwr, kmc_csr, kmc_ref,
-kmc_axi_port, kmc_ecc, kmc_dp, kmc_bank, kmc_sched and kmc_cmdq have not
-been started.
+in its fifth iteration. The kmc_init row was taken before its store read
+was registered. It missed setup at WC by 10.0 ps (total -14.5 ps) on the
+`store_rd_data` outputs, which carry the 30% output budget, and its
+detailed route peaked at 6.6 GB. kmc_init now drives `store_rd_data` from
+a register, and kmc_csr presents the store address in the APB setup
+cycle, so the read is ready in the access cycle as before. kmc_init has
+not been laid out again since.
+
+The layout of kmc_ref had not finished when these notes were written. Its
+detailed route had 485 violations left after the second iteration and
+had used up to 3.4 GB. kmc_pwr, kmc_csr, kmc_axi_port, kmc_ecc, kmc_dp,
+kmc_bank, kmc_sched and kmc_cmdq have not been started.
 
 Neither build can be routed whole on this machine. The full build is
 described above. The single build holds one command queue (about 99,000
@@ -479,14 +488,20 @@ does not fail `make test`, and its line gives the reason.
 - kmc_sched misses by about 625 ps at its own boundary at WC. The pick
   pipeline that reached -0.1 ps is not in this design, because its
   utilization has not been measured.
-- kmc_ref misses by 22.8 ps at its own boundary at WC, on the path from the
-  `timing_active` input to the `step_ready` output, both with 30% port
-  budgets.
+- kmc_ref meets timing at its own boundary at floorplan (+69.9 ps WC
+  setup) since `step_ready` is registered, but its layout has not
+  finished.
 - The reorder buffer release path closes at its boundary with +23.6 ps at
   WC, measured at floorplan with no routed wires.
-- Only kmc_arb and kmc_init have been laid out, and kmc_init misses setup
-  at WC by 10.0 ps on its `store_rd_data` outputs (`make pnr
-  UNIT=kmc_init`). No other unit has been through `make pnr`.
+- Only kmc_arb and kmc_init have been laid out. The layout of kmc_init
+  missed setup at WC by 10.0 ps on its `store_rd_data` outputs (`make pnr
+  UNIT=kmc_init`), and the RTL has since registered that output, but
+  kmc_init has not been laid out again. No other unit has been through
+  `make pnr`.
+- The registered `step_ready` of kmc_ref and the registered store read of
+  kmc_init have passed unit_ref, init_full, init_single, csr_full, the
+  kmc_ref proof, lint, elab and the mutant rows of both units and of
+  kmc_csr, but the top-level tests have not been run on them.
   `make gls` has not been run on gates: the netlist of kmc_single exists
   now, but at 334,601 cells the replay in Icarus was not attempted.
 - kmc_sched (777 lines) is not split into submodules, because its split
