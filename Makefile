@@ -7,10 +7,10 @@ COVERAGE   ?=
 COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
 # The code that runs once at start-up (Verilator's Slow files) is compiled
 # without optimization. Unit testbenches run for seconds, so their model is
-# compiled at -O1, and the top-level testbenches raise it to -O2. Unit
-# testbenches compile one file at a time, because Verilator groups the files
-# of a parallel build, and a group that holds a mutated module misses the
-# object cache below.
+# compiled at -O1, and the top-level testbenches raise it to -O2 outside the
+# coverage build. Unit testbenches compile one file at a time, because
+# Verilator groups the files of a parallel build, and a group that holds a
+# mutated module misses the object cache below.
 SIMFLAGS   := --binary --timing --assert -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -Idv/tb -Irtl $(COVERAGE) \
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
@@ -22,7 +22,7 @@ export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 10G
 
-.PHONY: all ci lint elab test coverage coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
+.PHONY: all ci lint elab test coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
@@ -127,15 +127,20 @@ endef
 
 coverage:
 	@start=$$(date +%s); \
-	  $(MAKE) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report; status=$$?; \
+	  $(MAKE) -j$(JOBS) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report; status=$$?; \
 	  echo "make coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
-coverage-report: $(UNIT_TESTS) $(TOP_TESTS)
+coverage-report: $(TEST_ORDER)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
 	$(cover_merge)
 	@test=$$(cat $(COVER_DIR)/test.rc); status=$$(cat $(COVER_DIR)/merge.rc); \
 	  echo "tests exit $$test, coverage exit $$status"; [ "$$test" -eq 0 ] && [ "$$status" -eq 0 ]
+
+# The two instrumented top-level testbenches alone, for a machine that
+# serializes its large compiles
+coverage-build:
+	$(MAKE) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" $(BUILD)/cover/tb_full/Vtb_top $(BUILD)/cover/tb_single/Vtb_top
 
 coverage-merge:
 	@mkdir -p $(BUILD)/cover/coverage

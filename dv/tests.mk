@@ -9,7 +9,10 @@ TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/
 # The ECC datapath and its cover points exist in the full build only
 COVER_FULL   := $(sort $(wildcard dv/cover/*.sv))
 COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
-TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) -MAKEFLAGS OPT_FAST=-O2 --timescale 1ns/1ps -Idv/model --top-module tb_top
+# The instrumented builds of make coverage compile at -O1 to keep their
+# compile time within reach of a loaded machine
+TB_OPT     := $(if $(COVERAGE),-O1,-O2)
+TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) -MAKEFLAGS OPT_FAST=$(TB_OPT) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
 TB_RUN     := +verilator+rand+reset+2 +verilator+quiet
