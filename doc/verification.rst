@@ -352,7 +352,8 @@ Flow
        equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
-     - no result. The target has not been run to its end and is not a stage
+     - unit data only. The instrumented top-level testbenches have not
+       finished compiling, and the target is not a stage
    * - Murphi ordering models
      - ``make model``
      - outside ``make ci``, as required
@@ -460,8 +461,9 @@ Without a passing test
   full write queue) has only top_switch_ref_postponed, which has not passed.
   No port-level test was written for it, because debt cannot be seen at the
   ports.
-* Coverage has no figure, because ``make coverage`` has not been run to its
-  end.
+* Coverage has figures from the unit tests only, because the instrumented
+  top-level testbenches have not finished compiling, so ``make coverage``
+  has not been run to its end.
 * Timing of the whole design at 575 MHz and gate-level simulation have no
   run, and only kmc_arb has been laid out.
 * top_sr5 (scrub write-backs) fails, as the README lists.

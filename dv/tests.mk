@@ -9,8 +9,8 @@ TB_DEPENDS := $(TB_SOURCES) dv/tb/kmc_tests.sv dv/tb/kmc_tests_refresh.sv dv/tb/
 # The ECC datapath and its cover points exist in the full build only
 COVER_FULL   := $(sort $(wildcard dv/cover/*.sv))
 COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
-# The instrumented builds of make coverage compile at -O1 to keep their
-# compile time within reach of a loaded machine
+# The instrumented builds of make coverage stay at -O1, because with the
+# coverage counters the unit model of kmc_cmdq took over twice as long at -O2
 TB_OPT     := $(if $(COVERAGE),-O1,-O2)
 TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) -MAKEFLAGS OPT_FAST=$(TB_OPT) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top

@@ -67,7 +67,9 @@ The build is arranged for a machine with few cores:
   While `tb_full` compiles, the second job slot compiles `tb_single` and the
   unit testbenches and runs their tests.
 - Verilator's start-up code (its Slow files) is compiled at `-O0`, the unit
-  testbench models at `-O1` and the top-level testbench models at `-O2`.
+  testbench models at `-O1` and the top-level testbench models at `-O2`,
+  except in the instrumented builds of `make coverage`, which stay at
+  `-O1`.
 - Every C++ compile goes through ccache, with its cache in `build/ccache`.
   A mutant build then recompiles only the files that its line changes,
   because the test stage has already compiled the unchanged testbench. Unit
@@ -176,27 +178,70 @@ points are SVA `cover property` statements in one module per unit under
 
 #### Measured
 
-`make coverage` has not run to its end, so there is no line, branch,
-toggle or cover-point figure for either build. Its one attempt was stopped
-after the C++ compile of the instrumented full testbench had run 70 minutes
-on a loaded machine without finishing. The unit tests alone, run on their
-instrumented builds and reported by `dv/coverage.py` by hand, leave these
-modules of the full build below 90% (the top-level tests would add hits):
+`make coverage` has still not run to its end, so there is no top-level
+line, branch, toggle or cover-point figure for either build. The
+instrumented top-level testbenches now compile at `-O1`, and
+`make coverage-build` builds the two of them alone, so that they can be
+built under a lock before `make JOBS=3 coverage` runs the tests.
 
-| module | line % | branch % | toggle % |
-|---|---|---|---|
-| kmc_cmdq_age | 88.9 | 100.0 | 72.2 |
-| kmc_dp | 94.1 | 88.2 | 91.1 |
-| kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
-| kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
-| kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
+We ran every unit test that counts for coverage on its instrumented build
+(`BUILD=build/cover_units` with the coverage flags), and all 20 passed.
+Reported by `dv/coverage.py` with the unit data alone, these modules are
+below 90%:
 
-These figures were taken before the command queue and data path were
-split into submodules. The exclusions so far cover points that no stimulus
-can reach: functions that Verilator folds at elaboration (the SEC-DED
-column function and `counter_present`), the arm of `NUM_CHANNELS > 1` in
-kmc_map that a build does not take, and in the single build the channel
-loops of kmc_axi_port and the check-byte fill arm of kmc_cmdq_age.
+| build | module | line % | branch % | toggle % |
+|---|---|---|---|---|
+| full | kmc_dp | no point | 50.0 | 81.3 |
+| full | kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
+| full | kmc_dp_read | 100.0 | 87.5 | 99.8 |
+| full | kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
+| full | kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
+| single | kmc_cmdq | 100.0 | 82.3 | 60.8 |
+| single | kmc_cmdq_rd_cam | 100.0 | 68.8 | 55.3 |
+
+Every other module that a unit test reaches is at 90% or more of its lines
+and branches in the full build. The misses of kmc_dp_rmw are the
+read-modify-write sequence itself, which unit_dp does not drive, and the
+misses of kmc_cmdq in the single build are the arms of internal (ECC)
+requests. They are not excluded, because the top-level data that would
+confirm them has not been taken. The top, channel and wiring modules have
+no unit test, and no cover point has data yet.
+
+The cost of instrumentation was measured as follows, on 8 cores shared
+with other jobs at a load average of 10 to 20:
+
+| measurement | plain | instrumented |
+|---|---|---|
+| tb_full fast C++ (MB) | 121 | 117 |
+| tb_full start-up C++ (MB) | 38 | 53 |
+| tb_full C++ compile, `JOBS=2` | not finished after 46 min at `-O2` | not finished after 49 min at `-O1` |
+| tb_single C++ compile, `JOBS=2` | not run | stopped after 26 min at `-O1`, one compiler process at 10.0 GB |
+| kmc_cmdq unit model compile, one job, no ccache | not measured | 454 s at `-O1`, over 17 min at `-O2` (terminated while the machine was out of memory) |
+| bank_unit run | 14.0 s | 17.2 s |
+| cmdq_full run | 2.2 s | 4.8 s |
+| axi_port_full run | 2.6 s | 6.6 s |
+
+The unit runs were taken back to back. The top-level slowdown (for
+example top_perf_random) has not been measured, because neither full
+testbench finished compiling in the time available.
+
+Instrumentation adds start-up code but no fast code to the top-level
+model. With `-j 2`, Verilator joins the fast code of tb_full into two files
+of about 55 source files each, and the compile time goes into those two
+compiler processes. In the instrumented tb_single one of them grew to
+10.0 GB, so it was stopped to keep the machine from running out of memory.
+
+Toggle coverage keeps Verilator's default width limit of 256 bits. In the
+kmc_dp unit model, line and branch coverage add 9% to the fast C++ and
+toggle coverage another 40%, while a limit of 64 bits would remove only 5%
+of it. Verilator 5.052 counts the toggles of a vector in one library call
+per signal, so wide buses cost little, and RAM arrays get no toggle points.
+
+The exclusions cover points that no stimulus can reach: functions that
+Verilator folds at elaboration (the SEC-DED column function and
+`counter_present`), the arm of `NUM_CHANNELS > 1` in kmc_map that a build
+does not take, and in the single build the channel loops of kmc_axi_port
+and the check-byte fill arm of kmc_cmdq_age.
 
 ## Features
 
@@ -461,8 +506,11 @@ does not fail `make test`, and its line gives the reason.
   watchdog (3,000,000 cycles, about 40 minutes), so the window it looks for
   may never open. Its watchdog is set to 1,000,000 cycles to keep it from
   holding CI. The cycles that a passing run needs have not been measured.
-- `make coverage` has not run to its end, so there is no line, branch,
-  toggle or cover-point figure, and it is not a stage of `make ci`.
+- `make coverage` has not run to its end, so there is no top-level line,
+  branch, toggle or cover-point figure, and it is not a stage of
+  `make ci`. The instrumented tb_full had not finished its C++ compile
+  after 49 minutes at `-O1` on a loaded machine, and one compiler process
+  of the instrumented tb_single reached 10.0 GB and was stopped.
 - The time of `.ci/run` on two cores has not been measured to its end.
   A six-core run used 114 CPU minutes, so two cores need at least 57
   minutes, and about 65 to 75 with the compile and the long tests
