@@ -178,11 +178,25 @@ points are SVA `cover property` statements in one module per unit under
 
 #### Measured
 
-`make coverage` has still not run to its end, so there is no top-level
-line, branch, toggle or cover-point figure for either build. The
-instrumented top-level testbenches now compile at `-O1`, and
-`make coverage-build` builds the two of them alone, so that they can be
-built under a lock before `make JOBS=3 coverage` runs the tests.
+`make coverage` has still not run to its end. The instrumented top-level
+testbenches now compile at `-O1`, and `make coverage-build` builds the two
+of them alone, so that they can be built under a lock before
+`make JOBS=3 coverage` runs the tests. The instrumented tb_full built in
+53 min 23 s of wall time (Verilator 205 s, C++ 2,977 s) with 28.5 minutes
+of CPU time and a peak of 2.5 GB, at `JOBS=2` and a load average near 15.
+
+A first partial report of the full build was taken by hand with
+`dv/coverage.py` from the 20 unit tests and the first 37 of the 64
+top-level tests (all passed). top_sr5 and top_switch_ref_postponed are
+left out because they fail. In that data only kmc_channel_queues is below
+target (branch 1 of 2, at `rtl/kmc_channel_queues.v:154`). 25 cover points
+were not hit yet, among them every all-bank refresh point of kmc_ref, the
+CSR error points, the poisoned and scrub points of the datapath, and
+`mrr_set1`, `refp2b_set1`, `read_cam_full` and `train_while_idle`. Most of
+the refresh and scrub points belong to tests that had not run. The report
+also names five RAM modules (the fakeram7 and two fakeregfile macros, and
+kmc_ram_1p) that have no coverage data. top_perf_random took 461 s on the
+instrumented build.
 
 We ran every unit test that counts for coverage on its instrumented build
 (`BUILD=build/cover_units` with the coverage flags), and all 20 passed.
@@ -214,16 +228,15 @@ with other jobs at a load average of 10 to 20:
 |---|---|---|
 | tb_full fast C++ (MB) | 121 | 117 |
 | tb_full start-up C++ (MB) | 38 | 53 |
-| tb_full C++ compile, `JOBS=2` | not finished after 46 min at `-O2` | not finished after 49 min at `-O1` |
+| tb_full build, `JOBS=2` | not finished after 75 min at `-O2` | 53 min 23 s at `-O1` |
 | tb_single C++ compile, `JOBS=2` | not run | stopped after 26 min at `-O1`, one compiler process at 10.0 GB |
 | kmc_cmdq unit model compile, one job, no ccache | not measured | 454 s at `-O1`, over 17 min at `-O2` (terminated while the machine was out of memory) |
 | bank_unit run | 14.0 s | 17.2 s |
 | cmdq_full run | 2.2 s | 4.8 s |
 | axi_port_full run | 2.6 s | 6.6 s |
 
-The unit runs were taken back to back. The top-level slowdown (for
-example top_perf_random) has not been measured, because neither full
-testbench finished compiling in the time available.
+The unit runs were taken back to back. The top-level slowdown has not
+been measured, because the plain tb_full had not finished compiling.
 
 Instrumentation adds start-up code but no fast code to the top-level
 model. With `-j 2`, Verilator joins the fast code of tb_full into two files
@@ -508,9 +521,10 @@ does not fail `make test`, and its line gives the reason.
   holding CI. The cycles that a passing run needs have not been measured.
 - `make coverage` has not run to its end, so there is no top-level line,
   branch, toggle or cover-point figure, and it is not a stage of
-  `make ci`. The instrumented tb_full had not finished its C++ compile
-  after 49 minutes at `-O1` on a loaded machine, and one compiler process
-  of the instrumented tb_single reached 10.0 GB and was stopped.
+  `make ci`. The instrumented tb_full builds in 53 minutes at `-O1` on a
+  loaded machine, but one compiler process of the instrumented tb_single
+  reached 10.0 GB and was stopped, and five RAM modules have no coverage
+  data in the full build.
 - The time of `.ci/run` on two cores has not been measured to its end.
   A six-core run used 114 CPU minutes, so two cores need at least 57
   minutes, and about 65 to 75 with the compile and the long tests
