@@ -352,8 +352,8 @@ Flow
        equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
-     - unit data only. The instrumented top-level testbenches have not
-       finished compiling, and the target is not a stage
+     - partial. The instrumented tb_single has not been built, and the
+       target is not a stage
    * - Murphi ordering models
      - ``make model``
      - outside ``make ci``, as required
@@ -461,9 +461,9 @@ Without a passing test
   full write queue) has only top_switch_ref_postponed, which has not passed.
   No port-level test was written for it, because debt cannot be seen at the
   ports.
-* Coverage has figures from the unit tests only, because the instrumented
-  top-level testbenches have not finished compiling, so ``make coverage``
-  has not been run to its end.
+* Coverage has a partial figure for the full build only, because the
+  instrumented tb_single has not been built, so ``make coverage`` has not
+  been run to its end.
 * Timing of the whole design at 575 MHz and gate-level simulation have no
   run, and only kmc_arb has been laid out.
 * top_sr5 (scrub write-backs) fails, as the README lists.

@@ -217,9 +217,9 @@ Every other module that a unit test reaches is at 90% or more of its lines
 and branches in the full build. The misses of kmc_dp_rmw are the
 read-modify-write sequence itself, which unit_dp does not drive, and the
 misses of kmc_cmdq in the single build are the arms of internal (ECC)
-requests. They are not excluded, because the top-level data that would
-confirm them has not been taken. The top, channel and wiring modules have
-no unit test, and no cover point has data yet.
+requests. They are not excluded, because the single build has no
+top-level data yet. The partial top-level data above brings every full
+build module but kmc_channel_queues to target.
 
 The cost of instrumentation was measured as follows, on 8 cores shared
 with other jobs at a load average of 10 to 20:
