@@ -356,7 +356,8 @@ Flow
        equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
-     - no result. The target has not been run to its end and is not a stage
+     - partial. The instrumented tb_single has not been built, and the
+       target is not a stage
    * - Murphi ordering models
      - ``make model``
      - outside ``make ci``, as required
@@ -466,9 +467,11 @@ Without a passing test
   full write queue) has only top_switch_ref_postponed, which has not passed.
   No port-level test was written for it, because debt cannot be seen at the
   ports.
-* Coverage has no figure, because ``make coverage`` has not been run to its
-  end.
+* Coverage has a partial figure for the full build only, because the
+  instrumented tb_single has not been built, so ``make coverage`` has not
+  been run to its end.
 * Timing of the whole design at 575 MHz has no run, only kmc_arb and
   kmc_init have been laid out, and ``make gls`` fails on the netlist of
   kmc_single.
 * top_sr5 (scrub write-backs) has not passed, as the README lists.
+

@@ -12,8 +12,11 @@ COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
 # Verilator joins its output into as many C++ files as build jobs, and one
 # compile of a very large file costs far more than several of a fraction of
 # its size, so the number of files is fixed here whatever the job count.
+# The instrumented builds of make coverage stay at -O1, because with the
+# coverage counters the unit model of kmc_cmdq took over twice as long at -O2
 TB_GROUPS  ?= 16
-TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) --output-groups $(TB_GROUPS) -MAKEFLAGS OPT_FAST=-O2 --timescale 1ns/1ps -Idv/model --top-module tb_top
+TB_OPT     := $(if $(COVERAGE),-O1,-O2)
+TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) --output-groups $(TB_GROUPS) -MAKEFLAGS OPT_FAST=$(TB_OPT) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
 TB_RUN     := +verilator+rand+reset+2 +verilator+quiet

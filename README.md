@@ -67,7 +67,9 @@ The build is arranged for a machine with few cores:
   While `tb_full` compiles, the second job slot compiles `tb_single` and the
   unit testbenches and runs their tests.
 - Verilator's start-up code (its Slow files) is compiled at `-O0`, the unit
-  testbench models at `-O1` and the top-level testbench models at `-O2`.
+  testbench models at `-O1` and the top-level testbench models at `-O2`,
+  except in the instrumented builds of `make coverage`, which stay at
+  `-O1`.
 - Every C++ compile goes through ccache, with its cache in `build/ccache`.
   A mutant build then recompiles only the files that its line changes,
   because the test stage has already compiled the unchanged testbench. Unit
@@ -178,27 +180,83 @@ points are SVA `cover property` statements in one module per unit under
 
 #### Measured
 
-`make coverage` has not run to its end, so there is no line, branch,
-toggle or cover-point figure for either build. Its one attempt was stopped
-after the C++ compile of the instrumented full testbench had run 70 minutes
-on a loaded machine without finishing. The unit tests alone, run on their
-instrumented builds and reported by `dv/coverage.py` by hand, leave these
-modules of the full build below 90% (the top-level tests would add hits):
+`make coverage` has still not run to its end. The instrumented top-level
+testbenches now compile at `-O1`, and `make coverage-build` builds the two
+of them alone, so that they can be built under a lock before
+`make JOBS=3 coverage` runs the tests. The instrumented tb_full built in
+53 min 23 s of wall time (Verilator 205 s, C++ 2,977 s) with 28.5 minutes
+of CPU time and a peak of 2.5 GB, at `JOBS=2` and a load average near 15.
 
-| module | line % | branch % | toggle % |
-|---|---|---|---|
-| kmc_cmdq_age | 88.9 | 100.0 | 72.2 |
-| kmc_dp | 94.1 | 88.2 | 91.1 |
-| kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
-| kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
-| kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
+A first partial report of the full build was taken by hand with
+`dv/coverage.py` from the 20 unit tests and the first 37 of the 64
+top-level tests (all passed). top_sr5 and top_switch_ref_postponed are
+left out because they fail. In that data only kmc_channel_queues is below
+target (branch 1 of 2, at `rtl/kmc_channel_queues.v:154`). 25 cover points
+were not hit yet, among them every all-bank refresh point of kmc_ref, the
+CSR error points, the poisoned and scrub points of the datapath, and
+`mrr_set1`, `refp2b_set1`, `read_cam_full` and `train_while_idle`. Most of
+the refresh and scrub points belong to tests that had not run. The report
+also names five RAM modules (the fakeram7 and two fakeregfile macros, and
+kmc_ram_1p) that have no coverage data. top_perf_random took 461 s on the
+instrumented build.
 
-These figures were taken before the command queue and data path were
-split into submodules. The exclusions so far cover points that no stimulus
-can reach: functions that Verilator folds at elaboration (the SEC-DED
-column function and `counter_present`), the arm of `NUM_CHANNELS > 1` in
-kmc_map that a build does not take, and in the single build the channel
-loops of kmc_axi_port and the check-byte fill arm of kmc_cmdq_age.
+We ran every unit test that counts for coverage on its instrumented build
+(`BUILD=build/cover_units` with the coverage flags), and all 20 passed.
+Reported by `dv/coverage.py` with the unit data alone, these modules are
+below 90%:
+
+| build | module | line % | branch % | toggle % |
+|---|---|---|---|---|
+| full | kmc_dp | no point | 50.0 | 81.3 |
+| full | kmc_dp_ecc | 94.1 | 80.4 | 70.0 |
+| full | kmc_dp_read | 100.0 | 87.5 | 99.8 |
+| full | kmc_dp_rmw | 71.4 | 53.3 | 70.5 |
+| full | kmc_ecc_scrub | 90.0 | 88.9 | 70.1 |
+| single | kmc_cmdq | 100.0 | 82.3 | 60.8 |
+| single | kmc_cmdq_rd_cam | 100.0 | 68.8 | 55.3 |
+
+Every other module that a unit test reaches is at 90% or more of its lines
+and branches in the full build. The misses of kmc_dp_rmw are the
+read-modify-write sequence itself, which unit_dp does not drive, and the
+misses of kmc_cmdq in the single build are the arms of internal (ECC)
+requests. They are not excluded, because the single build has no
+top-level data yet. The partial top-level data above brings every full
+build module but kmc_channel_queues to target.
+
+The cost of instrumentation was measured as follows, on 8 cores shared
+with other jobs at a load average of 10 to 20:
+
+| measurement | plain | instrumented |
+|---|---|---|
+| tb_full fast C++ (MB) | 121 | 117 |
+| tb_full start-up C++ (MB) | 38 | 53 |
+| tb_full build, `JOBS=2` | not finished after 75 min at `-O2` | 53 min 23 s at `-O1` |
+| tb_single C++ compile, `JOBS=2` | not run | stopped after 26 min at `-O1`, one compiler process at 10.0 GB |
+| kmc_cmdq unit model compile, one job, no ccache | not measured | 454 s at `-O1`, over 17 min at `-O2` (terminated while the machine was out of memory) |
+| bank_unit run | 14.0 s | 17.2 s |
+| cmdq_full run | 2.2 s | 4.8 s |
+| axi_port_full run | 2.6 s | 6.6 s |
+
+The unit runs were taken back to back. The top-level slowdown has not
+been measured, because the plain tb_full had not finished compiling.
+
+Instrumentation adds start-up code but no fast code to the top-level
+model. With `-j 2`, Verilator joins the fast code of tb_full into two files
+of about 55 source files each, and the compile time goes into those two
+compiler processes. In the instrumented tb_single one of them grew to
+10.0 GB, so it was stopped to keep the machine from running out of memory.
+
+Toggle coverage keeps Verilator's default width limit of 256 bits. In the
+kmc_dp unit model, line and branch coverage add 9% to the fast C++ and
+toggle coverage another 40%, while a limit of 64 bits would remove only 5%
+of it. Verilator 5.052 counts the toggles of a vector in one library call
+per signal, so wide buses cost little, and RAM arrays get no toggle points.
+
+The exclusions cover points that no stimulus can reach: functions that
+Verilator folds at elaboration (the SEC-DED column function and
+`counter_present`), the arm of `NUM_CHANNELS > 1` in kmc_map that a build
+does not take, and in the single build the channel loops of kmc_axi_port
+and the check-byte fill arm of kmc_cmdq_age.
 
 ## Features
 
@@ -553,8 +611,12 @@ does not fail `make test`, and its line gives the reason.
   intervals spent outside self-refresh within 2. Every wait has its own
   bound, so a failing run ends early, but the 1,000,000-cycle watchdog
   stays until a passing run has been measured.
-- `make coverage` has not run to its end, so there is no line, branch,
-  toggle or cover-point figure, and it is not a stage of `make ci`.
+- `make coverage` has not run to its end, so there is no top-level line,
+  branch, toggle or cover-point figure, and it is not a stage of
+  `make ci`. The instrumented tb_full builds in 53 minutes at `-O1` on a
+  loaded machine, but one compiler process of the instrumented tb_single
+  reached 10.0 GB and was stopped, and five RAM modules have no coverage
+  data in the full build.
 - The time of `.ci/run` on two cores has not been measured to its end.
   A six-core run used 114 CPU minutes, so two cores need at least 57
   minutes, and about 65 to 75 with the compile and the long tests
