@@ -330,13 +330,14 @@ times the CPU times. ABC time is CPU time where it was measured.
 |---|---|---|---|---|---|---|---|---|
 | kmc_arb | 6,309 | 805 | 0 | 18 s in Yosys | +7.2 ps | +89.2 ps | +368.2 ps | +49.1 ps |
 | kmc_ref | 11,930 | 1,345 | 0 | 52 s | +69.9 ps | +69.6 ps | +672.4 ps | +46.4 ps |
+| kmc_init | 20,961 | 2,894 | 0 | 34 s | +612.8 ps | +98.2 ps | +926.8 ps | +50.9 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | 17 s | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
 | kmc_bank | 27,075 | 3,704 | 0 | 79 s | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
 | kmc_cmdq | 99,340 | 14,819 | 0 | 205 s for Yosys and ABC | -711 ps | not reported | not reported | not reported |
 
 kmc_bank was taken before it was split into submodules. kmc_dp, kmc_ecc,
-kmc_pwr, kmc_init, kmc_csr and kmc_axi_port have not been run alone with
-the current SDC.
+kmc_pwr, kmc_csr and kmc_axi_port have not been run alone with the current
+SDC.
 
 - kmc_cmdq used to stall ABC for over 40 minutes on about 78,000 gates.
   Every index into the entry arrays is now decoded once to a one-hot
@@ -395,6 +396,7 @@ spacing of two tracks, so `syn/config.mk` places pins one track apart.
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | wire length (um) | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | kmc_arb | 8,232 | 968 | 60% | +21.3 ps | +10.9 ps | +384.7 ps | +43.2 ps | 0 | 38,706 | 39 min |
+| kmc_ref | 11,348 | 1,341 | 50% | +117.4 ps | +23.2 ps | +724.1 ps | +44.4 ps | 0 | 47,408 | 101 min |
 | kmc_init | 20,204 | 2,970 | 51% | -10.0 ps | +29.5 ps | +340.6 ps | +38.1 ps | 0 | 116,951 | 80 min |
 
 Slack is taken on the final database with the extracted parasitics and
@@ -411,13 +413,13 @@ was registered. It missed setup at WC by 10.0 ps (total -14.5 ps) on the
 `store_rd_data` outputs, which carry the 30% output budget, and its
 detailed route peaked at 6.6 GB. kmc_init now drives `store_rd_data` from
 a register, and kmc_csr presents the store address in the APB setup
-cycle, so the read is ready in the access cycle as before. kmc_init has
-not been laid out again since.
+cycle, so the read is ready in the access cycle as before. The layout of
+the present kmc_init had not finished when these notes were written.
 
-The layout of kmc_ref had not finished when these notes were written. Its
-detailed route had 485 violations left after the second iteration and
-had used up to 3.4 GB. kmc_pwr, kmc_csr, kmc_axi_port, kmc_ecc, kmc_dp,
-kmc_bank, kmc_sched and kmc_cmdq have not been started.
+The detailed route of kmc_ref peaked at 3.7 GB and reached zero
+violations in its sixth iteration, after 80 minutes. Its worst setup
+endpoints at WC are refresh ages. kmc_pwr, kmc_csr, kmc_axi_port,
+kmc_ecc, kmc_dp, kmc_bank, kmc_sched and kmc_cmdq have not been started.
 
 Neither build can be routed whole on this machine. The full build is
 described above. The single build holds one command queue (about 99,000
@@ -488,16 +490,13 @@ does not fail `make test`, and its line gives the reason.
 - kmc_sched misses by about 625 ps at its own boundary at WC. The pick
   pipeline that reached -0.1 ps is not in this design, because its
   utilization has not been measured.
-- kmc_ref meets timing at its own boundary at floorplan (+69.9 ps WC
-  setup) since `step_ready` is registered, but its layout has not
-  finished.
 - The reorder buffer release path closes at its boundary with +23.6 ps at
   WC, measured at floorplan with no routed wires.
-- Only kmc_arb and kmc_init have been laid out. The layout of kmc_init
-  missed setup at WC by 10.0 ps on its `store_rd_data` outputs (`make pnr
-  UNIT=kmc_init`), and the RTL has since registered that output, but
-  kmc_init has not been laid out again. No other unit has been through
-  `make pnr`.
+- Only kmc_arb, kmc_ref and kmc_init have been laid out. The layout of
+  kmc_init missed setup at WC by 10.0 ps on its `store_rd_data` outputs
+  (`make pnr UNIT=kmc_init`). The RTL has since registered that output and
+  closes at floorplan with +612.8 ps, but its new layout has not finished.
+  No other unit has been through `make pnr`.
 - The registered `step_ready` of kmc_ref and the registered store read of
   kmc_init have passed unit_ref, init_full, init_single, csr_full, the
   kmc_ref proof, lint, elab and the mutant rows of both units and of
