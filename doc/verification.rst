@@ -151,7 +151,8 @@ Units
      - stored check byte of every audited word against the SEC-DED model,
        DECERR on line columns 28 to 31, exact counter and log values for
        injected errors, 32 fills then none for 32 check-byte lines a channel
-       (top_trace_ecc_cache). top_sr5 has not passed (known issue)
+       (top_trace_ecc_cache), every line with only correctable errors
+       rewritten after a whole scrub pass (top_sr5)
    * - kmc_dp: write and read datapaths with tag return
      - unit_dp, every top-level test
      - unit scoreboard, transaction model on every beat
@@ -470,8 +471,7 @@ Without a passing test
 * Coverage has a partial figure for the full build only, because the
   instrumented tb_single has not been built, so ``make coverage`` has not
   been run to its end.
-* Timing of the whole design at 575 MHz has no run, only kmc_arb and
-  kmc_init have been laid out, and ``make gls`` fails on the netlist of
+* Timing of the whole design at 575 MHz has no run, only kmc_arb, kmc_ref
+  and kmc_init have been laid out, and ``make gls`` fails on the netlist of
   kmc_single.
-* top_sr5 (scrub write-backs) has not passed, as the README lists.
 

@@ -51,15 +51,21 @@ testbench.
 | formal | `formal` | the SymbiYosys proofs of `dv/formal` (below) |
 | mutants | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the survivors that the table marks as proved |
 
-The time of `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) has not
-been measured to its end (see Known issues). From its parts it comes to
-about 65 to 75 minutes: the top-level simulations alone take about 78 CPU
-minutes, the full testbench compiles in about 21 CPU minutes, and the
-static stage took 241 s on two cores. A clean-clone `.ci/run` pinned to six cores
-(`taskset -c 2-7`, `JOBS=6`) took 31 min 21 s (static 68 s, test 1,473 s,
-formal 82 s, mutants 258 s) and 114 minutes of user CPU time, so two cores
-need at least 57 minutes even when both are busy throughout. The run on
-eight cores has not been timed since these changes.
+`.ci/run` misses its 60-minute target on two cores. We ran it on a clean
+clone pinned to two cores (`taskset -c 0,1`, `JOBS=2`) while other work
+used the other six cores and most of the memory. Static took 120 s, test
+4,584 s and formal 273 s. The mutant stage was stopped after 31 minutes
+with 40 of its 41 active rows run, two of them (rows 30 and 31) at the
+900 s limit of a mutant build while the machine was out of memory, so the
+whole run comes to more than 114 minutes. In the test stage the top-level
+simulations took 2,724 s of one core in all, and the C++ compile of the
+full testbench alone took 45 minutes of wall time, because Verilator put
+its code into two files, one per build job. The testbench build now has a
+fixed 16 files (`TB_GROUPS`), and with them the full testbench compiled in
+25 min 13 s on two cores (44 CPU minutes). The two-core run has not been
+repeated since. The clean-clone run on six cores (`taskset -c 2-7`,
+`JOBS=6`) before these changes took 31 min 21 s. The run on eight cores has
+not been timed.
 
 The build is arranged for a machine with few cores:
 
@@ -187,18 +193,29 @@ of them alone, so that they can be built under a lock before
 53 min 23 s of wall time (Verilator 205 s, C++ 2,977 s) with 28.5 minutes
 of CPU time and a peak of 2.5 GB, at `JOBS=2` and a load average near 15.
 
-A first partial report of the full build was taken by hand with
-`dv/coverage.py` from the 20 unit tests and the first 37 of the 64
-top-level tests (all passed). top_sr5 and top_switch_ref_postponed are
-left out because they fail. In that data only kmc_channel_queues is below
-target (branch 1 of 2, at `rtl/kmc_channel_queues.v:154`). 25 cover points
-were not hit yet, among them every all-bank refresh point of kmc_ref, the
-CSR error points, the poisoned and scrub points of the datapath, and
-`mrr_set1`, `refp2b_set1`, `read_cam_full` and `train_while_idle`. Most of
-the refresh and scrub points belong to tests that had not run. The report
-also names five RAM modules (the fakeram7 and two fakeregfile macros, and
-kmc_ram_1p) that have no coverage data. top_perf_random took 461 s on the
-instrumented build.
+A partial report of the full build was then taken by hand with
+`dv/coverage.py` from the 20 unit tests and 45 of the 66 top-level tests
+of that build, every one of which passed on the instrumented testbench.
+The 21 left out are top_sr5 and top_switch_ref_postponed, which failed at
+the time, and 19 long tests that had not run when the measurement was
+stopped: the eight top_perf tests other than top_perf_random, top_refresh_ab, top_refresh_pb,
+top_refresh_p2b, top_urgent_ranks, top_switch_live, top_ecc_errors,
+top_dr9, top_dr10, top_sr1, top_sr6 and top_trace_pbr2act. In that
+data every module of the full build is at or above 90% of its lines and
+branches. The lowest are kmc_ecc_scrub (90.0% of lines), kmc_dp_rmw
+(92.9% of lines), kmc_pwr_channel (97.2% of branches) and kmc_ref (97.6%
+of branches). These 15 cover points were not hit: `refab_set0` of
+kmc_bank, `ab_debt_zero` and `ab_pullin_limit` of kmc_ref, `read_cam_full`,
+`train_while_idle`, `read_forward_poisoned`, `partial_corrected`, the
+three scrub outcomes of kmc_dp_ecc, and all five points of kmc_csr (its
+error cases are driven only by the csr unit test, whose testbench does not
+bind the cover module). Most of the refresh and scrub points belong to
+tests that were left out. The report also fails on five RAM modules of the
+file list (kmc_ram_1p, the two fakeram7 macros and two fakeregfile macros)
+that have no coverage data, which has not been looked into. There is no
+top-level figure for the single build, because its instrumented testbench
+was never built (one compiler process reached 10.0 GB). top_perf_random
+took 461 s on the instrumented build.
 
 We ran every unit test that counts for coverage on its instrumented build
 (`BUILD=build/cover_units` with the coverage flags), and all 20 passed.
@@ -454,9 +471,11 @@ budgets leave.
 - kmc_sched misses by about 625 ps at WC (`make synth UNIT=kmc_sched`).
   A pick pipeline that looks up the per-entry bank flags one cycle ahead,
   with a shared matrix of older entries per class and the row sources
-  resolved before one final select, reached -0.1 ps WC and 77,868 cells on
-  a separate branch, but its utilization has not been measured, so it is
-  not in this design.
+  resolved before one final select, reached -0.1 ps WC and 77,868 cells in
+  one trial. A second trial, rebuilt with the scheduler split into eight
+  submodules, reached -118.2 ps WC and 82,667 cells and passed sched_unit
+  and the kmc_sched and kmc_bank proofs. Neither has been run through the
+  top-level utilization and latency tests, so neither is in this design.
 
 The reorder buffer releases beats from registers. A return sets its
 present bit and the registered slot ready vector, the queue round robin
@@ -588,43 +607,29 @@ macro models are not counted as flops.
 Failing tests stay in the suite. A test named at the start of a line below
 does not fail `make test`, and its line gives the reason.
 
-- `top_sr5` has not passed. In its old fixed window of 400 cycles a line
-  (358,400 cycles for the 896 lines of a pass) the scrubber read 770 lines
-  on one channel, so 3 of the 28 lines with only correctable errors were
-  not yet rewritten. The specification does not promise that window.
-  ECC_CTRL gives only the least spacing between scrub reads (1 cycle here),
-  a scrub starts only once the previous one has finished, and its fill,
-  read and write-back are scheduled under the SCHED1 age caps (400 and 800
-  cycles here). An average of 465 cycles a line is well within that, so the
-  run does not show the design scrubbing slower than specified, and the
-  window was too short. The test now waits until
-  every channel has read a whole pass and fails only when a channel goes
-  3,400 cycles without a scrub read (twice each age cap plus 1,000). The
-  write-back check is unchanged. The new version has not been run yet.
-- `top_switch_ref_postponed` has not passed. It has been rewritten and the
-  new version has not been run yet. The PHY holds back the acknowledge of
-  a periodic training step on channel 0, so only urgent refresh is served
-  and debt of rank 0 reaches P (4) once per interval (tREFIpb cut to 480
-  ticks), while full-line writes to closed banks of the channel fill the
-  write queue above wm_high (12). The switch start is timed from the
-  refresh clock of the design to complete while debt is at P, then the
-  step is acknowledged. This is done in both directions, every written
-  line is read back, and the refresh commands of each rank must match the
-  intervals spent outside self-refresh within 2. Every wait has its own
-  bound, so a failing run ends early, but the 1,000,000-cycle watchdog
-  stays until a passing run has been measured.
+- `top_switch_ref_postponed` has not passed. The PHY holds back the
+  acknowledge of a periodic training step on channel 0, so only urgent
+  refresh is served and debt of rank 0 reaches P (4) once per interval
+  (tREFIpb cut to 480 ticks), while full-line writes to closed banks of the
+  channel fill the write queue above wm_high (12). The switch start is
+  timed from the refresh clock of the design to complete while debt is at
+  P, in both directions, every written line is read back, and the refresh
+  commands of each rank must match the intervals spent outside
+  self-refresh within 2. Its one run went to the cycle watchdog
+  (1,000,000 cycles, 567 s) after the boot without printing the start of
+  any phase, with 269,085 reads answered, so the wait that holds it has not
+  been found. A passing run should need well under 200,000 cycles, so its
+  watchdog is now 300,000 cycles to keep it from holding CI.
 - `make coverage` has not run to its end, so there is no top-level line,
   branch, toggle or cover-point figure, and it is not a stage of
   `make ci`. The instrumented tb_full builds in 53 minutes at `-O1` on a
   loaded machine, but one compiler process of the instrumented tb_single
   reached 10.0 GB and was stopped, and five RAM modules have no coverage
   data in the full build.
-- The time of `.ci/run` on two cores has not been measured to its end.
-  A six-core run used 114 CPU minutes, so two cores need at least 57
-  minutes, and about 65 to 75 with the compile and the long tests
-  serialized, over the 60-minute target. The longest single cost was
-  `top_switch_ref_postponed`, which ran to its 1,000,000-cycle watchdog.
-  Its rewritten version has not been timed.
+- `.ci/run` takes more than 114 minutes on two cores, over the 60-minute
+  target (see Build and test). The full testbench compile (25 to 45
+  minutes on two cores) and the top-level simulations (2,724 s of one
+  core) are most of it, and `make coverage` is not yet a stage.
 - The single build misses timing at floorplan by 243.3 ps at WC (setup, in
   the kmc_sched pick) and by 2.3 ps at BC (hold, before clock tree
   synthesis), from `make synth UNIT=kmc_single`. `make synth` of kmc_full
@@ -634,8 +639,15 @@ does not fail `make test`, and its line gives the reason.
   (`make synth UNIT=kmc_cmdq`), measured at floorplan with no routed wires,
   so the layout may take that margin.
 - kmc_sched misses by about 625 ps at its own boundary at WC. The pick
-  pipeline that reached -0.1 ps is not in this design, because its
-  utilization has not been measured.
+  pipelines that reached -0.1 ps and -118.2 ps in trials are not in this
+  design, because their top-level utilization and latency have not been
+  measured.
+- kmc_ram_1p and the fakeram7_64x256 and fakeram7_256x256 models are in
+  the file lists, but no unit instantiates them. The check-byte cache of
+  kmc_ecc, which could use the one-port wrapper, still holds its 16,384
+  bits in flops. For the same reason the report of `make coverage` fails
+  on them, and on the fakeregfile_64x64 and fakeregfile_128x64 models that
+  the full build does not use.
 - kmc_ecc misses by 241.5 ps at its own boundary at WC, with 541 failing
   endpoints when the floorplan repair was stopped (`make synth
   UNIT=kmc_ecc`). The worst endpoint is `ecc_fill_now`, and the unit is
@@ -648,11 +660,7 @@ does not fail `make test`, and its line gives the reason.
   (`make pnr UNIT=kmc_init`). The RTL has since registered that output and
   closes at floorplan with +612.8 ps, but its new layout has not finished.
   No other unit has been through `make pnr`.
-- The registered `step_ready` of kmc_ref and the registered store read of
-  kmc_init have passed unit_ref, init_full, init_single, csr_full, the
-  kmc_ref proof, lint, elab and the mutant rows of both units and of
-  kmc_csr, but the top-level tests have not been run on them.
-  `make gls` fails on the netlist of kmc_single. `phy0_cmd_valid` is
+- `make gls` fails on the netlist of kmc_single. `phy0_cmd_valid` is
   unknown on gates from cycle 20 of top_gls_single, and 1,192 flops that
   the flop list counts as reset are unknown after reset (see Gate-level
   simulation). The cause has not been traced.
