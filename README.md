@@ -63,9 +63,11 @@ full testbench alone took 45 minutes of wall time, because Verilator put
 its code into two files, one per build job. The testbench build now has a
 fixed 16 files (`TB_GROUPS`), and with them the full testbench compiled in
 25 min 13 s on two cores (44 CPU minutes). The two-core run has not been
-repeated since. The clean-clone run on six cores (`taskset -c 2-7`,
-`JOBS=6`) before these changes took 31 min 21 s. The run on eight cores has
-not been timed.
+repeated since. A clean-clone `.ci/run` of the present tree on all eight
+cores (`JOBS=8`) took 34 min 44 s (static 107 s, test 1,535 s, formal
+157 s, mutants 284 s) and 148 minutes of user CPU time, against the target
+of about 15 minutes. The full testbench alone took 19 minutes of it to
+compile, because a few of its 16 C++ files are far larger than the rest.
 
 The build is arranged for a machine with few cores:
 
@@ -528,7 +530,8 @@ was registered. It missed setup at WC by 10.0 ps (total -14.5 ps) on the
 detailed route peaked at 6.6 GB. kmc_init now drives `store_rd_data` from
 a register, and kmc_csr presents the store address in the APB setup
 cycle, so the read is ready in the access cycle as before. The layout of
-the present kmc_init had not finished when these notes were written.
+the present kmc_init stopped during global routing and has not been run
+again.
 
 The detailed route of kmc_ref peaked at 3.7 GB and reached zero
 violations in its sixth iteration, after 80 minutes. Its worst setup
@@ -658,7 +661,8 @@ does not fail `make test`, and its line gives the reason.
 - Only kmc_arb, kmc_ref and kmc_init have been laid out. The layout of
   kmc_init missed setup at WC by 10.0 ps on its `store_rd_data` outputs
   (`make pnr UNIT=kmc_init`). The RTL has since registered that output and
-  closes at floorplan with +612.8 ps, but its new layout has not finished.
+  closes at floorplan with +612.8 ps, but its new layout stopped during
+  global routing and has not been run again.
   No other unit has been through `make pnr`.
 - `make gls` fails on the netlist of kmc_single. `phy0_cmd_valid` is
   unknown on gates from cycle 20 of top_gls_single, and 1,192 flops that
