@@ -630,7 +630,8 @@ does not fail `make test`, and its line gives the reason.
   reached 10.0 GB and was stopped, and five RAM modules have no coverage
   data in the full build.
 - `.ci/run` takes more than 114 minutes on two cores, over the 60-minute
-  target (see Build and test). The full testbench compile (25 to 45
+  target, and 34 min 44 s on eight cores, over the target of about 15
+  minutes (see Build and test). The full testbench compile (25 to 45
   minutes on two cores) and the top-level simulations (2,724 s of one
   core) are most of it, and `make coverage` is not yet a stage.
 - The single build misses timing at floorplan by 243.3 ps at WC (setup, in
