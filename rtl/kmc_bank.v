@@ -91,6 +91,7 @@ module kmc_bank (
 
   // TIMING SET SELECT
   wire all_expired;
+  wire channel_closed;
   wire [COL_W-1:0] rtp_plus;
   wire [COL_W-1:0] wr_plus;
   wire [COL_W-1:0] ccds_plus;
@@ -110,6 +111,7 @@ module kmc_bank (
       .timing_sel   (timing_sel),
       .timing_active(timing_active),
       .all_expired  (all_expired),
+      .all_closed   (channel_closed),
       .row_cmd_valid(row_cmd_valid),
       .col_cmd_valid(col_cmd_valid),
       .rtp_plus     (rtp_plus),
@@ -341,6 +343,10 @@ module kmc_bank (
   );
 
   assign all_expired = bank_timers_expired & rank_timers_expired;
+
+  // Hold a swap until every bank of the channel is closed, because the
+  // DRAM may change its operating point only with every bank precharged.
+  assign channel_closed = ~|bank_open;
 
   // RANK CONDITIONS
   wire [NR-1:0] any_slot0;  // REFAB, MRW, MRR, PDX and SRX to any later command

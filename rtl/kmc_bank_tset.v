@@ -15,6 +15,7 @@ module kmc_bank_tset (
 
     // SWAP CONDITIONS
     input wire all_expired,
+    input wire all_closed,
     input wire row_cmd_valid,
     input wire col_cmd_valid,
 
@@ -44,7 +45,9 @@ module kmc_bank_tset (
   reg [COL_W-1:0] rtw_plus_reg;
   reg [COL_W-1:0] ccdr_plus_reg;
 
-  wire swap_fire = swap_req & ~swap_done_reg & all_expired & ~row_cmd_valid & ~col_cmd_valid;
+  // A request seen in reset would load the active set from the other input
+  // while the select is held at zero, so reset masks it.
+  wire swap_fire = rst_n & swap_req & ~swap_done_reg & all_expired & all_closed & ~row_cmd_valid & ~col_cmd_valid;
   wire timing_sel_next = timing_sel_reg ^ swap_fire;
   wire [`KMC_TSET_W-1:0] timing_next = timing_sel_next ? timing_set1 : timing_set0;
 

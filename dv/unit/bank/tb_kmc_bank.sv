@@ -114,6 +114,7 @@ module tb_kmc_bank;
     longint pessimistic = 0;
     longint flag_checks = 0;
     longint swaps = 0;
+    longint swap_held = 0;  // cycles a swap waited for an open bank
     longint placed[16];
     int errors = 0;
 
@@ -342,10 +343,14 @@ module tb_kmc_bank;
                 if (rank_sr[r] !== proto.sr[r]) fail($sformatf("rank_sr %0d", r));
             end
 
-            // Swap: every interval of the old set must have run out
+            // Swap: every bank closed and every interval of the old set run out
+            if (swap_req && bank_open != '0) swap_held++;
             if (swap_done) begin
                 swaps++;
                 if (!proto.quiet(2 * cycle)) fail("timing set swapped with an interval still running");
+                for (r = 0; r < NR; r++)
+                    for (b = 0; b < NBR; b++)
+                        if (proto.open[r][b]) fail($sformatf("timing set swapped with bank %0d/%0d open", r, b));
                 if (timing_active !== (timing_sel ? set1 : set0)) fail("timing_active is not the selected set");
                 proto.clear_history();
                 proto.set_timing(timing_sel ? set1 : set0);
@@ -397,14 +402,27 @@ module tb_kmc_bank;
         repeat (cycles) @(posedge clk);
     endtask
 
+    // The request is raised under traffic and held with banks left open,
+    // then only PRE and PREA are picked until every bank is closed.
     task automatic swap_sets(int busy_cycles);
         longint swaps_before = swaps;
+        int saved_col_percent = col_percent;
         swap_req = 1'b1;
         run(busy_cycles);
+        stimulus = 1'b0;
+        run(100);
+        foreach (weight[k]) weight[k] = 0;
+        weight[`KMC_CMD_PRE] = 1;
+        weight[`KMC_CMD_PREA] = 1;
+        col_percent = 0;
+        stimulus = 1'b1;
+        for (int i = 0; i < 5000 && bank_open != '0; i++) @(posedge clk);
         stimulus = 1'b0;
         for (int i = 0; i < 5000 && swaps == swaps_before; i++) @(posedge clk);
         if (swaps == swaps_before) fail("swap never happened");
         swap_req = 1'b0;
+        default_weights();
+        col_percent = saved_col_percent;
         stimulus = 1'b1;
     endtask
 
@@ -469,7 +487,8 @@ module tb_kmc_bank;
                  placed[`KMC_CMD_PDE], placed[`KMC_CMD_PDX], placed[`KMC_CMD_SRE], placed[`KMC_CMD_SRX],
                  placed[`KMC_CMD_MRW], placed[`KMC_CMD_MRR]);
         $display("flag checks %0d, flags clear where the reference allows: %0d", flag_checks, pessimistic);
-        $display("swaps %0d, checks %0d", swaps, checks);
+        $display("swaps %0d, cycles a swap waited for an open bank %0d, checks %0d", swaps, swap_held, checks);
+        if (swap_held == 0) fail("no swap waited for an open bank");
         if (first_after_reset_placed == 0) fail("nothing placed in the first cycle after reset");
         for (int k = `KMC_CMD_ACT; k <= `KMC_CMD_MRR; k++)
             if (placed[k] == 0) fail($sformatf("command %0d never placed", k));
