@@ -20,7 +20,8 @@ module kmc_bank_formal (
   localparam NR = `KMC_RANKS;
   localparam BANK_W = `KMC_BANK_W;
   localparam [7:0] SHORT_MAX = 8'd12;
-  localparam [7:0] FAW_MAX = 8'd20;
+  localparam [7:0] FAW_MAX = 8'd24;
+  localparam [11:0] REF_MAX = 12'd16;
 
   // RESET
   // Reset is held for two cycles, because the active set is loaded through
@@ -137,7 +138,6 @@ module kmc_bank_formal (
       .rst_n        (rst_n),
       .swap_done    (swap_done),
       .bank_open    (bank_open),
-      .rank_sr      (rank_sr),
       .timing_active(timing_active),
       .phy_cmd_valid(phy_cmd_valid),
       .phy_cmd_type (phy_cmd_type),
@@ -155,12 +155,26 @@ module kmc_bank_formal (
     end
   end
 
+  // SWAP HELD FOR AN OPEN BANK
+  reg swap_asked_open;
+
+  always @(posedge clk) begin
+    if (!rst_n || swap_done) swap_asked_open <= 1'b0;
+    else if (swap_req && bank_open != {NB{1'b0}}) swap_asked_open <= 1'b1;
+  end
+
+  always @(posedge clk) if (rst_n) f_swap_held: cover (swap_done && swap_asked_open);
+
   // PREVIOUS CYCLE
   reg [NB-1:0] act_q;
   reg [NB-1:0] pre_q;
   reg [NB-1:0] rd_q;
   reg [NB-1:0] wr_q;
+  reg [NB-1:0] refpb_q;
   reg prea_q;
+  reg refab_q;
+  reg mrw_q;
+  reg mrr_q;
   reg pde_q;
   reg pdx_q;
   reg sre_q;
@@ -178,7 +192,11 @@ module kmc_bank_formal (
     pre_q <= pre_ok;
     rd_q <= rd_ok;
     wr_q <= wr_ok;
+    refpb_q <= refpb_ok;
     prea_q <= prea_ok[0];
+    refab_q <= refab_ok[0];
+    mrw_q <= mrw_ok[0];
+    mrr_q <= mrr_ok[0];
     pde_q <= pde_ok[0];
     pdx_q <= pdx_ok[0];
     sre_q <= sre_ok[0];
@@ -193,13 +211,21 @@ module kmc_bank_formal (
   end
 
   // PICK RULES OF THE SCHEDULER
+  // REFP2B to bank 0 or 1 also covers bank 8 or 9, so its scope meets
+  // another pick's exactly when the low bank bits match.
   wire row_act = row_cmd_type == `KMC_CMD_ACT;
-  wire row_pre = row_cmd_type == `KMC_CMD_PRE;
-  wire row_rankwide = row_cmd_type == `KMC_CMD_PREA || row_cmd_type == `KMC_CMD_PDE ||
-      row_cmd_type == `KMC_CMD_PDX || row_cmd_type == `KMC_CMD_SRE || row_cmd_type == `KMC_CMD_SRX;
-  wire prev_rankwide = prev_row_type == `KMC_CMD_PREA || prev_row_type == `KMC_CMD_PDE ||
-      prev_row_type == `KMC_CMD_PDX || prev_row_type == `KMC_CMD_SRE || prev_row_type == `KMC_CMD_SRX;
-  wire prev_bankop = prev_row_type == `KMC_CMD_ACT || prev_row_type == `KMC_CMD_PRE;
+  wire row_refbank = row_cmd_type == `KMC_CMD_REFPB || row_cmd_type == `KMC_CMD_REFP2B;
+  wire row_bankop = row_act || row_refbank || row_cmd_type == `KMC_CMD_PRE;
+  wire row_actlike = row_act || row_refbank;
+  wire row_rankwide = row_cmd_type == `KMC_CMD_PREA || row_cmd_type == `KMC_CMD_REFAB ||
+      row_cmd_type == `KMC_CMD_PDE || row_cmd_type == `KMC_CMD_PDX || row_cmd_type == `KMC_CMD_SRE ||
+      row_cmd_type == `KMC_CMD_SRX || row_cmd_type == `KMC_CMD_MRW || row_cmd_type == `KMC_CMD_MRR;
+  wire prev_rankwide = prev_row_type == `KMC_CMD_PREA || prev_row_type == `KMC_CMD_REFAB ||
+      prev_row_type == `KMC_CMD_PDE || prev_row_type == `KMC_CMD_PDX || prev_row_type == `KMC_CMD_SRE ||
+      prev_row_type == `KMC_CMD_SRX || prev_row_type == `KMC_CMD_MRW || prev_row_type == `KMC_CMD_MRR;
+  wire prev_actlike = prev_row_type == `KMC_CMD_ACT || prev_row_type == `KMC_CMD_REFPB ||
+      prev_row_type == `KMC_CMD_REFP2B;
+  wire prev_bankop = prev_actlike || prev_row_type == `KMC_CMD_PRE;
   reg row_flag;
 
   always @(*) begin
@@ -207,10 +233,15 @@ module kmc_bank_formal (
       `KMC_CMD_ACT:  row_flag = act_q[row_cmd_bank_low];
       `KMC_CMD_PRE:  row_flag = pre_q[row_cmd_bank_low];
       `KMC_CMD_PREA: row_flag = prea_q;
+      `KMC_CMD_REFAB: row_flag = refab_q;
+      `KMC_CMD_REFPB: row_flag = refpb_q[row_cmd_bank_low];
+      `KMC_CMD_REFP2B: row_flag = refpb_q[row_cmd_bank_low] && refpb_q[8+row_cmd_bank_low];
       `KMC_CMD_PDE:  row_flag = pde_q;
       `KMC_CMD_PDX:  row_flag = pdx_q;
       `KMC_CMD_SRE:  row_flag = sre_q;
       `KMC_CMD_SRX:  row_flag = srx_q;
+      `KMC_CMD_MRW:  row_flag = mrw_q;
+      `KMC_CMD_MRR:  row_flag = mrr_q;
       default:       row_flag = 1'b0;
     endcase
   end
@@ -219,13 +250,13 @@ module kmc_bank_formal (
 
   // The flags of the previous cycle cannot see the pick placed then, so a
   // pick also keeps clear of it, as the scheduler masks do.
-  wire row_clash = prev_row_valid && (prev_rankwide || row_rankwide ||
-      (prev_row_type == `KMC_CMD_ACT && row_act) || (prev_bankop && prev_row_bank == row_cmd_bank_low));
+  wire row_clash = prev_row_valid && (prev_rankwide || row_rankwide || (prev_actlike && row_actlike) ||
+      (prev_bankop && prev_row_bank == row_cmd_bank_low));
   wire row_after_col = prev_col_valid && (row_rankwide || (!row_rankwide && prev_col_bank == row_cmd_bank_low));
   wire col_clash = prev_col_valid ||
       (prev_row_valid && (prev_rankwide || (prev_bankop && prev_row_bank == col_cmd_bank_low)));
   wire pair_clash = row_cmd_valid && col_cmd_valid &&
-      (row_act || row_rankwide || (row_pre && row_cmd_bank_low == col_cmd_bank_low));
+      (row_act || row_rankwide || (row_bankop && row_cmd_bank_low == col_cmd_bank_low));
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -235,8 +266,6 @@ module kmc_bank_formal (
       assume (!col_cmd_valid || (col_flag && !col_clash));
       // ACT fills both ticks, and a row pick never shares its bank or rank
       assume (!pair_clash);
-      // Only the reduced command set: no refresh and no mode registers
-      assume (!row_cmd_valid || row_act || row_pre || row_rankwide);
     end else begin
       // Nothing is picked during reset
       assume (!row_cmd_valid && !col_cmd_valid);
@@ -259,14 +288,19 @@ module kmc_bank_formal (
     assume (timing_set0[`KMC_T_XP] <= SHORT_MAX && timing_set1[`KMC_T_XP] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_SR] <= {4'd0, SHORT_MAX} && timing_set1[`KMC_T_SR] <= {4'd0, SHORT_MAX});
     assume (timing_set0[`KMC_T_XSR] <= {4'd0, SHORT_MAX} && timing_set1[`KMC_T_XSR] <= {4'd0, SHORT_MAX});
+    assume (timing_set0[`KMC_T_RFCAB] <= REF_MAX && timing_set1[`KMC_T_RFCAB] <= REF_MAX);
+    assume (timing_set0[`KMC_T_RFCPB] <= REF_MAX && timing_set1[`KMC_T_RFCPB] <= REF_MAX);
+    assume (timing_set0[`KMC_T_PBR2ACT] <= SHORT_MAX && timing_set1[`KMC_T_PBR2ACT] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_PBR2PBR] <= SHORT_MAX && timing_set1[`KMC_T_PBR2PBR] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_MRD] <= SHORT_MAX && timing_set1[`KMC_T_MRD] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_MRW] <= SHORT_MAX && timing_set1[`KMC_T_MRW] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_MRR] <= SHORT_MAX && timing_set1[`KMC_T_MRR] <= SHORT_MAX);
     if (started) begin
       // Only the inactive set is written, and never while a swap is asked
       assume (timing_sel || timing_set0 == prev_set0);
       assume (!timing_sel || timing_set1 == prev_set1);
       assume (!swap_req || (timing_set0 == prev_set0 && timing_set1 == prev_set1));
     end
-    // The switch sequencer asks for the swap only with the rank in self-refresh
-    assume (!swap_req || rank_sr[0]);
   end
 
 endmodule

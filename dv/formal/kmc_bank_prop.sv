@@ -9,8 +9,7 @@ module kmc_bank_prop #(
     input logic                              rst_n,
     input logic                              swap_done,
     input logic [           `KMC_RANKS*`KMC_BANKS-1:0] bank_open,
-    input logic [                      `KMC_RANKS-1:0] rank_sr,
-    // Only the row timing fields are read
+    // Only the row and refresh timing fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [           `KMC_TSET_W-1:0] timing_active,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,13 +22,14 @@ module kmc_bank_prop #(
   localparam int SLOTS = `KMC_SLOTS;
   localparam int NB = NUM_RANKS * NUM_BANKS;
   localparam int WINDOW = 4;
+  localparam int PAIR = `KMC_BANKS / 2;
   localparam int CMD_W = `KMC_CMD_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   // TIMING FIELDS
   // Ages are in ticks, so every field is widened to the age width.
   logic [AGE_W-1:0] t_rcd, t_rppb, t_rpab, t_ras, t_rc, t_rrd, t_faw, t_rtp, t_wr;
-  logic [AGE_W-1:0] t_cke, t_xp, t_sr, t_xsr;
+  logic [AGE_W-1:0] t_cke, t_xp, t_sr, t_xsr, t_rfcab, t_rfcpb;
 
   assign t_rcd  = AGE_W'(timing_active[`KMC_T_RCD]);
   assign t_rppb = AGE_W'(timing_active[`KMC_T_RPPB]);
@@ -44,10 +44,14 @@ module kmc_bank_prop #(
   assign t_xp   = AGE_W'(timing_active[`KMC_T_XP]);
   assign t_sr   = AGE_W'(timing_active[`KMC_T_SR]);
   assign t_xsr  = AGE_W'(timing_active[`KMC_T_XSR]);
+  assign t_rfcab = AGE_W'(timing_active[`KMC_T_RFCAB]);
+  assign t_rfcpb = AGE_W'(timing_active[`KMC_T_RFCPB]);
 
   // SLOT DECODE
   logic [SLOTS-1:0] is_act, is_pre, is_prea, is_rd, is_wr, is_pde, is_pdx, is_sre, is_srx;
+  logic [SLOTS-1:0] is_refab, is_refpb, is_refp2b;
   logic [SLOTS-1:0][NB-1:0] bank_hit;
+  logic [SLOTS-1:0][NB-1:0] refreshed;  // banks of a REFPB or REFP2B
   logic [SLOTS-1:0][NUM_RANKS-1:0] rank_hit;
 
   always_comb begin
@@ -63,11 +67,18 @@ module kmc_bank_prop #(
       is_pdx[s] = phy_cmd_valid[s] && kind == `KMC_CMD_PDX;
       is_sre[s] = phy_cmd_valid[s] && kind == `KMC_CMD_SRE;
       is_srx[s] = phy_cmd_valid[s] && kind == `KMC_CMD_SRX;
+      is_refab[s] = phy_cmd_valid[s] && kind == `KMC_CMD_REFAB;
+      is_refpb[s] = phy_cmd_valid[s] && kind == `KMC_CMD_REFPB;
+      is_refp2b[s] = phy_cmd_valid[s] && kind == `KMC_CMD_REFP2B;
       for (int r = 0; r < NUM_RANKS; r++) begin
         rank_hit[s][r] = int'(phy_cmd_rank[s*`KMC_RANK_W+:`KMC_RANK_W]) == r;
-        for (int b = 0; b < NUM_BANKS; b++)
+        for (int b = 0; b < NUM_BANKS; b++) begin
           bank_hit[s][r*NUM_BANKS+b] = rank_hit[s][r] &&
               int'(phy_cmd_bank[s*`KMC_BANK_W+:`KMC_BANK_W]) == b;
+          // REFP2B names the low bank of the pair b and b + 8
+          refreshed[s][r*NUM_BANKS+b] = (is_refpb[s] && bank_hit[s][r*NUM_BANKS+b]) ||
+              (is_refp2b[s] && rank_hit[s][r] && int'(phy_cmd_bank[s*`KMC_BANK_W+:`KMC_BANK_W]) % PAIR == b % PAIR);
+        end
       end
     end
   end
@@ -75,8 +86,9 @@ module kmc_bank_prop #(
   // PLACES AND AGES OF THE NET
   // Ages are counted at tick 0 of each cycle and saturate at AGE_MAX, which
   // also stands for a place that never held a token.
-  logic [NB-1:0][AGE_W-1:0] act_age_reg, pre_age_reg, rd_age_reg, wr_age_reg;
+  logic [NB-1:0][AGE_W-1:0] act_age_reg, pre_age_reg, rd_age_reg, wr_age_reg, refb_age_reg;
   logic [NUM_RANKS-1:0][AGE_W-1:0] prea_age_reg, pde_age_reg, pdx_age_reg, sre_age_reg, srx_age_reg;
+  logic [NUM_RANKS-1:0][AGE_W-1:0] refab_age_reg;
   logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_reg;  // youngest first
   logic [NB-1:0] active_reg;  // ACTIVE place per bank
 
@@ -85,12 +97,13 @@ module kmc_bank_prop #(
   endfunction
 
   // Slot 1 sees the net after slot 0 of its own cycle.
-  logic [SLOTS-1:0][NB-1:0][AGE_W-1:0] act_age, pre_age, rd_age, wr_age;
-  logic [SLOTS-1:0][NUM_RANKS-1:0][AGE_W-1:0] prea_age, pde_age, pdx_age, sre_age, srx_age;
+  logic [SLOTS-1:0][NB-1:0][AGE_W-1:0] act_age, pre_age, rd_age, wr_age, refb_age;
+  logic [SLOTS-1:0][NUM_RANKS-1:0][AGE_W-1:0] prea_age, pde_age, pdx_age, sre_age, srx_age, refab_age;
   logic [SLOTS-1:0][NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window;
   logic [SLOTS-1:0][NB-1:0] active;
-  logic [NB-1:0][AGE_W-1:0] act_age_next, pre_age_next, rd_age_next, wr_age_next;
+  logic [NB-1:0][AGE_W-1:0] act_age_next, pre_age_next, rd_age_next, wr_age_next, refb_age_next;
   logic [NUM_RANKS-1:0][AGE_W-1:0] prea_age_next, pde_age_next, pdx_age_next, sre_age_next, srx_age_next;
+  logic [NUM_RANKS-1:0][AGE_W-1:0] refab_age_next;
   logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_next;
   logic [NB-1:0] active_next;
 
@@ -104,17 +117,19 @@ module kmc_bank_prop #(
     pre_age[0] = swap_done ? {NB{AGE_MAX}} : pre_age_reg;
     rd_age[0] = swap_done ? {NB{AGE_MAX}} : rd_age_reg;
     wr_age[0] = swap_done ? {NB{AGE_MAX}} : wr_age_reg;
+    refb_age[0] = swap_done ? {NB{AGE_MAX}} : refb_age_reg;
     prea_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : prea_age_reg;
     pde_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pde_age_reg;
     pdx_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pdx_age_reg;
     sre_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : sre_age_reg;
     srx_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : srx_age_reg;
+    refab_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : refab_age_reg;
     window[0] = swap_done ? {(NUM_RANKS * WINDOW) {AGE_MAX}} : window_reg;
     active[0] = active_reg;
 
     for (int s = 0; s < SLOTS; s++) begin
-      logic [NB-1:0][AGE_W-1:0] act_step, pre_step, rd_step, wr_step;
-      logic [NUM_RANKS-1:0][AGE_W-1:0] prea_step, pde_step, pdx_step, sre_step, srx_step;
+      logic [NB-1:0][AGE_W-1:0] act_step, pre_step, rd_step, wr_step, refb_step;
+      logic [NUM_RANKS-1:0][AGE_W-1:0] prea_step, pde_step, pdx_step, sre_step, srx_step, refab_step;
       logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_step;
       logic [NB-1:0] active_step;
 
@@ -125,6 +140,7 @@ module kmc_bank_prop #(
         pre_step[i] = (is_pre[s] && bank_hit[s][i]) ? AGE_W'(1) : older(pre_age[s][i]);
         rd_step[i] = (is_rd[s] && bank_hit[s][i]) ? AGE_W'(1) : older(rd_age[s][i]);
         wr_step[i] = (is_wr[s] && bank_hit[s][i]) ? AGE_W'(1) : older(wr_age[s][i]);
+        refb_step[i] = refreshed[s][i] ? AGE_W'(1) : older(refb_age[s][i]);
         active_step[i] = (is_act[s] && bank_hit[s][i]) ||
             (active[s][i] && !(is_pre[s] && bank_hit[s][i]) && !(is_prea[s] && rank_hit[s][r]));
       end
@@ -134,6 +150,7 @@ module kmc_bank_prop #(
         pdx_step[r] = (is_pdx[s] && rank_hit[s][r]) ? AGE_W'(1) : older(pdx_age[s][r]);
         sre_step[r] = (is_sre[s] && rank_hit[s][r]) ? AGE_W'(1) : older(sre_age[s][r]);
         srx_step[r] = (is_srx[s] && rank_hit[s][r]) ? AGE_W'(1) : older(srx_age[s][r]);
+        refab_step[r] = (is_refab[s] && rank_hit[s][r]) ? AGE_W'(1) : older(refab_age[s][r]);
         for (int w = 0; w < WINDOW; w++) begin
           if (is_act[s] && rank_hit[s][r]) window_step[r][w] = (w == 0) ? AGE_W'(1) : older(window[s][r][w-1]);
           else window_step[r][w] = older(window[s][r][w]);
@@ -145,11 +162,13 @@ module kmc_bank_prop #(
         pre_age[s+1] = pre_step;
         rd_age[s+1] = rd_step;
         wr_age[s+1] = wr_step;
+        refb_age[s+1] = refb_step;
         prea_age[s+1] = prea_step;
         pde_age[s+1] = pde_step;
         pdx_age[s+1] = pdx_step;
         sre_age[s+1] = sre_step;
         srx_age[s+1] = srx_step;
+        refab_age[s+1] = refab_step;
         window[s+1] = window_step;
         active[s+1] = active_step;
       end else begin
@@ -157,11 +176,13 @@ module kmc_bank_prop #(
         pre_age_next = pre_step;
         rd_age_next = rd_step;
         wr_age_next = wr_step;
+        refb_age_next = refb_step;
         prea_age_next = prea_step;
         pde_age_next = pde_step;
         pdx_age_next = pdx_step;
         sre_age_next = sre_step;
         srx_age_next = srx_step;
+        refab_age_next = refab_step;
         window_next = window_step;
         active_next = active_step;
       end
@@ -175,11 +196,13 @@ module kmc_bank_prop #(
       pre_age_reg  <= {NB{AGE_MAX}};
       rd_age_reg   <= {NB{AGE_MAX}};
       wr_age_reg   <= {NB{AGE_MAX}};
+      refb_age_reg <= {NB{AGE_MAX}};
       prea_age_reg <= {NUM_RANKS{AGE_MAX}};
       pde_age_reg  <= {NUM_RANKS{AGE_MAX}};
       pdx_age_reg  <= {NUM_RANKS{AGE_MAX}};
       sre_age_reg  <= {NUM_RANKS{AGE_MAX}};
       srx_age_reg  <= {NUM_RANKS{AGE_MAX}};
+      refab_age_reg <= {NUM_RANKS{AGE_MAX}};
       window_reg   <= {(NUM_RANKS * WINDOW) {AGE_MAX}};
       active_reg   <= '0;
     end else begin
@@ -187,11 +210,13 @@ module kmc_bank_prop #(
       pre_age_reg  <= pre_age_next;
       rd_age_reg   <= rd_age_next;
       wr_age_reg   <= wr_age_next;
+      refb_age_reg <= refb_age_next;
       prea_age_reg <= prea_age_next;
       pde_age_reg  <= pde_age_next;
       pdx_age_reg  <= pdx_age_next;
       sre_age_reg  <= sre_age_next;
       srx_age_reg  <= srx_age_next;
+      refab_age_reg <= refab_age_next;
       window_reg   <= window_next;
       active_reg   <= active_next;
     end
@@ -205,7 +230,9 @@ module kmc_bank_prop #(
 
   // ARCS PER SLOT
   logic [SLOTS-1:0] act_closed, trcd, tras, trp, trc, trrd, tfaw, entry_closed;
+  logic [SLOTS-1:0] refab_closed, refbank_closed, trfcab, trfcpb;
   logic [SLOTS-1:0] seen_act, seen_rcd, seen_ras, seen_rp, seen_rc, seen_rrd, seen_faw, seen_entry;
+  logic [SLOTS-1:0] seen_refab, seen_refpb, seen_refp2b, seen_rfcab, seen_rfcpb;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -217,6 +244,10 @@ module kmc_bank_prop #(
       trrd[s] = 1'b1;
       tfaw[s] = 1'b1;
       entry_closed[s] = 1'b1;
+      refab_closed[s] = 1'b1;
+      refbank_closed[s] = 1'b1;
+      trfcab[s] = 1'b1;
+      trfcpb[s] = 1'b1;
       seen_act[s] = 1'b0;
       seen_rcd[s] = 1'b0;
       seen_ras[s] = 1'b0;
@@ -225,6 +256,11 @@ module kmc_bank_prop #(
       seen_rrd[s] = 1'b0;
       seen_faw[s] = 1'b0;
       seen_entry[s] = 1'b0;
+      seen_refab[s] = 1'b0;
+      seen_refpb[s] = 1'b0;
+      seen_refp2b[s] = 1'b0;
+      seen_rfcab[s] = 1'b0;
+      seen_rfcpb[s] = 1'b0;
       for (int i = 0; i < NB; i++) begin
         int r;
         r = i / NUM_BANKS;
@@ -233,8 +269,12 @@ module kmc_bank_prop #(
           if (active[s][i]) act_closed[s] = 1'b0;
           if (act_age[s][i] < t_rc) trc[s] = 1'b0;
           if (pre_age[s][i] < t_rppb || prea_age[s][r] < t_rpab) trp[s] = 1'b0;
+          if (refab_age[s][r] < t_rfcab) trfcab[s] = 1'b0;
+          if (refb_age[s][i] < t_rfcpb) trfcpb[s] = 1'b0;
           if (tight(act_age[s][i], t_rc)) seen_rc[s] = 1'b1;
           if (tight(pre_age[s][i], t_rppb)) seen_rp[s] = 1'b1;
+          if (tight(refab_age[s][r], t_rfcab)) seen_rfcab[s] = 1'b1;
+          if (tight(refb_age[s][i], t_rfcpb)) seen_rfcpb[s] = 1'b1;
         end
         if (is_act[s] && rank_hit[s][r] && !bank_hit[s][i]) begin
           if (act_age[s][i] < t_rrd) trrd[s] = 1'b0;
@@ -252,6 +292,15 @@ module kmc_bank_prop #(
           if (active[s][i]) entry_closed[s] = 1'b0;
           if (act_age[s][i] != AGE_MAX) seen_entry[s] = 1'b1;
         end
+        if (is_refab[s] && rank_hit[s][r]) begin
+          if (active[s][i]) refab_closed[s] = 1'b0;
+          if (act_age[s][i] != AGE_MAX) seen_refab[s] = 1'b1;
+        end
+        if (refreshed[s][i]) begin
+          if (active[s][i]) refbank_closed[s] = 1'b0;
+          if (is_refpb[s] && act_age[s][i] != AGE_MAX) seen_refpb[s] = 1'b1;
+          if (is_refp2b[s] && act_age[s][i] != AGE_MAX) seen_refp2b[s] = 1'b1;
+        end
       end
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (is_act[s] && rank_hit[s][r]) begin
@@ -262,10 +311,34 @@ module kmc_bank_prop #(
     end
   end
 
+  // FIVE ACTS IN ONE WINDOW
+  // A closed bank that an ACT at tick 0 could take under every arc of the
+  // net but tFAW, which it would miss by one tick. Reaching it shows that a
+  // window flag one tick loose is caught.
+  logic faw_only;
+
+  always_comb begin
+    faw_only = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      logic rank_ready;
+      rank_ready = window[0][r][WINDOW-1] != AGE_MAX && window[0][r][WINDOW-1] + 1'b1 == t_faw &&
+          pde_age[0][r] >= pdx_age[0][r] && sre_age[0][r] >= srx_age[0][r] && pdx_age[0][r] >= t_xp &&
+          srx_age[0][r] >= t_xsr && prea_age[0][r] >= t_rpab && refab_age[0][r] >= t_rfcab;
+      for (int b = 0; b < NUM_BANKS; b++) if (act_age[0][r*NUM_BANKS+b] < t_rrd) rank_ready = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int i;
+        i = r * NUM_BANKS + b;
+        if (rank_ready && !active[0][i] && act_age[0][i] >= t_rc && pre_age[0][i] >= t_rppb &&
+            refb_age[0][i] >= t_rfcpb)
+          faw_only = 1'b1;
+      end
+    end
+  end
+
   // SWAP OF TIMING SETS
   // The swap is judged against the set it replaces, one cycle back.
   logic [AGE_W-1:0] old_row_reg, old_rppb_reg, old_rpab_reg, old_faw_reg, old_rtp_reg, old_wr_reg;
-  logic [AGE_W-1:0] old_cke_reg, old_xp_reg, old_sr_reg, old_xsr_reg;
+  logic [AGE_W-1:0] old_cke_reg, old_xp_reg, old_sr_reg, old_xsr_reg, old_rfcab_reg, old_rfcpb_reg;
   logic             swap_closed;
   logic             swap_expired;
 
@@ -280,21 +353,21 @@ module kmc_bank_prop #(
     old_xp_reg   <= t_xp;
     old_sr_reg   <= t_sr;
     old_xsr_reg  <= t_xsr;
+    old_rfcab_reg <= t_rfcab;
+    old_rfcpb_reg <= t_rfcpb;
   end
 
   always_comb begin
-    // kmc_bank leaves the closing to the switch sequencer, which swaps
-    // only with every rank in self-refresh, so the arc is judged there.
-    swap_closed  = !swap_done || !(&rank_sr[NUM_RANKS-1:0]) || active_reg == '0;
+    swap_closed  = !swap_done || active_reg == '0;
     swap_expired = 1'b1;
     if (swap_done) begin
       for (int i = 0; i < NB; i++)
         if (act_age_reg[i] < old_row_reg || pre_age_reg[i] < old_rppb_reg || rd_age_reg[i] < old_rtp_reg ||
-            wr_age_reg[i] < old_wr_reg)
+            wr_age_reg[i] < old_wr_reg || refb_age_reg[i] < old_rfcpb_reg)
           swap_expired = 1'b0;
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (prea_age_reg[r] < old_rpab_reg || pde_age_reg[r] < old_cke_reg || pdx_age_reg[r] < old_xp_reg ||
-            sre_age_reg[r] < old_sr_reg || srx_age_reg[r] < old_xsr_reg)
+            sre_age_reg[r] < old_sr_reg || srx_age_reg[r] < old_xsr_reg || refab_age_reg[r] < old_rfcab_reg)
           swap_expired = 1'b0;
         for (int w = 0; w < WINDOW; w++) if (window_reg[r][w] < old_faw_reg) swap_expired = 1'b0;
       end
@@ -310,6 +383,12 @@ module kmc_bank_prop #(
   wire rrd_met = &trrd;
   wire faw_met = &tfaw;
   wire entry_all_closed = &entry_closed;
+  wire refab_all_closed = &refab_closed;
+  wire refresh_bank_closed = &refbank_closed;
+  wire rfcab_met = &trfcab;
+  wire rfcpb_met = &trfcpb;
+  // ACT takes both ticks of its cycle
+  wire act_alone = !(is_act[0] && phy_cmd_valid[1]) && !is_act[1];
   // The bank's own open flags lead the PHY by one cycle
   wire open_matches = bank_open[NB-1:0] == active_next;
 
@@ -323,6 +402,11 @@ module kmc_bank_prop #(
   p_rrd_met: assert property (@(posedge clk) disable iff (!rst_n) rrd_met);
   p_faw_met: assert property (@(posedge clk) disable iff (!rst_n) faw_met);
   p_entry_all_closed: assert property (@(posedge clk) disable iff (!rst_n) entry_all_closed);
+  p_refab_all_closed: assert property (@(posedge clk) disable iff (!rst_n) refab_all_closed);
+  p_refresh_bank_closed: assert property (@(posedge clk) disable iff (!rst_n) refresh_bank_closed);
+  p_rfcab_met: assert property (@(posedge clk) disable iff (!rst_n) rfcab_met);
+  p_rfcpb_met: assert property (@(posedge clk) disable iff (!rst_n) rfcpb_met);
+  p_act_alone: assert property (@(posedge clk) disable iff (!rst_n) act_alone);
   p_open_matches: assert property (@(posedge clk) disable iff (!rst_n) open_matches);
   p_swap_closed: assert property (@(posedge clk) disable iff (!rst_n) swap_closed);
   p_swap_expired: assert property (@(posedge clk) disable iff (!rst_n) swap_expired);
@@ -336,6 +420,13 @@ module kmc_bank_prop #(
   p_seen_rrd: cover property (@(posedge clk) disable iff (!rst_n) |seen_rrd);
   p_seen_faw: cover property (@(posedge clk) disable iff (!rst_n) |seen_faw);
   p_seen_entry: cover property (@(posedge clk) disable iff (!rst_n) |seen_entry);
+  p_seen_refab: cover property (@(posedge clk) disable iff (!rst_n) |seen_refab);
+  p_seen_refpb: cover property (@(posedge clk) disable iff (!rst_n) |seen_refpb);
+  p_seen_refp2b: cover property (@(posedge clk) disable iff (!rst_n) |seen_refp2b);
+  p_seen_rfcab: cover property (@(posedge clk) disable iff (!rst_n) |seen_rfcab);
+  p_seen_rfcpb: cover property (@(posedge clk) disable iff (!rst_n) |seen_rfcpb);
+  p_seen_pair: cover property (@(posedge clk) disable iff (!rst_n) &phy_cmd_valid);
+  p_seen_faw_only: cover property (@(posedge clk) disable iff (!rst_n) faw_only);
   p_seen_swap: cover property (@(posedge clk) disable iff (!rst_n) swap_done && act_age_reg != {NB{AGE_MAX}});
 
 `endif
@@ -351,6 +442,11 @@ module kmc_bank_prop #(
       f_rrd_met: assert (rrd_met);
       f_faw_met: assert (faw_met);
       f_entry_all_closed: assert (entry_all_closed);
+      f_refab_all_closed: assert (refab_all_closed);
+      f_refresh_bank_closed: assert (refresh_bank_closed);
+      f_rfcab_met: assert (rfcab_met);
+      f_rfcpb_met: assert (rfcpb_met);
+      f_act_alone: assert (act_alone);
       f_open_matches: assert (open_matches);
       f_swap_closed: assert (swap_closed);
       f_swap_expired: assert (swap_expired);
@@ -363,6 +459,13 @@ module kmc_bank_prop #(
       f_seen_rrd: cover (|seen_rrd);
       f_seen_faw: cover (|seen_faw);
       f_seen_entry: cover (|seen_entry);
+      f_seen_refab: cover (|seen_refab);
+      f_seen_refpb: cover (|seen_refpb);
+      f_seen_refp2b: cover (|seen_refp2b);
+      f_seen_rfcab: cover (|seen_rfcab);
+      f_seen_rfcpb: cover (|seen_rfcpb);
+      f_seen_pair: cover (&phy_cmd_valid);
+      f_seen_faw_only: cover (faw_only);
       f_seen_swap: cover (swap_done && act_age_reg != {NB{AGE_MAX}});
 `endif
     end

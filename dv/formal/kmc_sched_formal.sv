@@ -27,7 +27,11 @@ module kmc_sched_formal (
     input wire                   wr_wait_rd,
     input wire [            1:0] busy,
     input wire                   maint_valid,
-    input wire [ `KMC_CMD_W-1:0] maint_type
+    input wire [ `KMC_CMD_W-1:0] maint_type,
+    input wire                   ref_req_in,
+    input wire                   ref_urgent_in,
+    input wire [ `KMC_CMD_W-1:0] ref_type_in,
+    input wire                   ref_bank_low
 );
 
   localparam NB = `KMC_RANKS * `KMC_BANKS;
@@ -37,7 +41,8 @@ module kmc_sched_formal (
   localparam BANK_W = `KMC_BANK_W;
   localparam ROW_W = `KMC_ROW_W;
   localparam [7:0] SHORT_MAX = 8'd12;
-  localparam [7:0] FAW_MAX = 8'd20;
+  localparam [7:0] FAW_MAX = 8'd24;
+  localparam [11:0] REF_MAX = 12'd16;
 
   // RESET
   // Reset is held for two cycles, because the active set is loaded through
@@ -73,6 +78,12 @@ module kmc_sched_formal (
   wire [`KMC_RDQ_IDX_W:0] rdq_count = {{(`KMC_RDQ_IDX_W - 1) {1'b0}}, rd_valid[1] & rd_valid[0], rd_valid[1] ^ rd_valid[0]};
   wire [`KMC_WRQ_IDX_W:0] wrq_count = {{(`KMC_WRQ_IDX_W - 1) {1'b0}}, wr_valid[1] & wr_valid[0], wr_valid[1] ^ wr_valid[0]};
   wire [NB-1:0] bank_busy = {{(NB - 2) {1'b0}}, busy};
+
+  // REFRESH REQUESTS OF RANK 0
+  wire [NR-1:0] ref_req = {{(NR - 1) {1'b0}}, ref_req_in};
+  wire [NR-1:0] ref_urgent = {{(NR - 1) {1'b0}}, ref_urgent_in};
+  wire [NR*`KMC_CMD_W-1:0] ref_type = {{((NR - 1) * `KMC_CMD_W) {1'b0}}, ref_type_in};
+  wire [NR*BANK_W-1:0] ref_bank = {{(NR * BANK_W - 1) {1'b0}}, ref_bank_low};
 
   // LOOP BETWEEN SCHEDULER AND BANK
   wire swap_done;
@@ -175,10 +186,10 @@ module kmc_sched_formal (
       .sre_ok       (sre_ok),
       .srx_ok       (srx_ok),
       .bank_open    (bank_open),
-      .ref_req      ({NR{1'b0}}),
-      .ref_urgent   ({NR{1'b0}}),
-      .ref_type     ({NR{`KMC_CMD_REFAB}}),
-      .ref_bank     ({(NR * BANK_W) {1'b0}}),
+      .ref_req      (ref_req),
+      .ref_urgent   (ref_urgent),
+      .ref_type     (ref_type),
+      .ref_bank     (ref_bank),
       .ref_grant    (ref_grant),
       .ref_mrr_req  (1'b0),
       .ref_mrr_rank ({`KMC_RANK_W{1'b0}}),
@@ -296,7 +307,6 @@ module kmc_sched_formal (
       .rst_n        (rst_n),
       .swap_done    (swap_done),
       .bank_open    (bank_open),
-      .rank_sr      (rank_sr),
       .timing_active(timing_active),
       .phy_cmd_valid(phy_cmd_valid),
       .phy_cmd_type (phy_cmd_type),
@@ -342,14 +352,20 @@ module kmc_sched_formal (
     assume (timing_set0[`KMC_T_XP] <= SHORT_MAX && timing_set1[`KMC_T_XP] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_SR] <= {4'd0, SHORT_MAX} && timing_set1[`KMC_T_SR] <= {4'd0, SHORT_MAX});
     assume (timing_set0[`KMC_T_XSR] <= {4'd0, SHORT_MAX} && timing_set1[`KMC_T_XSR] <= {4'd0, SHORT_MAX});
+    assume (timing_set0[`KMC_T_RFCAB] <= REF_MAX && timing_set1[`KMC_T_RFCAB] <= REF_MAX);
+    assume (timing_set0[`KMC_T_RFCPB] <= REF_MAX && timing_set1[`KMC_T_RFCPB] <= REF_MAX);
+    assume (timing_set0[`KMC_T_PBR2ACT] <= SHORT_MAX && timing_set1[`KMC_T_PBR2ACT] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_PBR2PBR] <= SHORT_MAX && timing_set1[`KMC_T_PBR2PBR] <= SHORT_MAX);
+    // kmc_ref asks for one of the three refresh commands. Request, type,
+    // bank and urgency are otherwise free in every cycle, which covers a
+    // type changed at a swap and a request dropped when refresh stops.
+    assume (ref_type_in == `KMC_CMD_REFAB || ref_type_in == `KMC_CMD_REFPB || ref_type_in == `KMC_CMD_REFP2B);
     if (rst_n) begin
       // Only the inactive set is written, and never while a swap is asked
       assume (timing_sel || timing_set0 == prev_set0);
       assume (!timing_sel || timing_set1 == prev_set1);
       assume (!swap_req || (timing_set0 == prev_set0 && timing_set1 == prev_set1));
     end
-    // The switch sequencer asks for the swap only with the rank in self-refresh
-    assume (!swap_req || rank_sr[0]);
   end
 
 endmodule
