@@ -153,16 +153,26 @@ cover-merge-only:
 # FORMAL PROOFS
 # Each unit has a prove task (k-induction, or PDR where its .sby says so)
 # and a cover task for the preconditions. sby exits non-zero on a failed,
-# undecided or timed-out task, which fails the target.
+# undecided or timed-out task, which fails the target. The two tasks run
+# one after the other in separate sby calls, because one call with both
+# tasks and -j 1 hangs without starting the cover task once the proof fails.
+# The result file serves the mutant runner: FAIL only for a counterexample
+# or an unreached cover, NOBUILD when the design does not read, UNDECIDED
+# for the rest.
 FORMAL_UNITS := kmc_bank kmc_sched kmc_ref kmc_pwr_channel
 
 formal: $(addprefix formal-,$(FORMAL_UNITS))
 
 formal-%: dv/formal/%.sby
-	@mkdir -p $(BUILD)/formal
-	@if sby -f -j 1 --prefix $(BUILD)/formal/$* $< prove cover > $(BUILD)/formal/$*.log 2>&1; \
-	  then echo "$*: PASS"; else grep -h "summary\|DONE\|ERROR" $(BUILD)/formal/$*.log | tail -20; \
-	  echo "$*: FAIL"; false; fi
+	@mkdir -p $(BUILD)/formal $(BUILD)/results
+	@start=$$(date +%s); \
+	  if sby -f -j 1 --prefix $(BUILD)/formal/$* $< prove > $(BUILD)/formal/$*.log 2>&1 && \
+	    sby -f -j 1 --prefix $(BUILD)/formal/$* $< cover >> $(BUILD)/formal/$*.log 2>&1; then result=PASS; \
+	  elif grep -q "DONE (ERROR" $(BUILD)/formal/$*.log; then result=NOBUILD; \
+	  elif grep -q "DONE (FAIL" $(BUILD)/formal/$*.log; then result=FAIL; else result=UNDECIDED; fi; \
+	  echo $$result > $(BUILD)/results/formal-$*.result; \
+	  [ $$result = PASS ] || grep -h "summary\|DONE\|ERROR" $(BUILD)/formal/$*.log | tail -20; \
+	  echo "$*: $$result in $$(( $$(date +%s) - start )) s"; [ $$result = PASS ]
 
 # ORDERING MODELS
 model:

@@ -54,8 +54,10 @@ run_one() {
         else
             echo "$id survived" > "$work/$id.status"
         fi
-    else
+    elif [ "$(head -n 1 "$result")" = FAIL ]; then
         echo "$id killed" > "$work/$id.status"
+    else
+        echo "$id $(head -n 1 "$result" | tr 'A-Z' 'a-z')" > "$work/$id.status"
     fi
 }
 export -f run_one
