@@ -26,7 +26,8 @@ does not pass yet, and the row says so.
        the placement cycle. The scheduler masks the previous pick's bank,
        rank-wide picks, ACT after ACT and column after column. ACT fills its
        cycle. kmc_bank asserts every pick is legal.
-     - sched_unit, bank_unit, top_dr1; make model (OLD_PICK)
+     - sched_unit, bank_unit, formal kmc_sched, top_dr1; make model
+       (OLD_PICK)
    * - DR-2
      - A forwarded read has no entry and no return slot, and the write's
        slot is reused before the forward reads it.
@@ -117,7 +118,7 @@ does not pass yet, and the row says so.
      - Counters of the old timing set still run after the swap.
      - medium
      - The swap waits until every counter has expired.
-     - bank_unit, pwr_unit, top_dr15
+     - bank_unit, pwr_unit, formal kmc_bank, top_dr15
    * - SR-1
      - A scrub write-back is kept for a write inserted while the scrub read
        was queued.

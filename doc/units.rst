@@ -310,9 +310,12 @@ Timing set swap
 ---------------
 
 ``swap_req`` is a level held until ``swap_done``. kmc_bank swaps in a cycle
-in which every counter has run out and no pick is placed, and pulses
-``swap_done`` in the cycle ``timing_sel`` shows the new set. A request
-still high in that cycle is ignored.
+in which every bank of the channel is closed, every counter has run out and
+no pick is placed, and pulses ``swap_done`` in the cycle ``timing_sel``
+shows the new set. A request still high in that cycle is ignored, and so is
+a request during reset. The switch sequencer closes every bank before it
+asks, so the bank check does not delay a switch. It makes the closed-bank
+rule hold at this interface for any requester.
 
 While ``ref_step_target`` is high, kmc_ref works out its phase step from the
 set named by ``ref_target_sel`` instead of the active one. ``step_ready``

@@ -239,8 +239,7 @@ Protocol model, properties and invariants
    * - bound checkers mirror the arcs, SymbiYosys proves them at two banks
        with short timings
      - every top-level test, formal kmc_bank, formal kmc_sched
-     - protocol checker, k-induction at depth 16. The proofs leave out
-       refresh, MRW, MRR and the column relations
+     - protocol checker, k-induction at depth 16 (see Formal proofs)
    * - power-down and self-refresh reachable within a bound once traffic
        stops
      - formal kmc_pwr_channel, top_switch_live, top_sr_exit_switch,
@@ -250,10 +249,11 @@ Protocol model, properties and invariants
        enables the bound
    * - no more than four ACTs in one window
      - formal kmc_bank, top_trace_faw, top_trace_faw_single
-     - tFAW arc of the net and checker. At two banks the proof cannot
-       make tFAW bind, so top_trace_faw sets tFAW to 40 ticks against a
-       tRRD of 4 and fails unless at least 20 spans of five ACTs come within
-       8 ticks of tFAW
+     - tFAW arc of the net and checker. The proof allows tFAW up to 24
+       ticks, so five ACTs fit in one window at two banks, and it kills
+       mutant 66 (window flag one tick loose). top_trace_faw sets tFAW to 40
+       ticks against a tRRD of 4 and fails unless at least 20 spans of five
+       ACTs come within 8 ticks of tFAW
    * - every AXI request gets exactly one response, with data matching the
        model
      - every top-level test
@@ -266,6 +266,85 @@ Protocol model, properties and invariants
    * - no bank exceeds its refresh deadline
      - every top-level test, top_dr5, top_dr8, top_urgent_ranks, top_sr3
      - refresh deadline of the net, largest gap per bank in the testbench
+
+Formal proofs
+-------------
+
+Each proof has a prove task and a cover task, run one after the other on
+one core by ``make formal-<unit>``. The property modules of ``dv/formal``
+hold every property twice, as an immediate assertion for sby and as
+concurrent SVA that is bound into every simulation. Every assertion has a
+cover of its precondition, usually at the edge of its relation, and the
+cover task fails when one is not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 20 12 12
+
+   * - proof
+     - harness
+     - prove
+     - cover depth
+     - time
+   * - kmc_bank
+     - kmc_bank alone, rank 0, banks 0 and 1. Picks of every command type
+       follow only the pick rules of the scheduler (ready flag, masks of
+       the previous pick, pairing).
+     - k-induction, depth 16
+     - 20
+     - 244 s
+   * - kmc_sched
+     - kmc_sched with kmc_bank, two read and two write entries, rank 0,
+       banks 0 and 1. Queue entries, maintenance requests and the refresh
+       requests of kmc_ref are free inputs.
+     - k-induction, depth 16
+     - 20
+     - 364 s
+   * - kmc_ref
+     - kmc_ref, both ranks
+     - k-induction, depth 8
+     - 40
+     - 258 s
+   * - kmc_pwr_channel
+     - one channel sequencer, with a model of the rank states and the PHY
+       data
+     - PDR, unbounded
+     - 30
+     - 82 s
+
+The times are those of one ``make formal`` run, which took 15 min 48 s
+with one proof at a time while other builds shared the machine. ``make -j4
+formal`` runs the four side by side.
+
+The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
+up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
+interval within the induction depth. Five ACTs at two banks need at least
+20 ticks, because every ACT after the second needs a PRE in a cycle of its
+own, so a tFAW of 21 or 23 ticks makes the window bind. The cover
+``seen_faw_only`` is reached with a closed bank that a fifth ACT could take
+under every arc but tFAW, one tick early. Mutant 66 (the window flag one
+tick loose) fails the proof at step 14. The earlier harness, with tFAW up
+to 20 ticks, passed with the mutant applied.
+
+The bank properties (``kmc_bank_prop``), proved in both harnesses, are:
+
+* ACT only to a closed bank, and tRCD, tRAS, tRPpb, tRPab, tRC, tRRD and
+  tFAW,
+* PDE and SRE with every bank of the rank closed,
+* REFAB with every bank of the rank closed, REFPB and REFP2B only to
+  closed banks (a pair is bank b and b + 8), and tRFCab and tRFCpb before
+  the next ACT to a refreshed bank,
+* ACT alone in its cycle, since it fills both command ticks,
+* a swap of timing sets only with every bank of the channel closed and
+  every interval of the old set run out, with no assumption about
+  self-refresh,
+* the open flags of kmc_bank equal to the ACTIVE places of the net.
+
+The proofs leave out the column relations, the mode-register relations,
+tpbR2act, tpbR2pbR and the exit times tXP and tXSR, which the protocol
+checker and the C net check in every simulation. The kmc_sched harness
+also leaves out MRW and MRR, because its maintenance requests are limited
+to PRE, PREA and the power commands and the MR4 poll is tied off.
 
 Corner cases
 ------------
@@ -353,7 +432,7 @@ Flow
      - stage of ``make ci``, four units
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 44 rows of which 41 active, 2 waived, 6 proved
+     - stage of ``make ci``, 45 rows of which 42 active, 2 waived, 6 proved
        equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
@@ -435,9 +514,10 @@ Design review rows
      - transaction model on bursts across holes and the capacity limit,
        CNT_DECERR at least the lines sent
    * - DR-15
-     - bank_unit, pwr_unit, top_dr15
+     - bank_unit, pwr_unit, formal kmc_bank, top_dr15
      - the net after a low to high switch with a one-cycle PHY lock, exact
-       switch cost
+       switch cost, and the proof that a swap finds every interval run out
+       and every bank closed
    * - SR-1
      - top_sr1
      - transaction model, and the test fails if no write reached a line
