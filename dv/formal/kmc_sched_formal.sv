@@ -31,7 +31,8 @@ module kmc_sched_formal (
     input wire                   ref_req_in,
     input wire                   ref_urgent_in,
     input wire [ `KMC_CMD_W-1:0] ref_type_in,
-    input wire                   ref_bank_low
+    input wire                   ref_bank_low,
+    input wire                   ref_mrr_req
 );
 
   localparam NB = `KMC_RANKS * `KMC_BANKS;
@@ -191,7 +192,7 @@ module kmc_sched_formal (
       .ref_type     (ref_type),
       .ref_bank     (ref_bank),
       .ref_grant    (ref_grant),
-      .ref_mrr_req  (1'b0),
+      .ref_mrr_req  (ref_mrr_req),
       .ref_mrr_rank ({`KMC_RANK_W{1'b0}}),
       .ref_mrr_grant(ref_mrr_grant),
       .maint_valid  (maint_valid),
@@ -334,10 +335,9 @@ module kmc_sched_formal (
   end
 
   always @(posedge clk) begin
-    // Only the power commands of the reduced set come from the maintenance path
-    assume (!maint_valid || maint_type == `KMC_CMD_PRE || maint_type == `KMC_CMD_PREA ||
-            maint_type == `KMC_CMD_PDE || maint_type == `KMC_CMD_PDX || maint_type == `KMC_CMD_SRE ||
-            maint_type == `KMC_CMD_SRX);
+    // The maintenance path carries row commands only
+    assume (!maint_valid || (maint_type != `KMC_CMD_NOP && maint_type != `KMC_CMD_ACT &&
+            maint_type != `KMC_CMD_RD && maint_type != `KMC_CMD_WR && maint_type <= `KMC_CMD_MRR));
     // Short timings keep every interval within the induction depth
     assume (timing_set0[`KMC_T_RCD] <= SHORT_MAX && timing_set1[`KMC_T_RCD] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_RPPB] <= SHORT_MAX && timing_set1[`KMC_T_RPPB] <= SHORT_MAX);
@@ -356,6 +356,9 @@ module kmc_sched_formal (
     assume (timing_set0[`KMC_T_RFCPB] <= REF_MAX && timing_set1[`KMC_T_RFCPB] <= REF_MAX);
     assume (timing_set0[`KMC_T_PBR2ACT] <= SHORT_MAX && timing_set1[`KMC_T_PBR2ACT] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_PBR2PBR] <= SHORT_MAX && timing_set1[`KMC_T_PBR2PBR] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_MRD] <= SHORT_MAX && timing_set1[`KMC_T_MRD] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_MRW] <= SHORT_MAX && timing_set1[`KMC_T_MRW] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_MRR] <= SHORT_MAX && timing_set1[`KMC_T_MRR] <= SHORT_MAX);
     // kmc_ref asks for one of the three refresh commands. Request, type,
     // bank and urgency are otherwise free in every cycle, which covers a
     // type changed at a swap and a request dropped when refresh stops.
