@@ -292,27 +292,28 @@ cover task fails when one is not reached.
        the previous pick, pairing).
      - k-induction, depth 16
      - 20
-     - 244 s
+     - 184 s
    * - kmc_sched
      - kmc_sched with kmc_bank, two read and two write entries, rank 0,
-       banks 0 and 1. Queue entries, maintenance requests and the refresh
-       requests of kmc_ref are free inputs.
+       banks 0 and 1. Queue entries, maintenance requests of every row
+       command, and the refresh requests and MR4 polls of kmc_ref are free
+       inputs.
      - k-induction, depth 16
      - 20
-     - 364 s
+     - 268 s
    * - kmc_ref
      - kmc_ref, both ranks
      - k-induction, depth 8
      - 40
-     - 258 s
+     - 250 s
    * - kmc_pwr_channel
      - one channel sequencer, with a model of the rank states and the PHY
        data
      - PDR, unbounded
      - 30
-     - 82 s
+     - 133 s
 
-The times are those of one ``make formal`` run, which took 15 min 48 s
+The times are those of one ``make formal`` run, which took 13 min 56 s
 with one proof at a time while other builds shared the machine. ``make -j4
 formal`` runs the four side by side.
 
@@ -342,9 +343,7 @@ The bank properties (``kmc_bank_prop``), proved in both harnesses, are:
 
 The proofs leave out the column relations, the mode-register relations,
 tpbR2act, tpbR2pbR and the exit times tXP and tXSR, which the protocol
-checker and the C net check in every simulation. The kmc_sched harness
-also leaves out MRW and MRR, because its maintenance requests are limited
-to PRE, PREA and the power commands and the MR4 poll is tied off.
+checker and the C net check in every simulation.
 
 Corner cases
 ------------
