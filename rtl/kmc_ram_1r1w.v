@@ -1,16 +1,17 @@
-// One-read one-write RAM wrapper with registered read.
+// One-read one-write RAM wrapper with registered read and byte write enables.
 module kmc_ram_1r1w #(
     parameter DEPTH  = 32,
     parameter WIDTH  = 256,
     parameter ADDR_W = 5
 ) (
-    input  wire              clk,
-    input  wire              wr_enable,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    input  wire              rd_enable,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [ WIDTH-1:0] rd_data
+    input  wire                   clk,
+    input  wire                   wr_enable,
+    input  wire [     ADDR_W-1:0] wr_addr,
+    input  wire [      WIDTH-1:0] wr_data,
+    input  wire [(WIDTH+7)/8-1:0] wr_byte_enable,  // byte b covers bits 8b to 8b+7
+    input  wire                   rd_enable,
+    input  wire [     ADDR_W-1:0] rd_addr,
+    output wire [      WIDTH-1:0] rd_data
 );
 
   // MACRO SELECTION
@@ -25,6 +26,16 @@ module kmc_ram_1r1w #(
   localparam TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam PAD_W = TILES * MACRO_WIDTH;
 
+  // BIT MASK
+  // A byte enable covers its eight bits, and the bits of a partial top byte
+  wire [WIDTH-1:0] bit_enable;
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_bit_enable
+      assign bit_enable[bit_index] = wr_byte_enable[bit_index/8];
+    end
+  endgenerate
+
   generate
     if (USE_FLOPS) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
@@ -33,7 +44,7 @@ module kmc_ram_1r1w #(
       // A read of the address being written returns the old word
       always @(posedge clk) begin
         if (wr_enable) begin
-          mem[wr_addr] <= wr_data;
+          mem[wr_addr] <= (mem[wr_addr] & ~bit_enable) | (wr_data & bit_enable);
         end
         if (rd_enable) begin
           rd_data_reg <= mem[rd_addr];
@@ -48,6 +59,7 @@ module kmc_ram_1r1w #(
       wire [MACRO_ADDR_W-1:0] macro_wr_addr;
       wire [MACRO_ADDR_W-1:0] macro_rd_addr;
       wire [PAD_W-1:0] pad_wr_data;
+      wire [PAD_W-1:0] pad_wr_mask;
       /* verilator lint_off UNUSEDSIGNAL */
       // The top tile is wider than the word, and its spare bits are never read
       wire [PAD_W-1:0] pad_rd_data;
@@ -58,12 +70,14 @@ module kmc_ram_1r1w #(
       assign macro_wr_addr[ADDR_W-1:0] = wr_addr;
       assign macro_rd_addr[ADDR_W-1:0] = rd_addr;
       assign pad_wr_data[WIDTH-1:0] = wr_data;
+      assign pad_wr_mask[WIDTH-1:0] = bit_enable;
       if (MACRO_ADDR_W > ADDR_W) begin : g_addr_pad
         assign macro_wr_addr[MACRO_ADDR_W-1:ADDR_W] = {(MACRO_ADDR_W - ADDR_W) {1'b0}};
         assign macro_rd_addr[MACRO_ADDR_W-1:ADDR_W] = {(MACRO_ADDR_W - ADDR_W) {1'b0}};
       end
       if (PAD_W > WIDTH) begin : g_data_pad
         assign pad_wr_data[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
+        assign pad_wr_mask[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
       end
 
       for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
@@ -77,7 +91,7 @@ module kmc_ram_1r1w #(
               .wen_in   (wr_enable),
               .waddr_in (macro_wr_addr),
               .wdata_in (pad_wr_data[tile*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}})
+              .wmask_in (pad_wr_mask[tile*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (MACRO_DEPTH == 64) begin : g_rf64
           fakeregfile_64x64 u_macro (
@@ -89,7 +103,7 @@ module kmc_ram_1r1w #(
               .wen_in   (wr_enable),
               .waddr_in (macro_wr_addr),
               .wdata_in (pad_wr_data[tile*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}})
+              .wmask_in (pad_wr_mask[tile*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_rf128
           fakeregfile_128x64 u_macro (
@@ -101,7 +115,7 @@ module kmc_ram_1r1w #(
               .wen_in   (wr_enable),
               .waddr_in (macro_wr_addr),
               .wdata_in (pad_wr_data[tile*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}})
+              .wmask_in (pad_wr_mask[tile*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       end
