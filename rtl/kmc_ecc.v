@@ -119,18 +119,18 @@ module kmc_ecc #(
   integer k;
 
   // ENTRY STATE
-  reg [       ENTRIES-1:0] tag_valid_reg;
-  reg [ ENTRIES*TAG_W-1:0] tag_reg;
+  reg [ENTRIES-1:0] tag_valid_reg;
+  reg [ENTRIES*TAG_W-1:0] tag_reg;
   reg [ENTRIES*LINE_BYTES-1:0] valid_reg;  // one bit per check byte
   reg [ENTRIES*LINE_BYTES-1:0] dirty_reg;
-  reg [ ENTRIES*PIN_W-1:0] pin_reg;
-  reg [       ENTRIES-1:0] fill_queued_reg;
-  reg [       ENTRIES-1:0] fill_flight_reg;
-  reg [       ENTRIES-1:0] touched_reg;  // hit or allocated in the last two cycles
-  reg [       ENTRIES-1:0] touched_old_reg;
-  reg [       ENTRIES-1:0] wb_pending_reg;  // write-back launched, RAM not read yet
-  reg [        CIDX_W-1:0] victim_reg;
-  reg                      block_reg;
+  reg [ENTRIES*PIN_W-1:0] pin_reg;
+  reg [ENTRIES-1:0] fill_queued_reg;
+  reg [ENTRIES-1:0] fill_flight_reg;
+  reg [ENTRIES-1:0] touched_reg;  // hit or allocated in the last two cycles
+  reg [ENTRIES-1:0] touched_old_reg;
+  reg [ENTRIES-1:0] wb_pending_reg;  // write-back launched, RAM not read yet
+  reg [CIDX_W-1:0] victim_reg;
+  reg block_reg;
 
   // GRANT LOOKUP
   // The scrubber takes the lookup in a cycle without a grant. It looks up
@@ -174,7 +174,7 @@ module kmc_ecc #(
   wire [ENTRIES-1:0] alloc_vec = alloc ? use_vec : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] fill_new_vec = fill_new ? use_vec : {ENTRIES{1'b0}};
 
-  assign ecc_wait  = wait_fill;
+  assign ecc_wait = wait_fill;
   assign ecc_index = use_index;
   assign ecc_block = block_reg;
   assign ecc_fill_now = fill_new;
@@ -225,15 +225,13 @@ module kmc_ecc #(
 
   // A ready scrub read goes ahead of the queued partial writes, so it waits
   // for at most one merge of the reads already in flight
-  wire [RMWQ_W-1:0] rmw_head = scrub_read_valid ? {scrub_read_slot, scrub_read_index, scrub_read_line} :
-        rmwq_head;
+  wire [RMWQ_W-1:0] rmw_head = scrub_read_valid ? {scrub_read_slot, scrub_read_index, scrub_read_line} : rmwq_head;
   wire [SLOT_W-1:0] rmw_slot = rmw_head[RMWQ_W-1-:SLOT_W];
   wire [CIDX_W-1:0] rmw_cidx = rmw_head[LINE_W+:CIDX_W];
   wire [LINE_W-1:0] rmw_line = rmw_head[LINE_W-1:0];
   wire [2:0] rmw_sub = rmw_line[2:0];
   wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
-  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*8+:8] & ~fill_queued_reg[rmw_cidx] &
-        ~fill_flight_reg[rmw_cidx];
+  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*8+:8] & ~fill_queued_reg[rmw_cidx] & ~fill_flight_reg[rmw_cidx];
   wire rmw_ready = (scrub_read_valid | ~rmwq_empty) & (rmw_flight_reg < RMW_LIMIT[2:0]);
 
   kmc_ecc_scrub #(
@@ -294,15 +292,12 @@ module kmc_ecc #(
   wire grant_read = grant_valid & ~grant_req[`KMC_REQ_WRITE];
   wire rmw_fill_push = rmw_ready & rmw_need_fill & ~grant_read & intq_room;
   assign rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & intq_room;
-  wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
-        {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
   assign scrub_wb_push = scrub_wb_valid & ~fill_push & ~rmw_fill_push & ~rmw_push & intq_room;
-  wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) :
-        {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
   wire wb_launch = ecc_on & clean_cand_valid_reg & (wb_count_reg < WBQ_DEPTH[WBQ_PTR_W:0]) &
         ~fill_push & ~rmw_fill_push & ~rmw_push & ~scrub_wb_push & intq_room;
-  wire [ENTRIES-1:0] wb_launch_vec = wb_launch ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_cand_reg) :
-        {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] wb_launch_vec = wb_launch ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_cand_reg) : {ENTRIES{1'b0}};
   wire [TAG_W-1:0] clean_tag = tag_reg[clean_cand_reg*TAG_W+:TAG_W];
 
   always @(posedge clk) begin
@@ -310,7 +305,8 @@ module kmc_ecc #(
       intq_wr_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
       intq_rd_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
     end else begin
-      if (fill_push || rmw_fill_push || rmw_push || scrub_wb_push || wb_launch) intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
+      if (fill_push || rmw_fill_push || rmw_push || scrub_wb_push || wb_launch)
+        intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
       if (intq_pop) intq_rd_ptr_reg <= intq_rd_ptr_reg + 1'b1;
     end
     if (fill_push) begin
@@ -422,14 +418,14 @@ module kmc_ecc #(
   end
 
   assign ib_valid = beat_valid;
-  assign ib_slot = beat_head[1+HALF_BYTES+`KMC_DATA_W+:SLOT_W];
-  assign ib_half = beat_head[HALF_BYTES+`KMC_DATA_W];
-  assign ib_mask = beat_head[`KMC_DATA_W+:HALF_BYTES];
-  assign ib_data = beat_head[`KMC_DATA_W-1:0];
+  assign ib_slot  = beat_head[1+HALF_BYTES+`KMC_DATA_W+:SLOT_W];
+  assign ib_half  = beat_head[HALF_BYTES+`KMC_DATA_W];
+  assign ib_mask  = beat_head[`KMC_DATA_W+:HALF_BYTES];
+  assign ib_data  = beat_head[`KMC_DATA_W-1:0];
 
   // CACHE RAM
-  // One byte lane per byte of a half line gives the byte write enables the
-  // RAM macros lack. Row {entry, half} holds 32 check bytes.
+  // Row {entry, half} holds 32 check bytes, and the byte enables of the
+  // register files let a fill or an update write only its own bytes.
   wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[2]} : {snap_index, snap_half};
   wire rd_enable = look_valid | snap_read;
   wire [ROW_ADDR_W-1:0] wr_addr = fill_valid ? {fill_index, fill_half} : {upd_index, upd_sub[2]};
@@ -439,10 +435,27 @@ module kmc_ecc #(
   wire upd_apply = upd_valid & ~fill_valid;
   wire [HALF_BYTES-1:0] wr_lanes = fill_valid ? fill_lanes : upd_apply ? upd_lanes : {HALF_BYTES{1'b0}};
   wire [`KMC_DATA_W-1:0] wr_data = fill_valid ? fill_data : {4{upd_check}};
+  wire [`KMC_DATA_W-1:0] ram_row;
 
   assign upd_ready = ~fill_valid;
 
-  // Bypass of a write to the row being read in the same cycle
+  kmc_ram_1r1w #(
+      .DEPTH (2 * ENTRIES),
+      .WIDTH (`KMC_DATA_W),
+      .ADDR_W(ROW_ADDR_W)
+  ) u_ram (
+      .clk           (clk),
+      .wr_enable     (fill_valid | upd_apply),
+      .wr_addr       (wr_addr),
+      .wr_data       (wr_data),
+      .wr_byte_enable(wr_lanes),
+      .rd_enable     (rd_enable),
+      .rd_addr       (rd_addr),
+      .rd_data       (ram_row)
+  );
+
+  // Bypass of a write to the row being read in the same cycle, because the
+  // register file returns the old row
   reg [HALF_BYTES-1:0] bypass_lanes_reg;
   reg [`KMC_DATA_W-1:0] bypass_data_reg;
   reg [1:0] look_sub_reg;
@@ -456,23 +469,7 @@ module kmc_ecc #(
   genvar lane;
   generate
     for (lane = 0; lane < HALF_BYTES; lane = lane + 1) begin : g_lane
-      wire [7:0] lane_out;
-
-      kmc_ram_1r1w #(
-          .DEPTH (2 * ENTRIES),
-          .WIDTH (8),
-          .ADDR_W(ROW_ADDR_W)
-      ) u_ram (
-          .clk      (clk),
-          .wr_enable(wr_lanes[lane]),
-          .wr_addr  (wr_addr),
-          .wr_data  (wr_data[lane*8+:8]),
-          .rd_enable(rd_enable),
-          .rd_addr  (rd_addr),
-          .rd_data  (lane_out)
-      );
-
-      assign ram_out[lane*8+:8] = bypass_lanes_reg[lane] ? bypass_data_reg[lane*8+:8] : lane_out;
+      assign ram_out[lane*8+:8] = bypass_lanes_reg[lane] ? bypass_data_reg[lane*8+:8] : ram_row[lane*8+:8];
     end
   endgenerate
 
@@ -520,7 +517,7 @@ module kmc_ecc #(
   // Free entries are taken first, then the lowest clean idle one. Dirty
   // entries are never taken, so they wait for their write-back.
   reg [CIDX_W-1:0] victim_next;
-  reg [CIDX_W:0] free_count_next;
+  reg [  CIDX_W:0] free_count_next;
   reg [CIDX_W-1:0] clean_cand_next;
   always @(*) begin
     victim_next = {CIDX_W{1'b0}};
