@@ -185,19 +185,31 @@ fakeram7_64x256 or fakeram7_256x256. Every tile sees the same addresses, so
 the wrappers keep the one-cycle registered read of the flop version, and a
 deeper array stops elaboration.
 
+kmc_ram_1r1w has one write enable per byte (``wr_byte_enable``, byte ``b``
+covering bits ``8b`` to ``8b + 7``). Inside the wrapper each byte enable
+drives the bit mask of its eight bits, so a byte may straddle two tiles of
+fakeregfile_32x46, and the flop version writes only the enabled bytes.
+kmc_ram_1p has no byte enables, because fakeram7 has no write mask.
+
 =========================================  ======  ============  =====================
 buffer                                     build   words x bits  macros per instance
 =========================================  ======  ============  =====================
 read reorder buffer, per port and channel  full    32 x 256      6 x fakeregfile_32x46
 read reorder buffer                        single  64 x 256      4 x fakeregfile_64x64
 kmc_dp write buffer, per half line         both    32 x 256      6 x fakeregfile_32x46
+check-byte cache, per channel              full    64 x 256      4 x fakeregfile_64x64
 =========================================  ======  ============  =====================
 
-No buffer needs a byte write or a second write port from a macro. kmc_dp
-merges a partial write by reading the old half line and writing the merged
-word whole, so the bit masks of the register files are tied high. The
+Only the check-byte cache uses the byte enables, and the other buffers tie
+them high. kmc_dp still merges a partial write by reading the old half line
+and writing the merged word whole. No buffer needs a second write port. The
 reorder buffer takes returns from both channels in one cycle, and it does so
 because each channel writes its own RAM (the tag's channel bit selects it).
+The check-byte cache makes at most one read (a lookup or a write-back half)
+and one write (a fill beat or a check-byte update) a cycle, which a single
+register file row of 32 check bytes serves without banking. A lookup of a
+row that is written in the same cycle takes the written bytes from a bypass
+register in kmc_ecc.
 
 The wrappers, and the simulation models of the macros in
 ``rtl/fakeregfile_*.v`` and ``rtl/fakeram7_*.v``, behave as follows. A read
@@ -208,8 +220,16 @@ macros from their Liberty views as black boxes and never sees the models.
 Inline ECC
 ----------
 
-kmc_ecc looks up the grant register in cycle G, beside the insert compare
-of kmc_cmdq, and answers in the same cycle:
+kmc_ecc answers the grant register in cycle G, beside the insert compare of
+kmc_cmdq, but its tag compare is made one cycle earlier. kmc_top_ports
+sends each channel the lines at the heads of its request FIFOs
+(``arb_head_line``, the reads of every port and then the writes). In the
+arbitration cycle H = G - 1, kmc_ecc compares all of them, and the line of
+the scrubber, with the 32 tags and the valid and fill state as they will be
+registered at the end of H, including an entry allocated in H. The results
+are registered per FIFO, and in G the grant's port and write bit only select
+one. The granted line must therefore be the head of its FIFO in H, which the
+bound checker of kmc_ecc asserts. The answers in G are:
 
 * ``ecc_index`` names the cache entry of the line, taken in G on a miss.
   ``ecc_wait`` marks a read that must wait for a fill, and
@@ -239,8 +259,10 @@ of kmc_cmdq, and answers in the same cycle:
 The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
 
 * It looks up its line in a cycle with ``grant_valid`` and ``ecc_block``
-  low. The lookup counts as a write, so it brings no fill, and it pins the
-  entry until the check-byte update of the write-back.
+  low, from its second cycle of asking on, so that the line was already
+  compared in the cycle before. The lookup counts as a write, so it brings
+  no fill, and it pins the entry until the check-byte update of the
+  write-back.
 * Its write-back is an internal write of ``int_kind`` 1 with an empty
   mask. kmc_cmdq places it on a reserved write entry other than the last,
   with ``wr_ecc`` set and the read-modify-write flag instead of the no-data

@@ -15,6 +15,9 @@ module kmc_channel #(
     output wire [`KMC_RDQ_IDX_W:0] rd_free,
     output wire [`KMC_WRQ_IDX_W:0] wr_free,
 
+    // LINES AT THE HEADS OF THE REQUEST FIFOS
+    input wire [2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
+
     // WRITE BEATS OF THE GRANTED PORT
     input wire                   wd_valid,
     input wire [`KMC_DATA_W-1:0] wd_data,
@@ -200,6 +203,7 @@ module kmc_channel #(
       .grant_valid(grant_valid),
       .grant_port(grant_port),
       .grant_req(grant_req),
+      .arb_head_line(arb_head_line),
       .rd_free(rd_free),
       .wr_free(wr_free),
       .wd_valid(wd_valid),

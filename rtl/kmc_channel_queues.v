@@ -15,6 +15,12 @@ module kmc_channel_queues #(
     output wire [`KMC_RDQ_IDX_W:0] rd_free,
     output wire [`KMC_WRQ_IDX_W:0] wr_free,
 
+    // LINES AT THE HEADS OF THE REQUEST FIFOS
+    // Only the check-byte cache looks them up
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // WRITE BEATS AND RETURNS
     input  wire                   wd_valid,
     input  wire [`KMC_DATA_W-1:0] wd_data,
@@ -405,7 +411,8 @@ module kmc_channel_queues #(
   generate
     if (ECC_PRESENT != 0) begin : g_ecc
       kmc_ecc #(
-          .CIDX_W(CIDX_W)
+          .NUM_PORTS(NUM_PORTS),
+          .CIDX_W   (CIDX_W)
       ) u_ecc (
           .clk             (clk),
           .rst_n           (rst_n),
@@ -416,7 +423,9 @@ module kmc_channel_queues #(
           .scrub_last_row  (ecc_cfg[`KMC_ECC_ROW_LAST]),
           .ev_scrub_corr   (ev_scrub_corr),
           .ev_scrub_drop   (ev_scrub_drop),
+          .arb_head_line   (arb_head_line),
           .grant_valid     (grant_valid),
+          .grant_port      (grant_port),
           .grant_req       (grant_req),
           .ecc_wait        (ecc_wait),
           .ecc_index       (ecc_index),

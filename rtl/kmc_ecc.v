@@ -2,7 +2,8 @@
 `include "kmc_defs.vh"
 
 module kmc_ecc #(
-    parameter CIDX_W = 5
+    parameter NUM_PORTS = 4,
+    parameter CIDX_W    = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,17 +17,23 @@ module kmc_ecc #(
     output wire                  ev_scrub_corr,
     output wire                  ev_scrub_drop,
 
+    // LINES AT THE HEADS OF THE ARBITER'S REQUEST FIFOS
+    // Reads of ports 0 to NUM_PORTS - 1 and then writes, each as
+    // {rank, bank, row, line column}
+    input wire [2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
+
     // GRANT LOOKUP
-    input  wire                  grant_valid,
+    input  wire                   grant_valid,
+    input  wire [`KMC_PORT_W-1:0] grant_port,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the kind and the line take part in the lookup
-    input  wire [`KMC_REQ_W-1:0] grant_req,
+    input  wire [ `KMC_REQ_W-1:0] grant_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                  ecc_wait,
-    output wire [    CIDX_W-1:0] ecc_index,
-    output wire                  ecc_block,
-    output wire                  ecc_fill_now,
-    input  wire                  ecc_fill_taken,
+    output wire                   ecc_wait,
+    output wire [     CIDX_W-1:0] ecc_index,
+    output wire                   ecc_block,
+    output wire                   ecc_fill_now,
+    input  wire                   ecc_fill_taken,
 
     // QUEUE EVENTS
     input wire              pin_wr_valid,
@@ -116,58 +123,71 @@ module kmc_ecc #(
   // covers the grant in the register and the one being decided
   localparam BLOCK_FREE = 4;
 
-  integer k;
+  integer                          k;
 
   // ENTRY STATE
-  reg [ENTRIES-1:0] tag_valid_reg;
-  reg [ENTRIES*TAG_W-1:0] tag_reg;
-  reg [ENTRIES*LINE_BYTES-1:0] valid_reg;  // one bit per check byte
-  reg [ENTRIES*LINE_BYTES-1:0] dirty_reg;
-  reg [ENTRIES*PIN_W-1:0] pin_reg;
-  reg [ENTRIES-1:0] fill_queued_reg;
-  reg [ENTRIES-1:0] fill_flight_reg;
-  reg [ENTRIES-1:0] touched_reg;  // hit or allocated in the last two cycles
-  reg [ENTRIES-1:0] touched_old_reg;
-  reg [ENTRIES-1:0] wb_pending_reg;  // write-back launched, RAM not read yet
-  reg [CIDX_W-1:0] victim_reg;
-  reg block_reg;
+  reg     [           ENTRIES-1:0] tag_valid_reg;
+  reg     [     ENTRIES*TAG_W-1:0] tag_reg;
+  reg     [ENTRIES*LINE_BYTES-1:0] valid_reg;  // one bit per check byte
+  reg     [ENTRIES*LINE_BYTES-1:0] dirty_reg;
+  reg     [     ENTRIES*PIN_W-1:0] pin_reg;
+  reg     [           ENTRIES-1:0] fill_queued_reg;
+  reg     [           ENTRIES-1:0] fill_flight_reg;
+  reg     [           ENTRIES-1:0] touched_reg;  // hit or allocated in the last two cycles
+  reg     [           ENTRIES-1:0] touched_old_reg;
+  reg     [           ENTRIES-1:0] wb_pending_reg;  // write-back launched, RAM not read yet
+  reg     [            CIDX_W-1:0] victim_reg;
+  reg                              block_reg;
 
   // GRANT LOOKUP
+  // Every request that the arbiter may grant in the next cycle, and the
+  // scrubber's line, is looked up one cycle ahead against the cache state
+  // of that cycle, so the grant only selects the result of its candidate.
   // The scrubber takes the lookup in a cycle without a grant. It looks up
   // as a write, so it brings no fill and pins the entry for its write-back.
+  localparam CANDIDATES = 2 * NUM_PORTS + 1;  // port reads, port writes, scrubber
+  localparam SCRUB_CAND = 2 * NUM_PORTS;
+
+  reg [CANDIDATES-1:0] cand_hit_reg;
+  reg [CANDIDATES*CIDX_W-1:0] cand_index_reg;
+  reg [CANDIDATES-1:0] cand_wait_reg;
+  reg [CANDIDATES-1:0] cand_fill_reg;
+  reg scrub_held_reg;  // scrub line unchanged since the last cycle
+
   wire scrub_look_req;
   wire [LINE_W-1:0] scrub_look_line;
-  wire scrub_look = ecc_on & scrub_look_req & ~grant_valid & ~block_reg;
+  wire scrub_look = ecc_on & scrub_look_req & scrub_held_reg & ~grant_valid & ~block_reg;
   wire [LINE_W-1:0] grant_line = {
     grant_req[`KMC_REQ_RANK], grant_req[`KMC_REQ_BANK], grant_req[`KMC_REQ_ROW], grant_req[`KMC_REQ_LCOL]
   };
-  wire [LINE_W-1:0] req_line = grant_valid ? grant_line : scrub_look_line;
   wire req_write = grant_valid ? grant_req[`KMC_REQ_WRITE] : 1'b1;
-  wire [`KMC_LCOL_W-1:0] req_lcol = req_line[`KMC_LCOL_W-1:0];
-  wire [TAG_W-1:0] req_tag = {req_line[LINE_W-1:`KMC_LCOL_W], req_lcol[4:3]};
-  wire [2:0] req_sub = req_lcol[2:0];
+  wire [TAG_W-1:0] grant_tag = {grant_line[LINE_W-1:`KMC_LCOL_W], grant_line[4:3]};
+  wire [TAG_W-1:0] scrub_tag = {scrub_look_line[LINE_W-1:`KMC_LCOL_W], scrub_look_line[4:3]};
+  wire [TAG_W-1:0] req_tag = grant_valid ? grant_tag : scrub_tag;
   wire lookup = ecc_on & (grant_valid | scrub_look);
 
-  reg [ENTRIES-1:0] hit_vec;
+  reg [CANDIDATES-1:0] cand_select;
+  reg hit;
   reg [CIDX_W-1:0] hit_index;
+  reg wait_fill;
+  reg fill_need;
   always @(*) begin
+    hit = 1'b0;
     hit_index = {CIDX_W{1'b0}};
-    for (k = 0; k < ENTRIES; k = k + 1) begin
-      hit_vec[k] = tag_valid_reg[k] & (tag_reg[k*TAG_W+:TAG_W] == req_tag);
-      if (hit_vec[k]) hit_index = hit_index | k[CIDX_W-1:0];
+    wait_fill = 1'b0;
+    fill_need = 1'b0;
+    for (k = 0; k < CANDIDATES; k = k + 1) begin
+      if (k == SCRUB_CAND) cand_select[k] = ~grant_valid;
+      else if (k < NUM_PORTS) cand_select[k] = grant_valid & ~req_write & (grant_port == k[`KMC_PORT_W-1:0]);
+      else cand_select[k] = grant_valid & req_write & (grant_port == k[`KMC_PORT_W-1:0] - NUM_PORTS[`KMC_PORT_W-1:0]);
+      hit = hit | (cand_select[k] & cand_hit_reg[k]);
+      hit_index = hit_index | ({CIDX_W{cand_select[k]}} & cand_index_reg[k*CIDX_W+:CIDX_W]);
+      wait_fill = wait_fill | (cand_select[k] & cand_wait_reg[k]);
+      fill_need = fill_need | (cand_select[k] & cand_fill_reg[k]);
     end
   end
 
-  wire hit = |hit_vec;
-  wire [LINE_BYTES-1:0] hit_valid = valid_reg[hit_index*LINE_BYTES+:LINE_BYTES];
-  wire sub_valid = &hit_valid[req_sub*8+:8];
-  wire hit_queued = fill_queued_reg[hit_index];
-  wire hit_flight = fill_flight_reg[hit_index];
-
-  // A fill already picked reaches the cache before this read's data, and
-  // fills every byte still invalid when it arrives
-  wire fill_new = lookup & ~req_write & (~hit | (~sub_valid & ~hit_queued & ~hit_flight));
-  wire wait_fill = ~req_write & (~hit | hit_queued | (~sub_valid & ~hit_flight));
+  wire fill_new = lookup & fill_need;
   wire alloc = lookup & ~hit;
   wire [CIDX_W-1:0] use_index = hit ? hit_index : victim_reg;
   wire [ENTRIES-1:0] use_vec = lookup ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << use_index) : {ENTRIES{1'b0}};
@@ -514,6 +534,71 @@ module kmc_ecc #(
     end
   end
 
+  wire [ENTRIES-1:0] fill_pick_vec = fill_pick_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_pick_index) :
+        {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] fill_queued_next = (fill_queued_reg | fill_new_vec | rmw_fill_vec) & ~fill_pick_vec;
+  wire [ENTRIES-1:0] fill_flight_next = (fill_flight_reg | fill_pick_vec) & ~(fill_half ? fill_vec : {ENTRIES{1'b0}});
+
+  // LOOKUP OF THE NEXT CYCLE
+  // An entry allocated now holds the new tag in the next cycle, and every
+  // state bit is taken as it will be registered now. A fill already picked
+  // reaches the cache before the read's data, and fills every byte still
+  // invalid when it arrives, so the read neither waits nor fills.
+  wire [CANDIDATES*LINE_W-1:0] cand_line = {scrub_look_line, arb_head_line};
+  reg [ENTRIES*8-1:0] sub_valid_next;  // all check bytes of one data line
+  reg [CANDIDATES-1:0] cand_hit_next;
+  reg [CANDIDATES*CIDX_W-1:0] cand_index_next;
+  reg [CANDIDATES-1:0] cand_wait_next;
+  reg [CANDIDATES-1:0] cand_fill_next;
+  always @(*) begin : b_candidates
+    integer cand;
+    integer entry;
+    reg [TAG_W-1:0] cand_tag;
+    reg [2:0] cand_sub;
+    reg [ENTRIES-1:0] match;
+    reg sub_ok;
+    reg queued;
+    reg flight;
+    for (entry = 0; entry < ENTRIES * 8; entry = entry + 1) begin
+      sub_valid_next[entry] = &valid_next[entry*8+:8];
+    end
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      cand_tag = {cand_line[cand*LINE_W+`KMC_LCOL_W+:LINE_W-`KMC_LCOL_W], cand_line[cand*LINE_W+3+:2]};
+      cand_sub = cand_line[cand*LINE_W+:3];
+      cand_index_next[cand*CIDX_W+:CIDX_W] = {CIDX_W{1'b0}};
+      sub_ok = 1'b0;
+      queued = 1'b0;
+      flight = 1'b0;
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        match[entry] = alloc_vec[entry] ? (cand_tag == req_tag) :
+            (tag_valid_reg[entry] & (tag_reg[entry*TAG_W+:TAG_W] == cand_tag));
+        if (match[entry])
+          cand_index_next[cand*CIDX_W+:CIDX_W] = cand_index_next[cand*CIDX_W+:CIDX_W] | entry[CIDX_W-1:0];
+        sub_ok = sub_ok | (match[entry] & sub_valid_next[{entry[CIDX_W-1:0], cand_sub}]);
+        queued = queued | (match[entry] & fill_queued_next[entry]);
+        flight = flight | (match[entry] & fill_flight_next[entry]);
+      end
+      cand_hit_next[cand]  = |match;
+      cand_wait_next[cand] = (cand < NUM_PORTS) & (~|match | queued | (~sub_ok & ~flight));
+      cand_fill_next[cand] = (cand < NUM_PORTS) & (~|match | (~sub_ok & ~queued & ~flight));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_hit_reg   <= {CANDIDATES{1'b0}};
+      cand_wait_reg  <= {CANDIDATES{1'b0}};
+      cand_fill_reg  <= {CANDIDATES{1'b0}};
+      scrub_held_reg <= 1'b0;
+    end else begin
+      cand_hit_reg   <= cand_hit_next;
+      cand_wait_reg  <= cand_wait_next;
+      cand_fill_reg  <= cand_fill_next;
+      scrub_held_reg <= scrub_look_req;
+    end
+    cand_index_reg <= cand_index_next;
+  end
+
   // Free entries are taken first, then the lowest clean idle one. Dirty
   // entries are never taken, so they wait for their write-back.
   reg [CIDX_W-1:0] victim_next;
@@ -552,11 +637,8 @@ module kmc_ecc #(
       valid_reg <= valid_next;
       dirty_reg <= dirty_next;
       pin_reg <= pin_next;
-      fill_queued_reg <= (fill_queued_reg | fill_new_vec | rmw_fill_vec) &
-          ~(fill_pick_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_pick_index) : {ENTRIES{1'b0}});
-      fill_flight_reg <= (fill_flight_reg |
-          (fill_pick_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_pick_index) : {ENTRIES{1'b0}})) &
-          ~(fill_half ? fill_vec : {ENTRIES{1'b0}});
+      fill_queued_reg <= fill_queued_next;
+      fill_flight_reg <= fill_flight_next;
       touched_reg <= use_vec;
       touched_old_reg <= touched_reg;
       wb_pending_reg <= (wb_pending_reg | wb_launch_vec) & ~(snap_half ? snap_vec : {ENTRIES{1'b0}});

@@ -94,6 +94,7 @@ module kmc_top #(
   localparam NP = NUM_PORTS;
   localparam NC = NUM_CHANNELS;
   localparam NPC = NUM_PORTS * NUM_CHANNELS;
+  localparam HEADS_W = NC * 2 * NP * (`KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W);
 
   // CONFIGURATION FROM CSR
   wire [        `KMC_MAPCFG_W-1:0] map_cfg;
@@ -227,6 +228,9 @@ module kmc_top #(
   wire [               NC-1:0] ev_ref_pullin;
   wire [    NC*`KMC_RANKS-1:0] ev_ref_overrun;
 
+  // Lines at the heads of the request FIFOs, for the check-byte caches
+  wire [          HEADS_W-1:0] arb_head_line;
+
   // AXI PORTS AND ARBITER
   kmc_top_ports #(
       .NUM_PORTS   (NP),
@@ -281,6 +285,7 @@ module kmc_top #(
       .grant_valid   (grant_valid),
       .grant_port    (grant_port),
       .grant_req     (grant_req),
+      .arb_head_line (arb_head_line),
       .rd_free       (rd_free),
       .wr_free       (wr_free),
       .port_wd_valid (port_wd_valid),
@@ -311,6 +316,7 @@ module kmc_top #(
       .grant_valid     (grant_valid),
       .grant_port      (grant_port),
       .grant_req       (grant_req),
+      .arb_head_line   (arb_head_line),
       .rd_free         (rd_free),
       .wr_free         (wr_free),
       .port_wd_valid   (port_wd_valid),

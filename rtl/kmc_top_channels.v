@@ -13,6 +13,7 @@ module kmc_top_channels #(
     input  wire [                      NUM_CHANNELS-1:0] grant_valid,
     input  wire [          NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
     input  wire [           NUM_CHANNELS*`KMC_REQ_W-1:0] grant_req,
+    input  wire [NUM_CHANNELS*2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
     output wire [   NUM_CHANNELS*(`KMC_RDQ_IDX_W+1)-1:0] rd_free,
     output wire [   NUM_CHANNELS*(`KMC_WRQ_IDX_W+1)-1:0] wr_free,
     input  wire [            NUM_PORTS*NUM_CHANNELS-1:0] port_wd_valid,
@@ -112,6 +113,7 @@ module kmc_top_channels #(
 );
 
   localparam NP = NUM_PORTS;
+  localparam HEADS_W = 2 * NP * (`KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W);  // per channel
   localparam NC = NUM_CHANNELS;
 
   // WRITE BEATS OF THE GRANTED PORT
@@ -157,6 +159,7 @@ module kmc_top_channels #(
           .grant_valid     (grant_valid[c]),
           .grant_port      (grant_port[c*`KMC_PORT_W+:`KMC_PORT_W]),
           .grant_req       (grant_req[c*`KMC_REQ_W+:`KMC_REQ_W]),
+          .arb_head_line   (arb_head_line[c*HEADS_W+:HEADS_W]),
           .rd_free         (rd_free[c*(`KMC_RDQ_IDX_W+1)+:`KMC_RDQ_IDX_W+1]),
           .wr_free         (wr_free[c*(`KMC_WRQ_IDX_W+1)+:`KMC_WRQ_IDX_W+1]),
           .wd_valid        (ch_wd_valid[c]),

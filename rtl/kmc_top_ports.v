@@ -60,6 +60,7 @@ module kmc_top_ports #(
     output wire [                   NUM_CHANNELS-1:0] grant_valid,
     output wire [       NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
     output wire [        NUM_CHANNELS*`KMC_REQ_W-1:0] grant_req,
+    output wire [NUM_CHANNELS*2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
     input  wire [NUM_CHANNELS*(`KMC_RDQ_IDX_W+1)-1:0] rd_free,
     input  wire [NUM_CHANNELS*(`KMC_WRQ_IDX_W+1)-1:0] wr_free,
 
@@ -180,6 +181,30 @@ module kmc_top_ports #(
           .wake          (port_wake[p]),
           .ev_decerr     (ev_decerr[p])
       );
+    end
+  endgenerate
+
+  // REQUEST HEADS FOR THE CHECK-BYTE CACHE
+  // Channel c gets the lines of its read heads, port 0 first, then of its
+  // write heads, each as {rank, bank, row, line column}
+  localparam HEAD_LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
+  genvar hc;
+  genvar hp;
+  generate
+    for (hc = 0; hc < NC; hc = hc + 1) begin : g_head_channel
+      for (hp = 0; hp < NP; hp = hp + 1) begin : g_head_port
+        // Only the line fields are looked up
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [`KMC_REQ_W-1:0] rd_head = rdreq_data[(hp*NC+hc)*`KMC_REQ_W+:`KMC_REQ_W];
+        wire [`KMC_REQ_W-1:0] wr_head = wrreq_data[(hp*NC+hc)*`KMC_REQ_W+:`KMC_REQ_W];
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign arb_head_line[(hc*2*NP+hp)*HEAD_LINE_W+:HEAD_LINE_W] = {
+          rd_head[`KMC_REQ_RANK], rd_head[`KMC_REQ_BANK], rd_head[`KMC_REQ_ROW], rd_head[`KMC_REQ_LCOL]
+        };
+        assign arb_head_line[(hc*2*NP+NP+hp)*HEAD_LINE_W+:HEAD_LINE_W] = {
+          wr_head[`KMC_REQ_RANK], wr_head[`KMC_REQ_BANK], wr_head[`KMC_REQ_ROW], wr_head[`KMC_REQ_LCOL]
+        };
+      end
     end
   endgenerate
 

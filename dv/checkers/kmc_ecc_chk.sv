@@ -2,10 +2,15 @@
 
 // Check-byte cache invariants
 module kmc_ecc_chk #(
+    parameter NUM_PORTS = 4,
     parameter CIDX_W = 5
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
+    input logic grant_valid,
+    input logic [`KMC_PORT_W-1:0] grant_port,
+    input logic [`KMC_REQ_W-1:0] grant_req,
     input logic alloc,
     input logic [CIDX_W-1:0] victim_reg,
     input logic [(1<<CIDX_W)-1:0] tag_valid_reg,
@@ -54,6 +59,19 @@ module kmc_ecc_chk #(
     end
   end
 
+  // The lookup of a grant was made a cycle ahead from the FIFO head that
+  // the arbiter then granted, so the granted line must be that head
+  localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
+  logic [2*NUM_PORTS*LINE_W-1:0] head_line_reg;
+  logic head_known_reg;
+  always_ff @(posedge clk) begin
+    head_line_reg  <= arb_head_line;
+    head_known_reg <= rst_n;
+  end
+  wire [LINE_W-1:0] granted_head = head_line_reg[((grant_req[`KMC_REQ_WRITE] ? NUM_PORTS : 0) + grant_port)*LINE_W+:LINE_W];
+  wire grant_from_head = !grant_valid || !head_known_reg || grant_port >= NUM_PORTS ||
+        granted_head == {grant_req[`KMC_REQ_RANK], grant_req[`KMC_REQ_BANK], grant_req[`KMC_REQ_ROW],
+                         grant_req[`KMC_REQ_LCOL]};
   wire victim_free = !alloc || !tag_valid_reg[victim_reg] ||
         (pin_reg[victim_reg*PIN_W+:PIN_W] == '0 && !fill_queued_reg[victim_reg] &&
          !fill_flight_reg[victim_reg] && dirty_reg[victim_reg*64+:64] == '0 && !wb_pending_reg[victim_reg]);
@@ -76,6 +94,7 @@ module kmc_ecc_chk #(
   a_look_pinned : assert property (@(posedge clk) disable iff (!rst_n) look_pinned);
   a_look_filled : assert property (@(posedge clk) disable iff (!rst_n) (look_filled));
   a_snap_pending : assert property (@(posedge clk) disable iff (!rst_n) snap_pending);
+  a_grant_from_head : assert property (@(posedge clk) disable iff (!rst_n) grant_from_head);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -89,6 +108,7 @@ module kmc_ecc_chk #(
       f_look_pinned : assert (look_pinned);
       f_look_filled : assert (look_filled);
       f_snap_pending : assert (snap_pending);
+      f_grant_from_head : assert (grant_from_head);
     end
   end
 
@@ -217,7 +237,7 @@ module kmc_cmdq_scrub_chk (
 
 endmodule
 
-bind kmc_ecc kmc_ecc_chk #(.CIDX_W(CIDX_W)) u_kmc_ecc_chk (.*);
+bind kmc_ecc kmc_ecc_chk #(.NUM_PORTS(NUM_PORTS), .CIDX_W(CIDX_W)) u_kmc_ecc_chk (.*);
 bind kmc_ecc_scrub kmc_ecc_scrub_chk u_kmc_ecc_scrub_chk (.*);
 bind kmc_cmdq kmc_cmdq_scrub_chk u_kmc_cmdq_scrub_chk (.*);
 bind kmc_dp_ecc kmc_dp_ecc_chk #(.CIDX_W(CIDX_W)) u_kmc_dp_ecc_chk (.*);

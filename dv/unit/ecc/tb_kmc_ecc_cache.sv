@@ -3,6 +3,8 @@
 module tb_kmc_ecc_cache;
 
   localparam CIDX_W = 5;
+  localparam NUM_PORTS = 4;
+  localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
   localparam WI = `KMC_WRQ_IDX_W;
 
   import "DPI-C" function byte unsigned kmc_secded_encode(input longint unsigned data);
@@ -19,7 +21,9 @@ module tb_kmc_ecc_cache;
   logic [`KMC_ROW_W-1:0] scrub_last_row = '0;
   logic ev_scrub_corr;
   logic ev_scrub_drop;
+  logic [2*NUM_PORTS*LINE_W-1:0] arb_head_line = '0;
   logic grant_valid = 1'b0;
+  logic [`KMC_PORT_W-1:0] grant_port = '0;
   logic [`KMC_REQ_W-1:0] grant_req = '0;
   logic ecc_wait;
   logic [CIDX_W-1:0] ecc_index;
@@ -76,7 +80,8 @@ module tb_kmc_ecc_cache;
   logic upd_ready;
 
   kmc_ecc #(
-      .CIDX_W(CIDX_W)
+      .NUM_PORTS(NUM_PORTS),
+      .CIDX_W   (CIDX_W)
   ) dut (
       .*
   );
@@ -118,6 +123,18 @@ module tb_kmc_ecc_cache;
     return req;
   endfunction
 
+  // ARBITER HEADS
+  // A request is at the head of its port's FIFO in the cycle before its
+  // grant. The other heads hold random lines, which must not disturb it.
+  function automatic void announce(input int port, input logic [`KMC_REQ_W-1:0] req);
+    for (int h = 0; h < 2 * NUM_PORTS; h++) begin
+      arb_head_line[h*LINE_W+:LINE_W] = LINE_W'({$urandom(), $urandom()});
+    end
+    arb_head_line[((req[`KMC_REQ_WRITE] ? NUM_PORTS : 0) + port)*LINE_W+:LINE_W] = {
+      req[`KMC_REQ_RANK], req[`KMC_REQ_BANK], req[`KMC_REQ_ROW], req[`KMC_REQ_LCOL]
+    };
+  endfunction
+
   function automatic void touch(longint k);
     if (!lines.exists(k)) begin
       lines[k].dram = {16{$urandom()}};
@@ -129,8 +146,12 @@ module tb_kmc_ecc_cache;
   // Grant one request and return the cache entry and the wait it got
   task automatic grant(input bit write, input int rank, input int bank, input int row, input int lcol,
                        input bit take_fill, output int index, output bit waits, output bit fill_now);
+    int port = $urandom_range(0, NUM_PORTS - 1);
+    @(negedge clk);
+    announce(port, make_req(write, rank, bank, row, lcol));
     @(negedge clk);
     grant_valid = 1'b1;
+    grant_port = `KMC_PORT_W'(port);
     grant_req = make_req(write, rank, bank, row, lcol);
     ecc_fill_taken = 1'b0;
     #1;
@@ -304,10 +325,15 @@ module tb_kmc_ecc_cache;
 
     // BACK-TO-BACK WRITE MISSES TAKE TWO ENTRIES
     @(negedge clk);
+    announce(0, make_req(1, 0, 3, 200, 0));
+    @(negedge clk);
     grant_valid = 1'b1;
+    grant_port = 2'd0;
     grant_req = make_req(1, 0, 3, 200, 0);
+    announce(1, make_req(1, 0, 3, 201, 0));
     #1 index = int'(ecc_index);
     @(negedge clk);
+    grant_port = 2'd1;
     grant_req = make_req(1, 0, 3, 201, 0);
     pin_wr_valid = 1'b1;
     pin_wr_index = CIDX_W'(index);
@@ -365,6 +391,59 @@ module tb_kmc_ecc_cache;
     lookup(index, k, 1, "filled sub");
     read_valid(1, 2, 7, 0, "written sub after fill");
     read_valid(1, 2, 7, 4, "partly written sub after fill");
+
+    // BACK-TO-BACK READS OF ONE CHECK-BYTE LINE
+    // The second read finds the entry that the first took in the cycle
+    // before, and waits for that fill without bringing another
+    k = key(0, 5, 40, 2);
+    @(negedge clk);
+    announce(2, make_req(0, 0, 5, 40, 16));
+    @(negedge clk);
+    grant_valid = 1'b1;
+    grant_port = 2'd2;
+    grant_req = make_req(0, 0, 5, 40, 16);
+    announce(3, make_req(0, 0, 5, 40, 19));
+    #1;
+    index = int'(ecc_index);
+    `CHECK(ecc_wait && ecc_fill_now, "first read of a new line")
+    ecc_fill_taken = ecc_fill_now;
+    @(negedge clk);
+    ecc_fill_taken = 1'b0;
+    grant_port = 2'd3;
+    grant_req = make_req(0, 0, 5, 40, 19);
+    #1;
+    `CHECK(int'(ecc_index) == index && ecc_wait && !ecc_fill_now, "second read of the line taken a cycle earlier")
+    @(negedge clk);
+    grant_valid = 1'b0;
+    touch(k);
+    pick_fill(index);
+    fill(index, k);
+    lines[k].cached = lines[k].dram;
+    lookup(index, k, 0, "first of two reads");
+    lookup(index, k, 3, "second of two reads");
+
+    // A FILL PICKED IN THE CYCLE BEFORE A READ OF ITS LINE
+    // That fill reaches the cache first, so the read neither waits nor fills
+    k = key(1, 6, 41, 1);
+    grant(0, 1, 6, 41, 8, 1, index, waits, fill_now);
+    `CHECK(waits && fill_now, "cold read does not wait for a fill")
+    @(negedge clk);
+    fill_pick_valid = 1'b1;
+    fill_pick_index = CIDX_W'(index);
+    announce(1, make_req(0, 1, 6, 41, 9));
+    @(negedge clk);
+    fill_pick_valid = 1'b0;
+    grant_valid = 1'b1;
+    grant_port = 2'd1;
+    grant_req = make_req(0, 1, 6, 41, 9);
+    #1;
+    `CHECK(int'(ecc_index) == index && !ecc_wait && !ecc_fill_now, "read of a line whose fill was picked before")
+    @(negedge clk);
+    grant_valid = 1'b0;
+    fill(index, k);
+    lines[k].cached = lines[k].dram;
+    lookup(index, k, 0, "read before its fill pick");
+    lookup(index, k, 1, "read after its fill pick");
 
     // WRITE-BACKS HELD BY THE QUEUE LEAVE BACK TO BACK
     int_ready = 1'b0;

@@ -3,6 +3,8 @@
 module tb_kmc_ecc_scrub;
 
   localparam CIDX_W = 5;
+  localparam NUM_PORTS = 4;
+  localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
   localparam WI = `KMC_WRQ_IDX_W;
   localparam INTERVAL = 12;
   localparam FIRST_ROW = 7;
@@ -35,7 +37,9 @@ module tb_kmc_ecc_scrub;
   logic [`KMC_ROW_W-1:0] scrub_last_row = `KMC_ROW_W'(LAST_ROW);
   logic ev_scrub_corr;
   logic ev_scrub_drop;
+  logic [2*NUM_PORTS*LINE_W-1:0] arb_head_line;
   logic grant_valid = 1'b0;
+  logic [`KMC_PORT_W-1:0] grant_port = '0;
   logic [`KMC_REQ_W-1:0] grant_req = '0;
   logic ecc_wait;
   logic [CIDX_W-1:0] ecc_index;
@@ -95,7 +99,8 @@ module tb_kmc_ecc_scrub;
   assign int_ready = rst_n & ~grant_valid;
 
   kmc_ecc #(
-      .CIDX_W(CIDX_W)
+      .NUM_PORTS(NUM_PORTS),
+      .CIDX_W   (CIDX_W)
   ) dut (
       .*
   );
@@ -146,6 +151,18 @@ module tb_kmc_ecc_scrub;
     req[`KMC_REQ_MASK] = '1;
     return req;
   endfunction
+
+  // ARBITER HEADS
+  // Every port write goes to the line being scrubbed, so that line is kept
+  // at the head of port 0's write FIFO, and the other heads are zero
+  line_t expected;
+
+  always @(*) begin
+    arb_head_line = '0;
+    arb_head_line[NUM_PORTS*LINE_W+:LINE_W] = {
+      `KMC_RANK_W'(expected.rank), `KMC_BANK_W'(expected.bank), `KMC_ROW_W'(expected.row), `KMC_LCOL_W'(expected.lcol)
+    };
+  end
 
   function automatic bit same_line(line_t a, line_t b);
     return a.rank == b.rank && a.bank == b.bank && a.row == b.row && a.lcol == b.lcol;
@@ -290,7 +307,6 @@ module tb_kmc_ecc_scrub;
   endtask
 
   // ONE SCRUB
-  line_t expected;
   longint last_wb_cycle = -1;
   int kept_count = 0;
   int drop_count = 0;
