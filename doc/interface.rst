@@ -511,7 +511,7 @@ n    name                event
 7    CNT_REFPB           REFPB command
 8    CNT_REFP2B          REFP2B command
 9    CNT_REF_POSTPONED   refresh interval elapsed while the rank already
-                         owed at least one refresh
+                         owed at least one refresh, one per rank
 10   CNT_REF_PULLIN      refresh issued with a debt of zero or below
 11   CNT_PDE             PDE command
 12   CNT_SRE             SRE command

@@ -302,9 +302,10 @@ behind the state it shows:
 
 ``pay`` per rank makes a request with debt above zero urgent, so it is
 served under ``traffic_hold``. ``freeze`` stops the refresh clock, debt and
-ages in the cycle it is high. ``ev_postponed`` and ``ev_pullin`` are
-registered pulses. Postponed events of both ranks in one cycle wait in a
-count of up to three and leave one a cycle.
+ages in the cycle it is high. ``ev_postponed`` (one bit per rank) and
+``ev_pullin`` are registered pulses. The register file adds both bits of
+``ev_postponed`` of every channel to CNT_REF_POSTPONED, so intervals of both
+ranks that pass in one cycle count twice.
 
 Timing set swap
 ---------------

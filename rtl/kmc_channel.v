@@ -69,7 +69,7 @@ module kmc_channel #(
     output wire [ `KMC_RANKS-1:0] ref_due,
     output wire [ `KMC_RANKS-1:0] poll_waiting,
     output wire                   step_ready,
-    output wire                   ev_ref_postponed,
+    output wire [ `KMC_RANKS-1:0] ev_ref_postponed,
     output wire                   ev_ref_pullin,
     output wire [ `KMC_RANKS-1:0] ev_ref_overrun,
 

@@ -71,7 +71,7 @@ module kmc_csr #(
     input  wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
 
     // REFRESH EVENTS
-    input wire [           NUM_CHANNELS-1:0] ev_ref_postponed,
+    input wire [NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_postponed,
     input wire [           NUM_CHANNELS-1:0] ev_ref_pullin,
     input wire [NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
 

@@ -12,7 +12,7 @@ module kmc_csr_counters #(
     input wire [            NUM_CHANNELS-1:0] ev_rd,
     input wire [            NUM_CHANNELS-1:0] ev_wr,
     input wire [            NUM_CHANNELS-1:0] ev_ref,
-    input wire [            NUM_CHANNELS-1:0] ev_ref_postponed,
+    input wire [ NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_postponed,
     input wire [            NUM_CHANNELS-1:0] ev_ref_pullin,
     input wire [ NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
     input wire [          NUM_CHANNELS*3-1:0] ev_ecc_corr,
@@ -110,7 +110,8 @@ module kmc_csr_counters #(
           bit_inc(slot0_valid[c] & (kind == `KMC_CMD_SRE));
 
       increment[CNT_REF_POSTPONED*INC_W+:INC_W] =
-          increment[CNT_REF_POSTPONED*INC_W+:INC_W] + bit_inc(ev_ref_postponed[c]);
+          increment[CNT_REF_POSTPONED*INC_W+:INC_W] + bit_inc(ev_ref_postponed[c*`KMC_RANKS]) +
+          bit_inc(ev_ref_postponed[c*`KMC_RANKS+1]);
       increment[CNT_REF_PULLIN*INC_W+:INC_W] = increment[CNT_REF_PULLIN*INC_W+:INC_W] +
           bit_inc(ev_ref_pullin[c]);
       increment[CNT_ECC_POISON*INC_W+:INC_W] = increment[CNT_ECC_POISON*INC_W+:INC_W] +

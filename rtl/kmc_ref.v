@@ -26,7 +26,7 @@ module kmc_ref (
     output wire [ `KMC_RANKS-1:0] ref_owed,
     output wire [ `KMC_RANKS-1:0] ref_due,
     output wire [ `KMC_RANKS-1:0] poll_waiting,
-    output wire                   ev_postponed,
+    output wire [ `KMC_RANKS-1:0] ev_postponed,
     output wire                   ev_pullin,
     output wire [ `KMC_RANKS-1:0] ev_overrun,
 
@@ -501,32 +501,19 @@ module kmc_ref (
   endgenerate
 
   // EVENTS
-  // Both ranks can pass an interval in one cycle, so postponed events
-  // wait in a small count and leave one a cycle.
-  localparam PENDING_W = 2;
-
-  reg [PENDING_W-1:0] postponed_pending_reg;
-  reg ev_postponed_reg;
+  reg [RANKS-1:0] ev_postponed_reg;
   reg ev_pullin_reg;
   reg [RANKS-1:0] ev_overrun_reg;
 
-  wire [PENDING_W:0] postponed_total = {1'b0, postponed_pending_reg} +
-        {{PENDING_W{1'b0}}, postponed[0]} + {{PENDING_W{1'b0}}, postponed[RANKS-1]};
-  wire postponed_emit = postponed_total != {(PENDING_W + 1) {1'b0}};
-  wire [PENDING_W:0] postponed_left = postponed_total - {{PENDING_W{1'b0}}, postponed_emit};
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      postponed_pending_reg <= {PENDING_W{1'b0}};
-      ev_postponed_reg      <= 1'b0;
-      ev_pullin_reg         <= 1'b0;
-      ev_overrun_reg        <= {RANKS{1'b0}};
+      ev_postponed_reg <= {RANKS{1'b0}};
+      ev_pullin_reg    <= 1'b0;
+      ev_overrun_reg   <= {RANKS{1'b0}};
     end else begin
-      postponed_pending_reg <= postponed_left[PENDING_W] ? {PENDING_W{1'b1}} :
-                postponed_left[PENDING_W-1:0];
-      ev_postponed_reg <= postponed_emit;
-      ev_pullin_reg <= |pulled_in;
-      ev_overrun_reg <= overrun;
+      ev_postponed_reg <= postponed;
+      ev_pullin_reg    <= |pulled_in;
+      ev_overrun_reg   <= overrun;
     end
   end
 

@@ -223,7 +223,7 @@ module kmc_top #(
   wire [               NC-1:0] ev_scrub_drop;
   wire [               NC-1:0] ecc_log_valid;
   wire [NC*`KMC_ECC_LOG_W-1:0] ecc_log;
-  wire [               NC-1:0] ev_ref_postponed;
+  wire [    NC*`KMC_RANKS-1:0] ev_ref_postponed;
   wire [               NC-1:0] ev_ref_pullin;
   wire [    NC*`KMC_RANKS-1:0] ev_ref_overrun;
 

@@ -70,7 +70,7 @@ module kmc_top_channels #(
     output wire [            NUM_CHANNELS-1:0] step_ready,
 
     // EVENTS
-    output wire [               NUM_CHANNELS-1:0] ev_ref_postponed,
+    output wire [    NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_postponed,
     output wire [               NUM_CHANNELS-1:0] ev_ref_pullin,
     output wire [    NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
     output wire [               NUM_CHANNELS-1:0] ev_rd,
@@ -204,7 +204,7 @@ module kmc_top_channels #(
           .ref_due         (ref_due[c*`KMC_RANKS+:`KMC_RANKS]),
           .poll_waiting    (poll_waiting[c*`KMC_RANKS+:`KMC_RANKS]),
           .step_ready      (step_ready[c]),
-          .ev_ref_postponed(ev_ref_postponed[c]),
+          .ev_ref_postponed(ev_ref_postponed[c*`KMC_RANKS+:`KMC_RANKS]),
           .ev_ref_pullin   (ev_ref_pullin[c]),
           .ev_ref_overrun  (ev_ref_overrun[c*`KMC_RANKS+:`KMC_RANKS]),
           .ev_rd           (ev_rd[c]),

@@ -28,7 +28,7 @@ module kmc_ref_formal (
   wire [NR-1:0] ref_owed;
   wire [NR-1:0] ref_due;
   wire [NR-1:0] poll_waiting;
-  wire ev_postponed;
+  wire [NR-1:0] ev_postponed;
   wire ev_pullin;
   wire [NR-1:0] ref_req;
   wire [NR-1:0] ref_urgent;

@@ -64,7 +64,7 @@ module tb_kmc_csr #(
   logic [              NC-1:0] ev_scrub_drop = '0;
   logic [              NC-1:0] ecc_log_valid = '0;
   logic [NC*`KMC_ECC_LOG_W-1:0] ecc_log = '0;
-  logic [              NC-1:0] ev_ref_postponed = '0;
+  logic [            NC*2-1:0] ev_ref_postponed = '0;
   logic [              NC-1:0] ev_ref_pullin = '0;
   logic [            NC*2-1:0] ev_ref_overrun = '0;
   logic [              NC-1:0] slot0_valid = '0;
@@ -555,7 +555,7 @@ module tb_kmc_csr #(
       m_cnt[C_REF] += ev_ref[c];
       m_cnt[C_ECC_CORR] += ev_ecc_corr[c*3+:3];
       m_cnt[C_ECC_UNCORR] += ev_ecc_uncorr[c*3+:3];
-      m_cnt[C_POSTPONED] += ev_ref_postponed[c];
+      m_cnt[C_POSTPONED] += ev_ref_postponed[2*c] + ev_ref_postponed[2*c+1];
       m_cnt[C_PULLIN] += ev_ref_pullin[c];
       m_cnt[C_POISON] += ev_ecc_poison[c];
       m_cnt[C_SCRUB_CORR] += ev_scrub_corr[c];
@@ -645,7 +645,7 @@ module tb_kmc_csr #(
         ev_rd[c] = roll(event_percent);
         ev_wr[c] = roll(event_percent);
         ev_ref[c] = roll(event_percent);
-        ev_ref_postponed[c] = roll(event_percent);
+        for (int r = 0; r < 2; r++) ev_ref_postponed[2*c+r] = roll(event_percent);
         ev_ref_pullin[c] = roll(event_percent);
         ev_ecc_poison[c] = roll(event_percent);
         ev_scrub_corr[c] = roll(event_percent);

@@ -36,7 +36,7 @@ module tb_kmc_ref;
   logic [RANKS-1:0] ref_owed;
   logic [RANKS-1:0] ref_due;
   logic [RANKS-1:0] poll_waiting;
-  logic ev_postponed;
+  logic [RANKS-1:0] ev_postponed;
   logic ev_pullin;
   logic [RANKS-1:0] ev_overrun;
 
@@ -174,9 +174,11 @@ module tb_kmc_ref;
   bit expect_due[RANKS];
   bit expect_pullin;
   bit expect_overrun[RANKS];
+  bit expect_postponed[RANKS];
   longint overrun_events;
   longint postponed_events;
   longint postponed_seen;
+  longint postponed_both;  // cycles with an event from each rank
   int expect_bank[RANKS];
   int expect_type;
 
@@ -201,13 +203,12 @@ module tb_kmc_ref;
     expect_mrr_rank = 0;
     expect_type = 0;
     expect_pullin = 0;
-    postponed_events = 0;
-    postponed_seen = 0;
     overrun_events = 0;
     for (int r = 0; r < RANKS; r++) begin
       expect_owed[r] = 0;
       expect_due[r] = 0;
       expect_overrun[r] = 0;
+      expect_postponed[r] = 0;
       phase[r] = 0;
       interval_done[r] = 0;
       debt[r] = 0;
@@ -301,7 +302,7 @@ module tb_kmc_ref;
 
       // Debt, ages and rotation
       tick = interval_done[r] && !freeze[r];
-      if (tick && m_enable && debt[r] > 0) postponed_events++;
+      expect_postponed[r] = tick && m_enable && debt[r] > 0;
       expect_overrun[r] = tick && m_enable && debt[r] == DEBT_MAX && !grant;
       if (expect_overrun[r]) overrun_events++;
       if (tick && m_enable && (debt[r] < DEBT_MAX || grant)) debt[r]++;
@@ -437,9 +438,13 @@ module tb_kmc_ref;
             "rank %0d poll waiting", r));
     end
     check(ev_pullin == expect_pullin, "pull-in event");
-    if (ev_postponed) postponed_seen++;
-    check(postponed_seen <= postponed_events && postponed_events - postponed_seen <= 3, $sformatf(
-          "postponed events %0d, model %0d", postponed_seen, postponed_events));
+    for (int r = 0; r < RANKS; r++) begin
+      check(ev_postponed[r] == expect_postponed[r], $sformatf(
+            "rank %0d postponed event %0d, model %0d", r, ev_postponed[r], expect_postponed[r]));
+      if (ev_postponed[r]) postponed_seen++;
+      if (expect_postponed[r]) postponed_events++;
+    end
+    if (&ev_postponed) postponed_both++;
     check(mrr_req == expect_mrr_req, "MR4 poll request");
     if (expect_mrr_req) check(mrr_rank == expect_mrr_rank, "MR4 poll rank");
   endtask
@@ -607,7 +612,7 @@ module tb_kmc_ref;
   // A short interval at 4x on rank 0 and 2x on rank 1 comes faster than
   // the refresh spacing lets the scheduler model grant, so debt reaches
   // +31 and every later interval without a grant in its cycle is an
-  // overrun. Both ranks stay below one postponed event a cycle together.
+  // overrun.
   task automatic overload_run(int gran, int ticks);
     longint overruns_before;
     restart(gran, ticks, 4, 0);
@@ -627,6 +632,37 @@ module tb_kmc_ref;
     $display("overload granularity %0d: %0d overruns", gran, overrun_events - overruns_before);
     mr4_enable = 0;
     set_rate(0, 0);
+    restart(1, 200, 8, 8);
+    deadline_check = 1;
+    spacing = 0;
+  endtask
+
+  // POSTPONED EVENTS OF BOTH RANKS IN ONE CYCLE
+  // At 4x both ranks pass an interval every two cycles (16 ticks) or every
+  // cycle (8 ticks). Whether their carries meet at 16 ticks depends on how
+  // far apart the two MR4 returns came, so the run restarts until they have.
+  task automatic events_run(int ticks, int least_both);
+    longint both_before = postponed_both;
+    longint seen_before = postponed_seen;
+    deadline_check = 0;
+    spacing = 40;
+    for (int attempt = 0; attempt < 12 && postponed_both - both_before < least_both; attempt++) begin
+      restart(1, ticks, 4, 0);
+      busy_random  = 0;
+      busy_pattern = '1;
+      grant_policy = 2;
+      set_rate(2, 2);
+      mr4_enable = 1;
+      poll_interval = 20;
+      wait_cycles(ticks * 100);
+      mr4_enable = 0;
+      set_rate(0, 0);
+    end
+    $display("%0d-tick intervals at 4x: %0d postponed events, %0d cycles with both ranks", ticks,
+             postponed_seen - seen_before, postponed_both - both_before);
+    if (postponed_both - both_before < least_both)
+      fail($sformatf("%0d-tick intervals: %0d cycles with a postponed event of both ranks, %0d wanted", ticks,
+                     postponed_both - both_before, least_both));
     restart(1, 200, 8, 8);
     deadline_check = 1;
     spacing = 0;
@@ -752,6 +788,8 @@ module tb_kmc_ref;
     lower_pullin_run();
     overload_run(1, 16);
     overload_run(0, 16);
+    events_run(16, 100);
+    events_run(8, 100);
 
     // Random settings, busy patterns, grant delays, rates and enables
     for (int p = 0; p < 30; p++) begin
@@ -798,6 +836,8 @@ module tb_kmc_ref;
       fail("grants, urgent grants or polls never happened");
     $display("grants %0d urgent %0d polls %0d fast returns %0d", count_grants, count_urgent,
              count_polls, count_fast);
+    $display("postponed events %0d, model %0d", postponed_seen, postponed_events);
+    if (postponed_seen != postponed_events) fail("postponed event count differs from the model");
     $display("checks %0d errors %0d", checks, errors);
     if (errors != 0 || checks == 0)
       $fatal(1, "TEST FAILED: %0d errors, %0d checks", errors, checks);
