@@ -126,6 +126,41 @@ module kmc_ref_chk (
   assign cycles_to_carry[0] = carry_in(phase0, phase_step0);
   assign cycles_to_carry[1] = carry_in(phase1, phase_step1);
 
+  // POSTPONED INTERVALS SEEN
+  // Counted from debt alone, for comparison with the event counter: an
+  // interval leaves debt one above what the grant of its cycle left, and it
+  // is postponed when debt was already positive. An interval lost at
+  // saturation leaves no trace here and is counted as an overrun instead.
+  longint postponed_seen[`KMC_RANKS];
+  longint postponed_both;  // cycles in which both ranks passed a postponed interval
+  int since_carry;  // cycles since the phase of either rank last carried
+  logic signed [6:0] debt_last[`KMC_RANKS];
+  logic [23:0] phase_last[`KMC_RANKS];
+  logic swap_last;
+  logic [`KMC_RANKS-1:0] postponed_now;
+
+  always_comb begin
+    for (int r = 0; r < `KMC_RANKS; r++)
+      postponed_now[r] = !swap_last && debt_last[r] > 0 && debt[r] == debt_last[r] + 7'sd1 - 7'(grant_last[r]);
+  end
+
+  always_ff @(posedge clk) begin
+    swap_last <= swap_done;
+    phase_last[0] <= phase0;
+    phase_last[1] <= phase1;
+    for (int r = 0; r < `KMC_RANKS; r++) debt_last[r] <= debt[r];
+    if (!rst_n) begin
+      postponed_seen[0] <= 0;
+      postponed_seen[1] <= 0;
+      postponed_both <= 0;
+      since_carry <= 0;
+    end else begin
+      for (int r = 0; r < `KMC_RANKS; r++) postponed_seen[r] <= postponed_seen[r] + longint'(postponed_now[r]);
+      postponed_both <= postponed_both + longint'(&postponed_now);
+      since_carry <= (phase0 < phase_last[0] || phase1 < phase_last[1]) ? 0 : since_carry + 1;
+    end
+  end
+
   // PROPERTIES
   wire grant_requested = (ref_grant & ~req_last) == '0;
   wire grant_spaced = (ref_grant & grant_last) == '0;

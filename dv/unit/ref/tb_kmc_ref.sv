@@ -179,6 +179,8 @@ module tb_kmc_ref;
   longint postponed_events;
   longint postponed_seen;
   longint postponed_both;  // cycles with an event from each rank
+  longint rank_postponed[RANKS];  // pulses since reset, against the checker's count
+  longint rank_overruns[RANKS];
   int expect_bank[RANKS];
   int expect_type;
 
@@ -209,6 +211,8 @@ module tb_kmc_ref;
       expect_due[r] = 0;
       expect_overrun[r] = 0;
       expect_postponed[r] = 0;
+      rank_postponed[r] = 0;
+      rank_overruns[r] = 0;
       phase[r] = 0;
       interval_done[r] = 0;
       debt[r] = 0;
@@ -438,6 +442,15 @@ module tb_kmc_ref;
             "rank %0d poll waiting", r));
     end
     check(ev_pullin == expect_pullin, "pull-in event");
+    // The checker counts from debt, one cycle behind the pulses, and cannot
+    // see an interval lost at saturation
+    for (int r = 0; r < RANKS; r++) begin
+      check(dut.u_kmc_ref_chk.postponed_seen[r] == rank_postponed[r] - rank_overruns[r], $sformatf(
+            "rank %0d checker counts %0d postponed intervals, %0d pulses and %0d overruns", r,
+            dut.u_kmc_ref_chk.postponed_seen[r], rank_postponed[r], rank_overruns[r]));
+      rank_postponed[r] += ev_postponed[r];
+      rank_overruns[r] += ev_overrun[r];
+    end
     for (int r = 0; r < RANKS; r++) begin
       check(ev_postponed[r] == expect_postponed[r], $sformatf(
             "rank %0d postponed event %0d, model %0d", r, ev_postponed[r], expect_postponed[r]));
