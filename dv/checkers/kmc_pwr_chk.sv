@@ -8,6 +8,7 @@ module kmc_pwr_chk #(
     input logic [3:0] state,
     input logic switch_job,
     input logic switch_start,
+    input logic accept,  // a start taken in this cycle
     input logic switch_busy,
     input logic switch_done,
     input logic switch_refused,
@@ -128,6 +129,7 @@ module kmc_pwr_chk #(
   wire refused_asked = !switch_refused || past_start;
   wire busy_until_done = !(past_busy && !switch_busy) || switch_done;
   wire done_while_busy = !switch_done || past_busy;
+  wire accept_asked = !accept || (switch_start && !switch_busy);
 
   // CONCURRENT FORM
   a_step_legal : assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> step_legal);
@@ -145,6 +147,7 @@ module kmc_pwr_chk #(
   a_refused_asked : assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> refused_asked);
   a_busy_until_done : assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> busy_until_done);
   a_done_while_busy : assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> done_while_busy);
+  a_accept_asked : assert property (@(posedge clk) disable iff (!rst_n) accept_asked);
 
   // IMMEDIATE FORM
   always @(posedge clk) begin
@@ -154,6 +157,7 @@ module kmc_pwr_chk #(
       f_swap_in_sr : assert (&swap_in_sr);
       f_run_held : assert (run_held);
       f_done_pulse : assert (done_pulse);
+      f_accept_asked : assert (accept_asked);
       if (past_valid) begin
         f_step_legal : assert (step_legal);
         f_train_ends : assert (train_ends);
@@ -179,6 +183,7 @@ bind kmc_pwr kmc_pwr_chk #(
     .state         (state_reg),
     .switch_job    (switch_job_reg),
     .switch_start  (switch_start),
+    .accept        (accept),
     .switch_busy   (switch_busy),
     .switch_done   (switch_done),
     .switch_refused(switch_refused),

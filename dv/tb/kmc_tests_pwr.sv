@@ -422,39 +422,57 @@
   endtask
 
   // DR-6: SWITCH WITH PER-BANK REFRESH POSTPONED TO ITS LIMIT AND A FULL WRITE QUEUE
-  // The PHY holds back the acknowledge of a periodic training step, so channel 0 stays held
-  // while only urgent refresh is served. Debt of rank 0 then reaches P once an interval and
-  // every write to the channel stays queued. Debt and queue level are read from the design,
-  // because no register shows them.
-  localparam int DR6_POSTPONE = 4;
+  // Every port writes whole lines to one open row in each bank of rank 0 on
+  // channel 0, faster than the channel drains them. The lines follow one
+  // shared sequence over the banks, so each refresh target always has a row
+  // hit queued and its refresh waits until it is urgent. Debt of rank 0 then
+  // reaches P once an interval and the forced refresh takes it back to P - 1.
+  // The start is written as soon as the checkers show debt at P and the write
+  // queue above wm_high, and both must still hold in the cycle kmc_pwr
+  // accepts it.
+  localparam int DR6_POSTPONE = 15;  // largest P that REF0 holds
   localparam int DR6_WM_HIGH = 12;
-  localparam int DR6_HOLD = 15000;  // training step length, under TRAIN_TIMEOUT
-  localparam int DR6_REACH = 12;  // intervals allowed to reach debt P with the queue full
+  localparam int DR6_TRIES = 8;  // switches allowed to meet the corner once in each direction
+  localparam int DR6_REACH = 24;  // intervals allowed for debt to reach P
   localparam int DR6_SETTLE = 6;  // idle intervals before the refresh count
-  localparam int DR6_ROW_LINES = 2 * 16 * 28;
+  localparam int DR6_ROW = 300;
+  localparam int DR6_ACCEPT_LIMIT = 1000;
 
-  // Design state of channel 0, rank 0
+  // Design state of channel 0, rank 0, from the bound checkers
   wire signed [6:0] dr6_debt = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
-  wire [31:0] dr6_to_carry = 32'(u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.cycles_to_carry[0]);
-  wire [`KMC_WRQ_IDX_W:0] dr6_writes = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_sched.wrq_count;
+  wire [`KMC_WRQ_IDX_W:0] dr6_writes =
+      u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_queues.u_cmdq.u_kmc_cmdq_chk.wr_count_reg;
+  wire dr6_accept = u_dut.u_build.u_top.u_pwr.u_kmc_pwr_chk.accept;
+  wire dr6_corner_now = dr6_debt == 7'(DR6_POSTPONE) && int'(dr6_writes) > DR6_WM_HIGH;
 
-  // Completion of each APB transfer, and the state when a switch start completes
+  // State in the cycle a start is accepted, and the time debt stays at P
   longint apb_done_at;
-  longint start_done_at;
-  int     start_debt;
-  int     start_writes;
-  bit     start_training;
+  longint accept_at;
+  int     accept_debt;
+  int     accept_writes;
+  bit     dr6_watch;
+  longint dr6_rise_at;
+  int     dr6_window_least;
+  int     dr6_window_most;
+  logic signed [6:0] dr6_debt_last;
 
   always @(posedge clk) begin
-    if (rst_n && apb_psel && apb_penable && apb_pready) begin
-      apb_done_at = cycle;
-      if (apb_pwrite && apb_paddr == `KMC_REG_SWITCH_CTRL && apb_pwdata[0]) begin
-        start_done_at = cycle;
-        start_debt = int'(dr6_debt);
-        start_writes = int'(dr6_writes);
-        start_training = phy_train_req[0];
+    int window;
+    if (rst_n && apb_psel && apb_penable && apb_pready) apb_done_at = cycle;
+    if (rst_n && dr6_accept) begin
+      accept_at = cycle;
+      accept_debt = int'(dr6_debt);
+      accept_writes = int'(dr6_writes);
+    end
+    if (rst_n && dr6_watch) begin
+      if (dr6_debt == 7'(DR6_POSTPONE) && dr6_debt_last != 7'(DR6_POSTPONE)) dr6_rise_at = cycle;
+      if (dr6_debt != 7'(DR6_POSTPONE) && dr6_debt_last == 7'(DR6_POSTPONE) && dr6_rise_at >= 0) begin
+        window = int'(cycle - dr6_rise_at);
+        if (window < dr6_window_least) dr6_window_least = window;
+        if (window > dr6_window_most) dr6_window_most = window;
       end
     end
+    dr6_debt_last = dr6_debt;
   end
 
   // Refresh intervals owed to every rank in the set in force, stopped in self-refresh, and
@@ -477,157 +495,129 @@
     end
   end
 
-  // Cycles from a request at a rising edge to its completion, with the APB driver idle
+  // Cycles from a request at a rising edge to its completion, with the APB driver idle.
+  // The write task can return at the completing edge before the monitor has stamped it,
+  // so the stamp is awaited rather than read at once.
   task automatic apb_latency(output int cycles);
     longint issued;
+    longint stamp;
     idle(6);
+    stamp = apb_done_at;
     issued = cycle;
     u_fw.write_reg(`KMC_REG_IRQ_ENABLE, 32'((1 << u_fw.IRQ_INIT_DONE) | (1 << u_fw.IRQ_TRAIN_TIMEOUT)));
+    if (apb_done_at == stamp) $display("[%0d] the APB write returned before its completion was stamped", cycle);
+    while (apb_done_at == stamp) @(posedge clk);
     cycles = int'(apb_done_at - issued);
     idle(6);
   endtask
 
-  // Each writer walks lines of its own row, so nothing merges and every line reads back
-  longint dr6_lines[$];
+  // The writers share one walk over bank, then column, of the row
+  int     dr6_next;
+  bit     dr6_written[longint];
 
-  task automatic dr6_writer(int port, int row);
-    int index = 0;
-    while (!traffic_stop && index < DR6_ROW_LINES) begin
+  task automatic dr6_writer(int port);
+    while (!traffic_stop) begin
       longint addr;
       while (aw_queue[port].size() >= 4 && !traffic_stop) @(posedge clk);
       if (traffic_stop) break;
-      addr = line_at(0, index % 2, (index / 2) % 16, row, index / 32);
+      addr = line_at(0, 0, dr6_next % 16, DR6_ROW, (dr6_next / 16) % 32);
+      dr6_next++;
       void'(queue_write(port, range(0, 7), addr, 2, 5, BURST_INCR, STRB_FULL));
-      dr6_lines.push_back(addr);
-      index++;
+      dr6_written[addr] = 1'b1;
     end
     traffic_running--;
   endtask
 
-  task automatic dr6_read_back();
-    foreach (dr6_lines[i]) begin
-      wait_queue(i % NUM_PORTS, 8);
-      queue_read(i % NUM_PORTS, range(8, 15), dr6_lines[i], 2, 5, BURST_INCR);
-    end
-    drain();
-    dr6_lines.delete();
-  endtask
-
-  task automatic dr6_end_hold();
-    phy_train_latency = 20;
-    ->phy_update;
-  endtask
-
-  task automatic dr6_corner(int corner);
+  // One switch started at the corner. Met is set when the corner still held
+  // at the accept.
+  task automatic dr6_try(int attempt, output bit met);
     string  what;
-    traffic_t reads;
     int     interval;
-    int     latency;
-    int     offset;
-    int     window;
     int     finished;
     longint limit;
-    longint carry_at;
-    longint rise;
-    longint target;
-    longint trains_before;
-    what = $sformatf("DR-6 corner %0d", corner);
+    longint seen_at;
+    what = $sformatf("DR-6 switch %0d from set %0d", attempt, timing_active);
     interval = (u_fw.refresh_interval(timing_active) + 1) / 2;
-    trains_before = periodic_trains;
-
-    // Hold channel 0 in a training step
-    phy_train_latency = DR6_HOLD;
-    phy_training_request[0] = 1'b1;
-    ->phy_update;
-    limit = cycle + 8 * interval;
-    while (!phy_train_req[0] && cycle < limit) @(posedge clk);
-    if (!phy_train_req[0]) begin
-      tb_error($sformatf("%s: no training step on channel 0", what));
-      return;
-    end
-
-    // Reads and writes of channel 0 queue up behind the hold
-    reads = line_traffic(64'h1300_0000 + 64'h0100_0000 * corner, 1 << 14, 100);
-    reads.channel = 0;
-    start_traffic(0, reads, -1, 4);
-    /* verilator unroll_disable */
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      automatic int port = p;
-      automatic int row = 200 + 8 * corner + p;
-      traffic_running++;
-      fork
-        dr6_writer(port, row);
-      join_none
-    end
-
-    // Debt at P with the write queue above wm_high, seen once to learn where the urgent
-    // window sits after the carry and how long it lasts
-    limit = cycle + DR6_REACH * interval;
-    while (!(int'(dr6_writes) > DR6_WM_HIGH && dr6_debt == 7'(DR6_POSTPONE - 1) && dr6_to_carry >= 8) &&
-           cycle < limit)
-      @(posedge clk);
-    carry_at = cycle + longint'(dr6_to_carry);
-    while (dr6_debt != 7'(DR6_POSTPONE) && cycle < limit) @(posedge clk);
-    if (dr6_debt != 7'(DR6_POSTPONE) || int'(dr6_writes) <= DR6_WM_HIGH || !phy_train_req[0]) begin
-      tb_error($sformatf("%s: debt %0d and write queue %0d after %0d intervals of hold, P %0d and above %0d expected",
+    met = 1'b0;
+    limit = cycle + longint'(DR6_REACH * interval);
+    while (!dr6_corner_now && cycle < limit) @(posedge clk);
+    if (!dr6_corner_now) begin
+      tb_error($sformatf("%s: debt %0d and write queue %0d after %0d intervals, P %0d and above %0d expected",
                          what, dr6_debt, dr6_writes, DR6_REACH, DR6_POSTPONE, DR6_WM_HIGH));
-      dr6_end_hold();
-      stop_traffic();
-      drain();
       return;
     end
-    rise = cycle;
-    offset = int'(rise - carry_at);
-    while (dr6_debt == 7'(DR6_POSTPONE)) @(posedge clk);
-    window = int'(cycle - rise);
-    apb_latency(latency);
-
-    // Start timed to complete in the middle of the next window. The switch task takes one
-    // cycle to hand the points to the PHY models before its write.
-    @(posedge clk);
-    while (dr6_to_carry < 32'(latency + 8)) @(posedge clk);
-    target = cycle + longint'(dr6_to_carry) + longint'(offset) + longint'((window - 1) / 2) -
-        longint'(latency) - 1;
-    while (cycle < target) @(posedge clk);
+    seen_at = cycle;
+    accept_at = -1;
     finished = switches_finished;
-    start_done_at = -1;
     fork
       background_switch(what);
     join_none
-    while (start_done_at < 0) @(posedge clk);
-    $display("[%0d] %s: start completed at %0d with debt %0d (P %0d), write queue %0d (wm_high %0d), training %0s; urgent window %0d cycles from %0d after the carry, APB latency %0d",
-             cycle, what, start_done_at, start_debt, DR6_POSTPONE, start_writes, DR6_WM_HIGH,
-             start_training ? "running" : "ended", window, offset, latency);
-    if (start_debt != DR6_POSTPONE || start_writes <= DR6_WM_HIGH || !start_training)
-      tb_error($sformatf("%s: the start did not complete with debt at P, the write queue above wm_high and the hold on",
-                         what));
-
-    // The step ends, then the switch runs with the queues full
-    dr6_end_hold();
+    while (accept_at < 0 && cycle < seen_at + DR6_ACCEPT_LIMIT) @(posedge clk);
+    if (accept_at < 0) begin
+      tb_error($sformatf("%s: start not accepted within %0d cycles", what, DR6_ACCEPT_LIMIT));
+      return;
+    end
+    met = accept_debt == DR6_POSTPONE && accept_writes > DR6_WM_HIGH;
+    $display("[%0d] %s: corner seen at %0d, accepted at %0d with debt %0d (P %0d) and write queue %0d (wm_high %0d)%s",
+             cycle, what, seen_at, accept_at, accept_debt, DR6_POSTPONE, accept_writes, DR6_WM_HIGH,
+             met ? "" : ", corner gone, tried again later");
     wait_switches(finished + 1);
-    if (periodic_trains == trains_before) tb_error($sformatf("%s: no periodic training step", what));
-
-    // Nothing lost or duplicated: every write answered once and every line holds its data
-    stop_traffic();
-    drain();
-    dr6_read_back();
   endtask
 
   task automatic test_switch_ref_postponed();
+    int  latency;
+    int  attempt;
+    bit  met;
+    bit  met_from[2];
     u_fw.defaults(1'b0);
     u_fw.short_refresh(0);
-    u_fw.ref0 = u_fw.ref_word(1'b1, DR6_POSTPONE, 0, 1'b0);
+    u_fw.ref0 = u_fw.ref_word(1'b1, DR6_POSTPONE, 0, 1'b1);
     u_fw.sched0 = u_fw.sched_word(DR6_WM_HIGH, 4, 0);
     phy_freq_latency = 120;
     pwr_boot();
+    apb_latency(latency);
     foreach (dr6_owed[c, r]) begin
       dr6_owed[c][r] = 0.0;
       dr6_paid[c][r] = 0;
     end
     dr6_counting = 1'b1;
+    dr6_rise_at = -1;
+    dr6_window_least = 1 << 30;
+    dr6_window_most = 0;
+    dr6_watch = 1'b1;
+    dr6_next = 0;
+    dr6_written.delete();
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      traffic_running++;
+      fork
+        dr6_writer(port);
+      join_none
+    end
 
-    dr6_corner(0);
-    dr6_corner(1);
+    // Set 0 is the high point and set 1 the low one, so each try switches the other way
+    met_from = '{1'b0, 1'b0};
+    for (attempt = 0; attempt < DR6_TRIES && !(met_from[0] && met_from[1]); attempt++) begin
+      int from;
+      from = timing_active;
+      dr6_try(attempt, met);
+      if (met) met_from[from] = 1'b1;
+    end
+    dr6_watch = 1'b0;
+    $display("[%0d] DR-6: debt stayed at P for %0d to %0d cycles before the forced refresh, an APB write takes %0d",
+             cycle, dr6_window_least, dr6_window_most, latency);
+    if (!met_from[0]) tb_error($sformatf("DR-6: no switch from the high point met the corner in %0d tries", attempt));
+    if (!met_from[1]) tb_error($sformatf("DR-6: no switch from the low point met the corner in %0d tries", attempt));
+
+    // Every write answered once and every line holds its last data
+    stop_traffic();
+    drain();
+    foreach (dr6_written[addr]) begin
+      wait_queue(int'(addr / 64) % NUM_PORTS, 8);
+      queue_read(int'(addr / 64) % NUM_PORTS, range(8, 15), addr, 2, 5, BURST_INCR);
+    end
+    drain();
 
     // Debt owed at SRE must be paid after SRX, so once the ranks have caught up the refresh
     // commands of every rank match the intervals that passed outside self-refresh
