@@ -992,6 +992,25 @@ the four reads already in flight to merge, however many partial writes
 arrive. Under a continuous stream of partial writes the scrubber therefore
 keeps its pace, less the time those merges take.
 
+The pace is bounded in partial-write reads. While the ports send a channel
+writes only, with the scrub interval I, a read age cap C of at least one
+cycle (SCHED1.rd_age_cap) and the timing set in force, at most
+
+``N = 16 + ceil(I / 2) + ceil(C / 2) + ceil((tRAS + tRPpb + tRCD) / 4)``
+
+partial-write RDs are placed on a channel between two of its scrub RDs. The
+16 count each of the four read-modify-write places four times: the reads in
+flight with the earlier scrub read, those that take a place while its data
+returns and merges, those that take a place while the next scrub waits for
+a cycle without a grant to look up its line, and those in flight when the
+next scrub read becomes ready. A write grant holds the channel for two
+cycles, so a lookup waits at most one cycle when no reads are granted. The
+other terms are waits turned into RDs at one RD every two cycles, the most
+the data bus carries. They are the interval, the age cap after which the
+queued scrub read stops row hits to its bank and wins the row pick, and the
+close and reopen of that bank. With C = 0 a scrub read can wait behind row
+hits to its bank without end, so no bound holds then.
+
 The outcome of a scrub depends on what its read found:
 
 =================================  ==============================  ==================

@@ -922,39 +922,66 @@
 
   // TOP_SR6: SCRUB READS UNDER A STREAM OF PARTIAL WRITES
   // Every port writes sparse strobes to rows away from the scrubbed one, so
-  // each data RD outside that row is a read-modify-write read. The bound
-  // between two scrub RDs of a channel counts the four read-modify-write
-  // reads in flight when the earlier scrub read issues, four that can enter
-  // while its data returns, and four ahead of the next scrub read, plus
-  // four for the lookup of the next scrub, which needs a cycle without a
-  // grant.
-  localparam int SCRUB_RMW_BOUND = 16;
+  // each data RD outside that row is a read-modify-write read. The count of
+  // those between two scrub RDs of a channel must stay within the bound of
+  // the scrubber section of the specification, worked out from the
+  // programmed scrub interval, read age cap and timing set. It is checked at
+  // the fastest scrub rate and at an interval long enough for its own term to
+  // lead.
   localparam int SCRUB_RMW_LEAST = 16;
+  localparam int SCRUB_RMW_SLOW = 48;
+  localparam int SCRUB_RMW_CAP = 32;  // SCHED1.rd_age_cap of the test
 
-  task automatic test_scrub_rmw();
+  function automatic int scrub_rmw_bound();
+    int interval;
+    int cap;
+    interval = int'(u_fw.ecc_ctrl[31:8]);
+    cap = int'(u_fw.sched1[15:0]);
+    return 16 + (interval + 1) / 2 + (cap + 1) / 2 +
+        (u_fw.timing[0].ras + u_fw.timing[0].rppb + u_fw.timing[0].rcd + 3) / 4;
+  endfunction
+
+  task automatic scrub_rmw_phase(int interval);
     traffic_t partial;
-    ecc_boot();
-    ecc_track = 1'b1;
-    watch_row = ROW_SCRUB;
-    u_fw.set_scrub(1'b1, SCRUB_FASTEST, ROW_SCRUB, ROW_SCRUB);
+    int bound;
+    u_fw.set_scrub(1'b1, interval, ROW_SCRUB, ROW_SCRUB);
+    bound = scrub_rmw_bound();
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      scrub_reads[c] = 0;
+      rmw_reads[c] = 0;
+      rmw_reads_since[c] = 0;
+      rmw_reads_most[c] = 0;
+    end
     partial = line_traffic(line_at(0, 0, 0, ROW_FAR, 0), 1 << 16, 0);
     partial.strb_mode = STRB_SPARSE;
     // Three hundred writes a port still give each channel over a hundred
-    // scrub reads, so the bound is taken over as many intervals.
+    // scrub reads at the fastest rate, so the bound is taken over as many
+    // intervals.
     /* verilator unroll_disable */
     for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, partial, 300 * scale, 8);
     wait_traffic();
     ecc_quiet();
     /* verilator unroll_disable */
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      $display("[%0d] channel %0d: %0d read-modify-write RDs, %0d scrub RDs, at most %0d RMW RDs between two scrub RDs",
-               cycle, c, rmw_reads[c], scrub_reads[c], rmw_reads_most[c]);
+      $display("[%0d] scrub interval %0d, channel %0d: %0d read-modify-write RDs, %0d scrub RDs, at most %0d RMW RDs between two scrub RDs, bound %0d",
+               cycle, interval, c, rmw_reads[c], scrub_reads[c], rmw_reads_most[c], bound);
       if (scrub_reads[c] < SCRUB_RMW_LEAST)
-        tb_error($sformatf("channel %0d: only %0d scrub reads under partial writes", c, scrub_reads[c]));
-      if (rmw_reads_most[c] > SCRUB_RMW_BOUND)
-        tb_error($sformatf("channel %0d: %0d read-modify-write RDs between two scrub RDs, bound %0d", c,
-                           rmw_reads_most[c], SCRUB_RMW_BOUND));
+        tb_error($sformatf("scrub interval %0d, channel %0d: only %0d scrub reads under partial writes", interval, c,
+                           scrub_reads[c]));
+      if (rmw_reads_most[c] > bound)
+        tb_error($sformatf("scrub interval %0d, channel %0d: %0d read-modify-write RDs between two scrub RDs, bound %0d",
+                           interval, c, rmw_reads_most[c], bound));
     end
+  endtask
+
+  task automatic test_scrub_rmw();
+    ecc_boot();
+    ecc_track = 1'b1;
+    watch_row = ROW_SCRUB;
+    u_fw.set_sched(20, 8, 0, SCRUB_RMW_CAP, 800);
+    scrub_rmw_phase(SCRUB_FASTEST);
+    scrub_rmw_phase(SCRUB_RMW_SLOW);
   endtask
 
   // UTILIZATION WITH ECC
