@@ -16,6 +16,72 @@
     init_done_last <= done;
   end
 
+  // POSTPONED REFRESH COUNT
+  // The refresh checker of each channel counts, from debt alone, the
+  // intervals that found a refresh owed. CNT_REF_POSTPONED must hold exactly
+  // that sum when it is read with no interval near, so the read is placed
+  // at least 8 cycles after the last carry of any rank and 12 before the next.
+  localparam bit [11:0] REG_POSTPONED_COUNT = 12'h400 + 12'(4 * 9);
+  localparam bit [11:0] REG_OVERRUN_COUNT = 12'h400 + 12'(4 * 19);
+  localparam int QUIET_AFTER = 8;
+  localparam int QUIET_BEFORE = 12;
+
+  longint postponed_seen[NUM_CHANNELS][2];
+  longint postponed_both[NUM_CHANNELS];
+  int     since_carry[NUM_CHANNELS];
+  int     carry_in[NUM_CHANNELS][2];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_postponed
+    for (genvar r = 0; r < 2; r++) begin : g_rank
+      assign postponed_seen[c][r] =
+          u_dut.u_build.u_top.u_channels.g_channel[c].u_channel.u_ref.u_kmc_ref_chk.postponed_seen[r];
+      assign carry_in[c][r] = u_dut.u_build.u_top.u_channels.g_channel[c].u_channel.u_ref.u_kmc_ref_chk.cycles_to_carry[r];
+    end
+    assign postponed_both[c] = u_dut.u_build.u_top.u_channels.g_channel[c].u_channel.u_ref.u_kmc_ref_chk.postponed_both;
+    assign since_carry[c] = u_dut.u_build.u_top.u_channels.g_channel[c].u_channel.u_ref.u_kmc_ref_chk.since_carry;
+  end
+
+  function automatic bit refresh_quiet();
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (since_carry[c] < QUIET_AFTER) return 1'b0;
+      for (int r = 0; r < 2; r++) if (carry_in[c][r] < QUIET_BEFORE) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_postponed_count(string what);
+    bit [31:0] value;
+    bit [31:0] overruns;
+    longint seen;
+    longint both;
+    int waited;
+    waited = 0;
+    while (!refresh_quiet() && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!refresh_quiet()) begin
+      tb_error($sformatf("%s: no cycle away from every refresh interval within %0d cycles", what, waited));
+      return;
+    end
+    u_fw.read_reg(REG_POSTPONED_COUNT, value);
+    seen = 0;
+    both = 0;
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      seen += postponed_seen[c][0] + postponed_seen[c][1];
+      both += postponed_both[c];
+    end
+    u_fw.read_reg(REG_OVERRUN_COUNT, overruns);
+    $display("[%0d] %s: CNT_REF_POSTPONED %0d, %0d postponed intervals seen (%0d cycles with both ranks of a channel), CNT_REF_OVERRUN %0d",
+             cycle, what, value, seen, both, overruns);
+    if (overruns != 0) tb_error($sformatf("%s: %0d refresh overruns, which debt alone cannot show", what, overruns));
+    if (longint'(value) != seen)
+      tb_error($sformatf("%s: CNT_REF_POSTPONED %0d, %0d postponed intervals seen", what, value, seen));
+    if (seen == 0) tb_error($sformatf("%s: no refresh was postponed", what));
+  endtask
+
   // URGENT REFRESH OF BOTH RANKS AT ONCE
   // One open row in every bank of both ranks takes row hits from every port,
   // so a normal refresh never closes its bank and debt climbs to P on both
@@ -93,7 +159,12 @@
                            what, c, pairs, TIE_MINIMUM));
     end
     clear_logs();
+
+    // Back at 1x the intervals are four times as long, which leaves room
+    // for a counter read between them
     set_mr4(0);
+    idle(3 * int'(u_fw.ref1));
+    check_postponed_count(what);
   endtask
 
   // Longest refresh gap of any bank of a rank, as a share of its deadline
@@ -243,7 +314,6 @@
   // intervals: the intervals owed beyond 31 at the worst point.
   localparam int OVERRUN_LIMIT = 31;
   localparam int OVERRUN_SLACK = 2;  // interval phase against the count, per rank
-  localparam bit [11:0] REG_OVERRUN_COUNT = 12'h400 + 12'(4 * 19);
 
   bit     overrun_watch;
   int     overrun_interval;
