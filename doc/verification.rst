@@ -63,6 +63,12 @@ them unless a test is built around one of them.
      - ``dv/checkers/kmc_<unit>_chk.sv`` and the property modules of
        ``dv/formal``
      - any bound assertion of a unit
+   * - reset checker
+     - ``kmc_reset_chk``, on the ports of the build
+     - a ready output in any cycle with ``rst_n`` low, an AXI ready before
+       the CTRL.init_start write, before a read of STATUS that still shows
+       init_done low, or more than two cycles before the init_done
+       interrupt, an APB access that does not take exactly three cycles
    * - testbench
      - ``tb_top``
      - an AXI ready before initialization or during reset, a per-bank or
@@ -307,6 +313,12 @@ Corner cases
 Resets
 ------
 
+The block has one clock and one reset, so a reset of one clock domain alone
+is the reset of the whole block. Every reset test drops the open
+transactions, clears the transaction model, and brings the block up again
+through the firmware. Cycle R is the first cycle in which the controller
+samples ``rst_n`` high.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 34 36
@@ -317,17 +329,85 @@ Resets
    * - each reset alone, in mid-traffic, with an access in the first cycle
        after it ends
      - top_reset, top_reset_traffic, top_reset_switch, top_reset_train,
-       top_reset_sr, top_switch_reset, and each with ``_single``
-     - a ready output while ``rst_n`` is low, the APB read of ID not accepted
-       in the first cycles, AXI ready before the init_done interrupt, a
+       top_reset_sr, top_switch_reset, top_reset_first, and each with
+       ``_single``
+     - a ready output while ``rst_n`` is low, the APB access of cycle R not
+       answered in R + 2, AXI ready before the init_done interrupt, a
        response before any new request, lost lines not read as fill,
        ``dram_reset_n`` high after reset
    * - no port accepts a transfer while the logic behind it is in reset
      - every top-level test, the reset tests
-     - ``no_ready_in_reset`` of the AXI checker, ready rule of the testbench
+     - ``no_ready_in_reset`` of the reset and AXI checkers, ready rule of the
+       testbench
 
-The block has one clock and one reset, so a reset of one clock domain alone
-is the reset of the whole block.
+The reset tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 10 34
+
+   * - test
+     - reset points
+     - builds
+     - checked
+   * - top_reset
+     - mid-traffic, three times
+     - both
+     - APB read of ID in R, AXI read and write raised in R + 1 and held
+       until initialization, then answered by the model
+   * - top_reset_traffic
+     - mid-traffic, five times, resets of 1, 2 and 3 to 20 cycles, ECC
+       alternating in the full build
+     - both
+     - as top_reset, and lines written before the reset read as fill
+   * - top_reset_switch
+     - switch pre routine, after SRE, ``freq_req`` outstanding, after the
+       timing-set swap
+     - both
+     - as top_reset_traffic, with the clock back at the boot point
+   * - top_reset_train
+     - periodic job before its TRAIN step, periodic TRAIN step outstanding
+       (twice), TRAIN step of the init routine
+     - both
+     - as top_reset_traffic
+   * - top_reset_sr
+     - every rank in software self-refresh, just after SRE, SRX in progress
+     - both
+     - as top_reset_traffic
+   * - top_switch_reset
+     - shortly after a switch start and with ``freq_req`` outstanding
+     - both
+     - as top_reset, then two switches that must complete
+   * - top_reset_first
+     - idle, mid-traffic, switch pre routine, ``freq_req`` outstanding,
+       periodic TRAIN step outstanding, every rank in self-refresh, in one
+       run
+     - both
+     - AR, AW and W on every port and an APB access in R, held until
+       accepted, each answered by the model after the new initialization,
+       the first reads as fill of lines written before the reset, the
+       first writes read back from another port, the counts of the reset
+       checker for cycle R
+
+top_reset_first alternates the APB access of cycle R between a read of ID
+and a write of UC_ENTRY that is read back, and the full build runs the
+segments after the idle and ``freq_req`` resets with ECC on. Its resets
+last 1, 2 and then 3 to 20 cycles.
+
+Two outcomes are not stated exactly by the interface specification, and
+the checks assume the following:
+
+* The APB port answers in the first cycle after reset. We take this to
+  mean that an access whose setup phase is in cycle R ends in R + 2 like
+  any other access.
+* AXI ready may rise once STATUS.init_done is set. IRQ_STATUS.init_done
+  follows STATUS.init_done and ``irq`` follows IRQ_STATUS, so we allow a
+  ready up to two cycles before the rise of ``irq``.
+
+A master may raise a valid only after the first clock edge with reset
+released, which is R + 1. top_reset_first raises AR, AW and W one cycle
+earlier, together with the release, because the controller must hold off
+a request in any cycle after reset as well.
 
 Flow
 ----

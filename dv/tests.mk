@@ -203,9 +203,11 @@ top_perf_mix_ecc: $(TB_FULL)
 # RESET ALONE IN EACH MODE
 TOP_TESTS += top_reset_traffic top_reset_switch top_reset_train top_reset_sr
 TOP_TESTS += top_reset_traffic_single top_reset_switch_single top_reset_train_single top_reset_sr_single
+TOP_TESTS += top_reset_first top_reset_first_single
 
 .PHONY: top_reset_traffic top_reset_switch top_reset_train top_reset_sr
 .PHONY: top_reset_traffic_single top_reset_switch_single top_reset_train_single top_reset_sr_single
+.PHONY: top_reset_first top_reset_first_single
 
 top_reset_traffic: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=reset_traffic +seed=221 +verilator+seed+221 $(TB_RUN))
@@ -223,6 +225,10 @@ top_reset_train_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_train +seed=227 +verilator+seed+227 $(TB_RUN))
 top_reset_sr_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_sr +seed=228 +verilator+seed+228 $(TB_RUN))
+top_reset_first: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=reset_first +seed=229 +verilator+seed+229 $(TB_RUN))
+top_reset_first_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=reset_first +seed=230 +verilator+seed+230 $(TB_RUN))
 
 # TRACE OF REQUIREMENTS AND REVIEW ROWS
 TOP_TESTS += top_trace_faw top_trace_faw_single top_trace_pbr2act top_trace_ecc_cache

@@ -76,6 +76,7 @@ package kmc_axi_pkg;
   axi_wbeat_t w_queue[MAX_PORTS][$];
   int         write_seq[MAX_PORTS];
   int         aw_presented[MAX_PORTS];
+  bit         present_at_release[MAX_PORTS];  // queue heads go out with the edge that ends reset
 
   // KNOBS
   int valid_pct[MAX_PORTS] = '{default: 100};
@@ -153,6 +154,7 @@ package kmc_axi_pkg;
     w_queue[port].delete();
     write_seq[port] = 0;
     aw_presented[port] = 0;
+    present_at_release[port] = 1'b0;
     reads_open[port] = 0;
     writes_open[port] = 0;
   endfunction
@@ -219,10 +221,52 @@ module kmc_axi_master #(
   assign arcache = 4'b0011;
   assign arprot  = 3'b000;
 
-  always @(posedge clk) begin
-    axi_cmd_t   cmd;
+  // PRESENTING REQUESTS
+  task automatic present_ar();
+    axi_cmd_t cmd;
+    cmd = ar_queue[PORT].pop_front();
+    ar_handle = cmd.handle;
+    arvalid  <= 1'b1;
+    arid     <= cmd.id;
+    araddr   <= cmd.addr;
+    arlen    <= cmd.len;
+    arsize   <= cmd.size;
+    arburst  <= cmd.burst;
+    arlock   <= cmd.lock;
+    arqos    <= cmd.qos;
+    arurgent <= cmd.urgent;
+  endtask
+
+  task automatic present_aw();
+    axi_cmd_t cmd;
+    cmd = aw_queue[PORT].pop_front();
+    aw_handle = cmd.handle;
+    aw_presented[PORT] = cmd.seq + 1;
+    writes_open[PORT]++;
+    awvalid  <= 1'b1;
+    awid     <= cmd.id;
+    awaddr   <= cmd.addr;
+    awlen    <= cmd.len;
+    awsize   <= cmd.size;
+    awburst  <= cmd.burst;
+    awlock   <= cmd.lock;
+    awqos    <= cmd.qos;
+    awurgent <= cmd.urgent;
+  endtask
+
+  task automatic present_w();
     bit [255:0] data;
     bit [ 31:0] strb;
+    w_beat = w_queue[PORT].pop_front();
+    txn_write_beat(w_beat.handle, w_beat.beat, data, strb);
+    wvalid <= 1'b1;
+    wdata  <= data;
+    wstrb  <= strb;
+    wlast  <= w_beat.last;
+  endtask
+
+  always @(posedge clk) begin
+    bit [255:0] data;
     int         unused;
 
     if (!rst_n) begin
@@ -231,6 +275,15 @@ module kmc_axi_master #(
       arvalid <= 1'b0;
       bready  <= 1'b0;
       rready  <= 1'b0;
+
+      // The test sets the flag just before the edge whose rst_n <= 1 ends reset, so the
+      // controller samples these valids together with its first rst_n high.
+      if (present_at_release[PORT]) begin
+        present_at_release[PORT] = 1'b0;
+        if (ar_queue[PORT].size() != 0) present_ar();
+        if (aw_queue[PORT].size() != 0) present_aw();
+        if (w_queue[PORT].size() != 0 && w_queue[PORT][0].seq < aw_presented[PORT]) present_w();
+      end
     end else begin
 
       // READ ADDRESS
@@ -240,19 +293,8 @@ module kmc_axi_master #(
         arvalid <= 1'b0;
       end
       if ((!arvalid || arready) && ar_queue[PORT].size() != 0 && reads_open[PORT] < max_reads[PORT]
-          && chance(valid_pct[PORT])) begin
-        cmd = ar_queue[PORT].pop_front();
-        ar_handle = cmd.handle;
-        arvalid  <= 1'b1;
-        arid     <= cmd.id;
-        araddr   <= cmd.addr;
-        arlen    <= cmd.len;
-        arsize   <= cmd.size;
-        arburst  <= cmd.burst;
-        arlock   <= cmd.lock;
-        arqos    <= cmd.qos;
-        arurgent <= cmd.urgent;
-      end
+          && chance(valid_pct[PORT]))
+        present_ar();
 
       // WRITE ADDRESS
       if (awvalid && awready) begin
@@ -260,21 +302,8 @@ module kmc_axi_master #(
         awvalid <= 1'b0;
       end
       if ((!awvalid || awready) && aw_queue[PORT].size() != 0
-          && writes_open[PORT] < max_writes[PORT] && chance(valid_pct[PORT])) begin
-        cmd = aw_queue[PORT].pop_front();
-        aw_handle = cmd.handle;
-        aw_presented[PORT] = cmd.seq + 1;
-        writes_open[PORT]++;
-        awvalid  <= 1'b1;
-        awid     <= cmd.id;
-        awaddr   <= cmd.addr;
-        awlen    <= cmd.len;
-        awsize   <= cmd.size;
-        awburst  <= cmd.burst;
-        awlock   <= cmd.lock;
-        awqos    <= cmd.qos;
-        awurgent <= cmd.urgent;
-      end
+          && writes_open[PORT] < max_writes[PORT] && chance(valid_pct[PORT]))
+        present_aw();
 
       // WRITE DATA
       // W may lead its AW, but only within the knob, so both orders are exercised.
@@ -283,14 +312,8 @@ module kmc_axi_master #(
         wvalid <= 1'b0;
       end
       if ((!wvalid || wready) && w_queue[PORT].size() != 0 && chance(valid_pct[PORT])
-          && (w_queue[PORT][0].seq < aw_presented[PORT] || chance(w_lead_pct[PORT]))) begin
-        w_beat = w_queue[PORT].pop_front();
-        txn_write_beat(w_beat.handle, w_beat.beat, data, strb);
-        wvalid <= 1'b1;
-        wdata  <= data;
-        wstrb  <= strb;
-        wlast  <= w_beat.last;
-      end
+          && (w_queue[PORT][0].seq < aw_presented[PORT] || chance(w_lead_pct[PORT])))
+        present_w();
 
       // READ DATA
       if (rvalid && rready) begin

@@ -1364,7 +1364,7 @@
              "train_in_switch", "switch_pd_sr", "switch_twice", "switch_reset", "switch_cost",
              "latency_pd", "dr15", "sr3", "commit_live", "irq", "ecc_errors", "ecc_rmw_double", "dr9",
              "dr10", "sr1", "dr11", "sr2", "sr4", "sr5", "sr6", "perf_seq_ecc", "perf_random_ecc",
-             "perf_mix_ecc", "reset_traffic", "reset_switch", "reset_train", "reset_sr",
+             "perf_mix_ecc", "reset_traffic", "reset_switch", "reset_train", "reset_sr", "reset_first",
              "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw", "gls_mix"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);

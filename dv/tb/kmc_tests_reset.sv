@@ -19,6 +19,13 @@
   bit     reset_axi_accepted;
   int     reset_rounds;
   longint reset_checked;  // responses checked before the first accesses
+  bit     reset_apb_write;  // the access in cycle R is a write of UC_ENTRY, not a read of ID
+  bit     reset_axi_first;  // every port presents AR, AW and W in cycle R
+  longint reset_accepted_at;
+
+  function automatic bit [31:0] reset_apb_expected();
+    return reset_apb_write ? 32'h0 : `KMC_ID_VALUE;
+  endfunction
 
   always @(posedge clk) begin
     if (reset_watch) begin
@@ -33,6 +40,7 @@
         reset_first_axi_ready = -1;
         reset_irq_at = -1;
         reset_axi_accepted = 1'b0;
+        reset_accepted_at = -1;
       end else begin
         if (reset_was_low) begin
           reset_was_low = 1'b0;
@@ -42,14 +50,17 @@
             tb_error($sformatf("dram_reset_n %b in the first cycle after a reset of %0d cycles",
                                phy_dram_reset_n, reset_low_cycles));
           reset_low_cycles = 0;
+          if (reset_axi_first && (s_axi_arvalid !== '1 || s_axi_awvalid !== '1 || s_axi_wvalid !== '1))
+            tb_error($sformatf("cycle R: arvalid %b awvalid %b wvalid %b, every port expected",
+                               s_axi_arvalid, s_axi_awvalid, s_axi_wvalid));
         end
 
         // APB read of ID: setup in R, PREADY low in R + 1, the answer in R + 2
         case (reset_apb_state)
           APB_SETUP: begin
-            if (!apb_psel || apb_penable)
-              tb_error($sformatf("cycle R: APB setup phase not presented (psel %b penable %b)",
-                                 apb_psel, apb_penable));
+            if (!apb_psel || apb_penable || apb_pwrite != reset_apb_write)
+              tb_error($sformatf("cycle R: APB setup phase not presented (psel %b penable %b pwrite %b)",
+                                 apb_psel, apb_penable, apb_pwrite));
             reset_apb_state = APB_ACCESS;
           end
           APB_ACCESS: begin
@@ -59,9 +70,10 @@
             reset_apb_state = APB_DONE;
           end
           APB_DONE: begin
-            if (!apb_pready || apb_pslverr || apb_prdata != `KMC_ID_VALUE)
+            // PRDATA of a write is zero
+            if (!apb_pready || apb_pslverr || apb_prdata != reset_apb_expected())
               tb_error($sformatf("cycle R+2: pready %b pslverr %b prdata 0x%08x, expected 1 0 0x%08x",
-                                 apb_pready, apb_pslverr, apb_prdata, `KMC_ID_VALUE));
+                                 apb_pready, apb_pslverr, apb_prdata, reset_apb_expected()));
             reset_apb_state = APB_IDLE;
           end
           default: ;
@@ -86,8 +98,10 @@
           if (|s_axi_bvalid || |s_axi_rvalid)
             tb_error($sformatf("response after reset before any new request (bvalid %b rvalid %b)",
                                s_axi_bvalid, s_axi_rvalid));
-          if (|(s_axi_arvalid & s_axi_arready) || |(s_axi_awvalid & s_axi_awready))
+          if (|(s_axi_arvalid & s_axi_arready) || |(s_axi_awvalid & s_axi_awready)) begin
             reset_axi_accepted = 1'b1;
+            reset_accepted_at = cycle;
+          end
         end
       end
     end
@@ -374,7 +388,294 @@
     reset_watch = 1'b0;
   endtask
 
+  // FIRST-CYCLE ACCESSES AFTER EVERY RESET POINT
+  localparam int POINT_IDLE = 0;
+  localparam int POINT_TRAFFIC = 1;
+  localparam int POINT_SWITCH_PRE = 2;
+  localparam int POINT_SWITCH_FREQ = 3;
+  localparam int POINT_TRAIN = 4;
+  localparam int POINT_SELF_REFRESH = 5;
+  localparam int POINTS = 6;
+  localparam int FIRST_LOAD = 40;  // requests per port after each reset
+  localparam bit [31:0] UC_ENTRY_MASK = 32'h3F3F_3F3F;
+
+  longint first_read_line[NUM_PORTS];
+  longint first_write_line[NUM_PORTS];
+  int     first_write_handle[NUM_PORTS];
+  longint first_checked_total;
+
+  function automatic string point_name(int point);
+    case (point)
+      POINT_IDLE: return "idle";
+      POINT_TRAFFIC: return "mid-traffic";
+      POINT_SWITCH_PRE: return "switch pre routine";
+      POINT_SWITCH_FREQ: return "switch freq_req outstanding";
+      POINT_TRAIN: return "periodic TRAIN step outstanding";
+      default: return "self-refresh";
+    endcase
+  endfunction
+
+  // Two lines per port on rows of their own, so the first accesses never meet
+  function automatic void first_pick_lines();
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      first_read_line[p] = line_at(range(0, NUM_CHANNELS - 1), range(0, 1), range(0, 15), 200 + 2 * p,
+                                   range(0, 27));
+      first_write_line[p] = line_at(range(0, NUM_CHANNELS - 1), range(0, 1), range(0, 15),
+                                    201 + 2 * p, range(0, 27));
+      if (decerr_of(first_read_line[p]) || decerr_of(first_write_line[p]))
+        tb_error($sformatf("port %0d: first-cycle lines 0x%0x 0x%0x outside the map", p,
+                           first_read_line[p], first_write_line[p]));
+    end
+  endfunction
+
+  // Both lines of every port written and read back, so the reset has contents to lose
+  task automatic first_seed_lines();
+    first_pick_lines();
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      void'(queue_write(p, 4, first_read_line[p], 2, 5, BURST_INCR, STRB_FULL));
+      void'(queue_write(p, 4, first_write_line[p], 2, 5, BURST_INCR, STRB_FULL));
+    end
+    drain();
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      queue_read(p, 5, first_read_line[p], 2, 5, BURST_INCR);
+      queue_read(p, 5, first_write_line[p], 2, 5, BURST_INCR);
+    end
+    drain();
+  endtask
+
+  // RESET WITH ACCESSES AT THE RELEASE
+  // Testbench state is cleared at the falling edge inside the first reset cycle, so a reset of
+  // one cycle still has its requests queued before the edge that ends it. At that edge the
+  // masters raise AR, AW and W on every port and the APB driver starts its access, so all of
+  // them are sampled with the first rst_n high (cycle R).
+  task automatic first_reset(int length, bit ecc, bit apb_write, string what);
+    bit [31:0] value;
+    bit [31:0] entry;
+    bit error;
+    do @(posedge clk);
+    while (u_fw.u_apb.requests.size() != 0 || u_fw.u_apb.completed != u_fw.u_apb.issued ||
+           apb_psel);
+    $display("[%0d] %s: reset of %0d cycles, APB %s in the first cycle", cycle, what, length,
+             apb_write ? "write" : "read");
+    rst_n <= 1'b0;
+    traffic_stop = 1'b1;
+
+    @(negedge clk);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) flush(p);
+    txn_clear();
+    u_fw.forget();
+    u_fw.defaults(ecc && ECC_PRESENT != 0);
+    phy_train_latency = 20;
+    timing_active = 0;
+    clock_period_ps = u_fw.period_ps(u_fw.timing[0].point);
+    phy_tick_ns = real'(clock_period_ps) / 2000.0;
+    phy_timing = u_fw.image(0);
+    phy_postpone = int'(u_fw.ref0[7:4]);
+    phy_fill_zero = u_fw.ecc_enable;
+    ->phy_update;
+    set_knobs(100, 100, 100);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      queue_read(p, 1, first_read_line[p], 2, 5, BURST_INCR);
+      first_write_handle[p] = queue_write(p, 2, first_write_line[p], 2, 5, BURST_INCR, STRB_FULL);
+    end
+    reset_checked = txn_checked();
+    reset_apb_write = apb_write;
+    reset_axi_first = 1'b1;
+    repeat (length - 1) @(negedge clk);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) present_at_release[p] = 1'b1;
+
+    @(posedge clk);
+    rst_n <= 1'b1;
+    if (apb_write) begin
+      entry = txn_rand() & UC_ENTRY_MASK;
+      u_fw.u_apb.write(`KMC_REG_UC_ENTRY, entry, error);
+      if (error) tb_error($sformatf("%s: APB write of UC_ENTRY in cycle R ended with PSLVERR", what));
+      u_fw.u_apb.read(`KMC_REG_UC_ENTRY, value, error);
+      if (error || value != entry)
+        tb_error($sformatf("%s: UC_ENTRY written in cycle R reads 0x%08x, expected 0x%08x", what,
+                           value, entry));
+    end else begin
+      u_fw.u_apb.read(`KMC_REG_ID, value, error);
+      if (error || value != `KMC_ID_VALUE)
+        tb_error($sformatf("%s: APB read of ID in cycle R 0x%08x, PSLVERR %0d", what, value, error));
+    end
+    reset_axi_first = 1'b0;
+    wait_traffic();
+    idle(20);
+    if (s_axi_arvalid !== '1 || s_axi_awvalid !== '1 || s_axi_wvalid !== '1)
+      tb_error($sformatf("%s: first-cycle requests not held (arvalid %b awvalid %b wvalid %b)",
+                         what, s_axi_arvalid, s_axi_awvalid, s_axi_wvalid));
+  endtask
+
+  // STATUS is read back to back from the release until it shows init_done, alongside the
+  // firmware, so the reset checker can hold every AXI ready against a read that still shows
+  // initialization running.
+  longint first_status_done_at;
+  int     first_status_reads;
+  bit     first_polling;
+
+  task automatic first_poll_status();
+    bit [31:0] value;
+    bit error;
+    first_polling = 1'b1;
+    first_status_done_at = -1;
+    first_status_reads = 0;
+    while (first_status_done_at < 0 && first_status_reads < 20000) begin
+      u_fw.u_apb.read(`KMC_REG_STATUS, value, error);
+      first_status_reads++;
+      if (error) tb_error("STATUS read ended with PSLVERR");
+      if (value[0]) first_status_done_at = cycle;
+    end
+    first_polling = 1'b0;
+  endtask
+
+  // Bring-up, then every held request must complete. The first-cycle reads hit lines written
+  // before the reset, so the model expects the fill of a lost line, and the first-cycle writes
+  // are read back from another port.
+  task automatic first_finish(string what);
+    traffic_t t;
+    longint released;
+    longint responses;
+    released = reset_released_at;
+    fork
+      first_poll_status();
+    join_none
+    start_firmware();
+    while (first_polling) @(posedge clk);
+    if (first_status_done_at < 0) tb_error($sformatf("%s: STATUS never showed init_done", what));
+    if (reset_irq_at < 0) tb_error($sformatf("%s: init_done interrupt not seen by the monitor", what));
+    drain();
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (!txn_write_done(first_write_handle[p]))
+        tb_error($sformatf("%s: port %0d first-cycle write has no B", what, p));
+    responses = txn_checked() - reset_checked;
+    if (responses != 3 * NUM_PORTS)
+      tb_error($sformatf("%s: %0d responses to the first-cycle requests, expected %0d", what,
+                         responses, 3 * NUM_PORTS));
+    $display("[%0d] %s: released at %0d, init_done in STATUS by %0d (%0d reads), interrupt at %0d, first AXI accept at %0d, %0d responses checked",
+             cycle, what, released, first_status_done_at, first_status_reads, reset_irq_at,
+             reset_accepted_at, responses);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      queue_read((p + 1) % NUM_PORTS, 3, first_write_line[p], 2, 5, BURST_INCR);
+      queue_read((p + 1) % NUM_PORTS, 3, first_read_line[p], 2, 5, BURST_INCR);
+    end
+    drain();
+    t = traffic(first_write_line[0] & ~longint'(16'hFFFF), 256, 50);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, FIRST_LOAD, 6);
+    wait_traffic();
+    drain();
+    first_checked_total += txn_checked() - reset_checked;
+    reset_rounds++;
+  endtask
+
+  // One reset at every point in turn. ECC is on in the full build for the segments after the
+  // idle and the freq_req resets, so traffic and training run under both modes.
+  task automatic test_reset_first();
+    traffic_t t;
+    longint raises;
+    longint trains;
+    int waited;
+    int channel;
+    int releases_before;
+    int apb_before;
+    int ar_before;
+    int aw_before;
+    int w_before;
+    string what;
+    reset_boot(1'b0);
+    phy_freq_latency = 120;
+    ->phy_update;
+    releases_before = int'(reset_releases);
+    apb_before = int'(reset_first_apb);
+    ar_before = int'(reset_first_ar);
+    aw_before = int'(reset_first_aw);
+    w_before = int'(reset_first_w);
+    /* verilator unroll_disable */
+    for (int point = 0; point < POINTS; point++) begin
+      what = point_name(point);
+      first_seed_lines();
+      t = traffic(first_read_line[0] & ~longint'(16'hFFFF), RESET_LINES, 50);
+      case (point)
+        POINT_IDLE: idle(range(20, 400));
+        POINT_TRAFFIC: begin
+          set_knobs(range(60, 100), range(50, 100), range(50, 100));
+          /* verilator unroll_disable */
+          for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 8);
+          idle(range(300, 1500));
+        end
+        POINT_SWITCH_PRE, POINT_SWITCH_FREQ: begin
+          sync_points();
+          /* verilator unroll_disable */
+          for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 6);
+          idle(range(200, 800));
+          raises = freq_raises;
+          u_fw.start_switch();
+          if (point == POINT_SWITCH_PRE) begin
+            reset_wait_command(`KMC_CMD_MRW, what);
+          end else begin
+            waited = 0;
+            while (freq_raises == raises && waited < RESET_WAIT_LIMIT) begin
+              @(posedge clk);
+              waited++;
+            end
+            if (freq_raises == raises) tb_error($sformatf("%s: no freq_req", what));
+            idle(range(1, phy_freq_latency - 10));
+            if (phy_freq_req[0] !== 1'b1) tb_error($sformatf("%s: freq_req already acknowledged", what));
+          end
+        end
+        POINT_TRAIN: begin
+          channel = NUM_CHANNELS - 1;
+          /* verilator unroll_disable */
+          for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 6);
+          idle(range(200, 800));
+          phy_train_latency = 400;
+          trains = periodic_trains;
+          phy_training_request[channel] = 1'b1;
+          ->phy_update;
+          waited = 0;
+          while (periodic_trains == trains && waited < RESET_WAIT_LIMIT) begin
+            @(posedge clk);
+            waited++;
+          end
+          idle(range(1, 350));
+          if (phy_train_req[channel] !== 1'b1)
+            tb_error($sformatf("%s: no training step outstanding on channel %0d", what, channel));
+        end
+        default: begin
+          set_power(40, 60000, 1'b0, 1'b0, 1'b1);
+          wait_every_rank(RANK_SELF_REFRESH, what);
+          idle(range(1, 500));
+        end
+      endcase
+      first_reset(reset_length(point), point == POINT_IDLE || point == POINT_SWITCH_FREQ,
+                  point[0], what);
+      phy_freq_latency = 120;
+      ->phy_update;
+      first_finish(what);
+    end
+
+    if (int'(reset_releases) - releases_before != POINTS || int'(reset_first_apb) - apb_before != POINTS ||
+        int'(reset_first_ar) - ar_before != POINTS || int'(reset_first_aw) - aw_before != POINTS ||
+        int'(reset_first_w) - w_before != POINTS)
+      tb_error($sformatf("port checker saw %0d releases, with APB %0d, AR %0d, AW %0d, W %0d in cycle R, expected %0d each",
+                         int'(reset_releases) - releases_before, int'(reset_first_apb) - apb_before,
+                         int'(reset_first_ar) - ar_before, int'(reset_first_aw) - aw_before,
+                         int'(reset_first_w) - w_before, POINTS));
+    $display("[%0d] first-cycle resets: %0d points, %0d responses checked after them", cycle,
+             POINTS, first_checked_total);
+  endtask
+
   `KMC_TOP_TEST("reset_traffic", begin test_reset_traffic(); reset_done(5); end)
   `KMC_TOP_TEST("reset_switch", begin test_reset_switch(); reset_done(4); end)
   `KMC_TOP_TEST("reset_train", begin test_reset_train(); reset_done(4); end)
   `KMC_TOP_TEST("reset_sr", begin test_reset_sr(); reset_done(3); end)
+  `KMC_TOP_TEST("reset_first", begin test_reset_first(); reset_done(6); end)

@@ -229,6 +229,41 @@ module tb_top #(
       .pready (apb_pready)
   );
 
+  // RESET RULES AT THE PORTS
+  logic [31:0] reset_releases;
+  logic [31:0] reset_first_apb;
+  logic [31:0] reset_first_ar;
+  logic [31:0] reset_first_aw;
+  logic [31:0] reset_first_w;
+
+  kmc_reset_chk #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_reset_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .irq      (irq),
+      .awvalid  (s_axi_awvalid),
+      .awready  (s_axi_awready),
+      .wvalid   (s_axi_wvalid),
+      .wready   (s_axi_wready),
+      .arvalid  (s_axi_arvalid),
+      .arready  (s_axi_arready),
+      .psel     (apb_psel),
+      .penable  (apb_penable),
+      .pwrite   (apb_pwrite),
+      .paddr    (apb_paddr),
+      .pwdata   (apb_pwdata),
+      .pstrb    (apb_pstrb),
+      .prdata   (apb_prdata),
+      .pready   (apb_pready),
+      .pslverr  (apb_pslverr),
+      .releases (reset_releases),
+      .first_apb(reset_first_apb),
+      .first_ar (reset_first_ar),
+      .first_aw (reset_first_aw),
+      .first_w  (reset_first_w)
+  );
+
   // PHY SETTINGS
   // The PHY models are reached through this event, because a generate block
   // cannot be indexed with a variable and the single build has one channel.
