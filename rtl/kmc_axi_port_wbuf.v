@@ -165,7 +165,7 @@ module kmc_axi_port_wbuf #(
   end
 
   // LINE DATA AND MASK
-  // Every byte of a line is its own register with its own enable. As one
+  // Every byte of a line keeps its own enable in plain registers. As one
   // array written lane by lane, the buffer would get a write port per lane,
   // which the synthesis memory passes do not finish in reasonable time.
   always @(posedge clk) begin
@@ -176,36 +176,37 @@ module kmc_axi_port_wbuf #(
     end
   end
 
+  wire [`KMC_LINE_MASK_W-1:0] lane_bytes = fill_half ? {s_axi_wstrb, {`KMC_STRB_W{1'b0}}} :
+                                                        {{`KMC_STRB_W{1'b0}}, s_axi_wstrb};
+  wire [LINE_BITS-1:0] lane_data = {2{s_axi_wdata}};
+  wire [LINE_BITS-1:0] lane_bits;
+
   genvar line_entry_index;
   genvar byte_index;
   generate
+    for (byte_index = 0; byte_index < `KMC_LINE_MASK_W; byte_index = byte_index + 1) begin : g_byte
+      assign lane_bits[byte_index*8+:8] = {8{lane_bytes[byte_index]}};
+    end
+
     for (
         line_entry_index = 0; line_entry_index < ENTRIES; line_entry_index = line_entry_index + 1
     ) begin : g_line
       wire start = run_take & (entry_pick == line_entry_index);
       wire fill = w_fire & (fill_entry_reg == line_entry_index);
-      for (
-          byte_index = 0; byte_index < `KMC_LINE_MASK_W; byte_index = byte_index + 1
-      ) begin : g_byte
-        localparam HALF = byte_index / `KMC_STRB_W;
-        localparam LANE = byte_index % `KMC_STRB_W;
-        localparam FLAT = line_entry_index * `KMC_LINE_MASK_W + byte_index;
-        wire write_byte = fill & (fill_half == HALF[0]) & s_axi_wstrb[LANE];
-        reg mask_reg;
-        reg [7:0] data_reg;
+      reg [`KMC_LINE_MASK_W-1:0] mask_reg;
+      reg [LINE_BITS-1:0] data_reg;
 
-        always @(posedge clk) begin
-          if (start) begin
-            mask_reg <= 1'b0;
-          end else if (write_byte) begin
-            mask_reg <= 1'b1;
-            data_reg <= s_axi_wdata[LANE*8+:8];
-          end
+      always @(posedge clk) begin
+        if (start) begin
+          mask_reg <= {`KMC_LINE_MASK_W{1'b0}};
+        end else if (fill) begin
+          mask_reg <= mask_reg | lane_bytes;
+          data_reg <= (data_reg & ~lane_bits) | (lane_data & lane_bits);
         end
-
-        assign entry_mask[FLAT] = mask_reg;
-        assign entry_data[FLAT*8+:8] = data_reg;
       end
+
+      assign entry_mask[line_entry_index*`KMC_LINE_MASK_W+:`KMC_LINE_MASK_W] = mask_reg;
+      assign entry_data[line_entry_index*LINE_BITS+:LINE_BITS] = data_reg;
     end
   endgenerate
 
