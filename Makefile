@@ -22,28 +22,38 @@ export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 10G
 
-.PHONY: all ci lint elab test coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
+.PHONY: all ci lint elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
 # run one after the other, each with JOBS parallel jobs and each to its end,
-# so that one failure does not hide another. Coverage builds its own
-# instrumented testbenches and is not a stage yet.
+# so that one failure does not hide another. Each stage prints its wall time
+# and the CPU time of its processes, because the machines are shared.
+# Coverage builds its own instrumented testbenches and is not a stage yet.
 CI_STAGES   := test formal mutants
 MUTANT_JOBS ?= $(JOBS)
+
+# CPU seconds of the finished children of the recipe shell. times must run
+# in that shell itself, not in a command substitution.
+cpu_mark = times > $(BUILD)/ci.times
+cpu_read = awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
+  printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(BUILD)/ci.times
 
 ci:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci.*.rc
-	@start=$$(date +%s); \
+	@start=$$(date +%s); $(cpu_mark); cpu_start=$$($(cpu_read)); \
 	  $(MAKE) -j$(JOBS) lint elab; echo $$? > $(BUILD)/ci.static.rc; \
-	  echo "static took $$(( $$(date +%s) - start )) s"; \
+	  $(cpu_mark); cpu=$$($(cpu_read)); \
+	  echo "static took $$(( $$(date +%s) - start )) s, CPU $$(( cpu - cpu_start )) s"; \
 	  for stage in $(CI_STAGES); do \
-	    begin=$$(date +%s); \
+	    begin=$$(date +%s); $(cpu_mark); cpu_begin=$$($(cpu_read)); \
 	    $(MAKE) -j$(JOBS) MUTANT_JOBS=$(MUTANT_JOBS) $$stage; echo $$? > $(BUILD)/ci.$$stage.rc; \
-	    echo "$$stage took $$(( $$(date +%s) - begin )) s"; \
+	    $(cpu_mark); cpu=$$($(cpu_read)); \
+	    echo "$$stage took $$(( $$(date +%s) - begin )) s, CPU $$(( cpu - cpu_begin )) s"; \
 	  done; \
-	  echo "make ci took $$(( $$(date +%s) - start )) s"
+	  $(cpu_mark); cpu=$$($(cpu_read)); \
+	  echo "make ci took $$(( $$(date +%s) - start )) s, CPU $$(( cpu - cpu_start )) s"
 	@for stage in static $(CI_STAGES); do echo "$$stage exit $$(cat $(BUILD)/ci.$$stage.rc)"; done
 	@! grep -qv '^0$$' $(BUILD)/ci.*.rc
 
@@ -82,15 +92,22 @@ endef
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+PERF_TESTS :=
 -include dv/unit/*/unit.mk
 -include dv/tests.mk
 
 # Top-level tests first, longest first, so that the unit builds fill the
-# second job slot while tb_full compiles
-TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS)) $(UNIT_TESTS)
+# second job slot while tb_full compiles. The long top-level tests of
+# PERF_TESTS run in make perf instead.
+CI_TOP_TESTS := $(filter-out $(PERF_TESTS),$(TOP_TESTS))
+TEST_ORDER   := $(filter $(CI_TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(CI_TOP_TESTS)) $(UNIT_TESTS)
 
 test: $(TEST_ORDER)
-	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
+	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(CI_TOP_TESTS)
+
+# LONG TESTS, OUTSIDE CONTINUOUS INTEGRATION
+perf: $(filter $(PERF_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(PERF_TESTS))
+	@dv/summary.sh $(BUILD)/results $(PERF_TESTS)
 
 # COVERAGE
 # Every test of make test runs, then the counts of each build are merged. A
@@ -130,7 +147,7 @@ coverage:
 	  $(MAKE) -j$(JOBS) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report; status=$$?; \
 	  echo "make coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
-coverage-report: $(TEST_ORDER)
+coverage-report: $(TEST_ORDER) $(PERF_TESTS)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
 	$(cover_merge)

@@ -12,10 +12,10 @@ COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
 # Verilator joins its output into as many C++ files as build jobs, and one
 # compile of a very large file costs far more than several of a fraction of
 # its size, so the number of files is fixed here whatever the job count.
-# The instrumented builds of make coverage stay at -O1, because with the
-# coverage counters the unit model of kmc_cmdq took over twice as long at -O2
+# The model is compiled at -O1, because g++ takes about three times as long
+# over the large scheduling functions at -O2.
 TB_GROUPS  ?= 16
-TB_OPT     := $(if $(COVERAGE),-O1,-O2)
+TB_OPT     ?= -O1
 TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) --output-groups $(TB_GROUPS) -MAKEFLAGS OPT_FAST=$(TB_OPT) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
@@ -255,6 +255,14 @@ GLS_RUN := +test=gls_mix +seed=251 +verilator+seed+251 $(TB_RUN)
 
 top_gls_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) $(GLS_RUN))
+
+# LONG TESTS
+# These run in make perf, outside continuous integration. Every requirement,
+# corner case and review row that one of them checks also has a test that
+# stays in make test.
+PERF_TESTS += top_perf_seq_ab top_perf_random_ab top_perf_mix_ab
+PERF_TESTS += top_perf_seq_ecc top_perf_random_ecc top_perf_mix_ecc
+PERF_TESTS += top_sr5 top_sr6 top_dr9 top_ecc_errors top_urgent_ranks top_refresh_pb top_refresh_p2b
 
 # RUN ORDER
 # make starts the prerequisites of test in the order given, so the longest
