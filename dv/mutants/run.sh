@@ -33,10 +33,12 @@ run_one() {
     awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$copy/$file" > "$copy/$file.new"
     mv "$copy/$file.new" "$copy/$file"
     # One compile job each, because the mutants already run side by side, and
-    # no coverage instrumentation, which only slows the build
+    # no coverage instrumentation, which only slows the build. A top-level
+    # testbench is compiled without optimization, so that a mutant that
+    # changes every one of its files still builds within the limit.
     local start
     start=$(date +%s)
-    (cd "$copy" && timeout 900 make BUILD=build JOBS=1 COVERAGE= "$test" > mutant.log 2>&1)
+    (cd "$copy" && timeout 900 make BUILD=build JOBS=1 COVERAGE= TB_OPT=-O0 "$test" > mutant.log 2>&1)
     echo "$id $test $(( $(date +%s) - start ))" > "$work/$id.time"
     local result=$copy/build/results/$test.result
     if [ ! -f "$result" ] || [ "$(head -n 1 "$result")" = NOBUILD ]; then
