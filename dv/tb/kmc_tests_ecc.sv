@@ -926,8 +926,7 @@
   // those between two scrub RDs of a channel must stay within the bound of
   // the scrubber section of the specification, worked out from the
   // programmed scrub interval, read age cap and timing set. It is checked at
-  // the fastest scrub rate and at an interval long enough for its own term to
-  // lead.
+  // the fastest scrub rate and at an interval of 48 cycles.
   localparam int SCRUB_RMW_LEAST = 16;
   localparam int SCRUB_RMW_SLOW = 48;
   localparam int SCRUB_RMW_CAP = 32;  // SCHED1.rd_age_cap of the test
