@@ -205,14 +205,21 @@ pnr:
 
 # GATE-LEVEL REPLAY, OUTSIDE CONTINUOUS INTEGRATION
 # The single build runs top_gls_single in RTL with its ports recorded,
-# then Icarus replays the recorded inputs on the synthesized netlist, with
-# every flop starting unknown, and compares the outputs.
+# then Icarus replays the recorded inputs on the synthesized netlist and
+# compares the outputs. The first replay starts every flop unknown. The
+# seeded replays start the flops without a reset at random values, through
+# a copy of the flop models that is patched in the build folder.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST := $(BUILD)/syn/kmc_single/results/asap7/kmc_single/base/1_2_yosys.v
 GLS_TRACER  := $(GLS_DIR)/tb_trace/Vtb_top
+GLS_TRACE   := $(GLS_DIR)/gls_mix.trace
 GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_SOURCES := syn/gls/kmc_gls_tb.v $(GLS_NETLIST) $(wildcard rtl/fake*.v) \
-               $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v
+GLS_SEQ     := $(GLS_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GLS_MODELS  := $(filter-out $(GLS_SEQ),$(wildcard $(GLS_CELLS)/*RVT*.v)) $(GLS_CELLS)/empty.v
+GLS_SOURCES := syn/gls/kmc_gls_tb.v $(GLS_NETLIST) $(wildcard rtl/fake*.v) $(GLS_MODELS)
+GLS_DEPENDS := $(GLS_SOURCES) syn/gls/kmc_gls_ports.vh $(GLS_DIR)/kmc_gls_flops.vh
+GLS_SEEDS   := 1 2 3
+GLS_IVERILOG = iverilog -g2012 -s kmc_gls_tb -Irtl -Isyn/gls -I$(GLS_DIR)
 
 $(GLS_TRACER): $(TB_DEPENDS) dv/tb/kmc_tests_trace.sv $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv \
 	  syn/gls/kmc_gls_trace.sv syn/gls/kmc_gls_ports.vh
@@ -228,17 +235,54 @@ gls-synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_FLOW) synth
 
-gls: $(GLS_TRACER) $(GLS_NETLIST)
-	mkdir -p $(GLS_DIR)
-	$(GLS_TRACER) $(GLS_RUN) +gls_trace=$(GLS_DIR)/gls_mix.trace \
-	  > $(GLS_DIR)/rtl.log 2>&1
+$(GLS_TRACE): $(GLS_TRACER)
+	$(GLS_TRACER) $(GLS_RUN) +gls_trace=$@.part > $(GLS_DIR)/rtl.log 2>&1
 	grep -q '^TEST PASSED' $(GLS_DIR)/rtl.log
-	syn/gls/kmc_gls_flops.py $(GLS_NETLIST) kmc_single u_build > $(GLS_DIR)/kmc_gls_flops.vh
-	iverilog -g2012 -o $(GLS_DIR)/gls.vvp -s kmc_gls_tb -Irtl -Isyn/gls -I$(GLS_DIR) $(GLS_SOURCES) \
-	  > $(GLS_DIR)/iverilog.log 2>&1
-	vvp -n $(GLS_DIR)/gls.vvp +trace=$(GLS_DIR)/gls_mix.trace > $(GLS_DIR)/gls.log 2>&1
-	tail -n 3 $(GLS_DIR)/gls.log
-	grep -q '^GLS PASSED' $(GLS_DIR)/gls.log
+	mv $@.part $@
+
+# Reset bits of the RTL
+# With rst_n tied low, a register bit whose next value folds to a constant
+# is one that reset sets. The macros are black boxes, as in synthesis.
+$(GLS_DIR)/rtl_reset.json: $(call rtl_list,single) rtl/kmc_single.f
+	mkdir -p $(GLS_DIR)
+	grep -v '/fake' rtl/kmc_single.f > $(GLS_DIR)/rtl.f
+	yosys -q -l $(GLS_DIR)/rtl_reset.log -p "read_verilog -lib $(wildcard rtl/fake*.v); \
+	  read_slang --unroll-limit=1000000 --top kmc_single -f $(GLS_DIR)/rtl.f; \
+	  hierarchy -check -top kmc_single; proc; memory -nomap; memory_map; flatten; opt_clean; \
+	  setattr -set keep 1 t:\$$dff; connect -set rst_n 1'b0; \
+	  opt_expr -full; opt_clean; opt_expr -full; opt_clean; write_json $@"
+
+$(GLS_DIR)/kmc_gls_flops.vh: $(GLS_NETLIST) $(GLS_DIR)/rtl_reset.json syn/gls/kmc_gls_flops.py
+	syn/gls/kmc_gls_flops.py $(GLS_NETLIST) kmc_single u_build $(GLS_DIR)/rtl_reset.json \
+	  $(GLS_DIR)/flops.txt > $@.part
+	mv $@.part $@
+
+$(GLS_DIR)/kmc_gls_cells.v: $(GLS_SEQ) syn/gls/kmc_gls_cells.py
+	mkdir -p $(GLS_DIR)
+	syn/gls/kmc_gls_cells.py $(GLS_SEQ) $@
+
+$(GLS_DIR)/gls.vvp: $(GLS_DEPENDS)
+	$(GLS_IVERILOG) -o $@ $(GLS_SOURCES) $(GLS_SEQ) > $(GLS_DIR)/iverilog.log 2>&1
+
+$(GLS_DIR)/gls_random.vvp: $(GLS_DEPENDS) $(GLS_DIR)/kmc_gls_cells.v
+	$(GLS_IVERILOG) -DKMC_GLS_RANDOM -o $@ $(GLS_SOURCES) $(GLS_DIR)/kmc_gls_cells.v \
+	  > $(GLS_DIR)/iverilog_random.log 2>&1
+
+.PHONY: gls-unknown $(addprefix gls-seed,$(GLS_SEEDS))
+gls-unknown: $(GLS_DIR)/gls.vvp $(GLS_TRACE)
+	rm -f $(GLS_DIR)/gls_unknown.log
+	-vvp -n $< +trace=$(GLS_TRACE) > $(GLS_DIR)/gls_unknown.log 2>&1
+
+$(addprefix gls-seed,$(GLS_SEEDS)): gls-seed%: $(GLS_DIR)/gls_random.vvp $(GLS_TRACE)
+	rm -f $(GLS_DIR)/gls_seed$*.log
+	-vvp -n $< +trace=$(GLS_TRACE) +start_seed=$* > $(GLS_DIR)/gls_seed$*.log 2>&1
+
+gls: gls-unknown $(addprefix gls-seed,$(GLS_SEEDS))
+	@status=0; \
+	  for run in unknown $(addprefix seed,$(GLS_SEEDS)); do \
+	    log=$(GLS_DIR)/gls_$$run.log; echo "$$run:"; tail -n 3 $$log; \
+	    grep -q '^GLS PASSED' $$log || status=1; \
+	  done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -174,7 +174,32 @@ module kmc_gls_tb;
   integer reset_unknown;
   integer other_flops;
   integer other_unknown;
+  integer register_unknown;
+  integer register_clear;
+  integer start_seed;
+  reg     show_other;
   `include "kmc_gls_flops.vh"
+
+  // START STATE
+  // The flop models of the random build load start_value once, before the
+  // first clock edge. Flops with a reset are left unknown.
+  initial begin
+    show_other = $test$plusargs("show_other");
+`ifdef KMC_GLS_RANDOM
+    if (!$value$plusargs("start_seed=%d", start_seed)) begin
+      $display("GLS FAILED: no +start_seed=<n> for the random build");
+      $finish;
+    end
+    start_flops;
+    $display("flops without a reset start at random values, seed %0d", start_seed);
+`else
+    if ($test$plusargs("start_seed")) begin
+      $display("GLS FAILED: +start_seed needs the random build");
+      $finish;
+    end
+    $display("every flop starts unknown");
+`endif
+  end
 
   // REPLAY
   integer trace_file;
