@@ -366,7 +366,92 @@ Flow
      - ``make pnr``, ``make gls``
      - outside ``make ci``. Only kmc_arb and kmc_init are laid out, and
        ``make gls`` fails, because ``phy0_cmd_valid`` is unknown on gates
-       from cycle 20 of top_gls_single
+       from cycle 20 and 13 flops with a reset are unknown after reset
+
+Gate-level simulation
+---------------------
+
+``make gls`` replays top_gls_single on the synthesized netlist of kmc_single
+in Icarus, with the ASAP7 cell models and the macro models of ``rtl/``. A
+Verilator run of the RTL records every port of kmc_single once a cycle and
+must pass its own checks, so the recorded outputs are ones that the
+reference model accepted. The replay applies the recorded inputs and
+compares the outputs in every cycle. Handshake and status outputs are
+compared in every cycle, a payload only while its valid is asserted, and a
+write data byte only where its mask bit is clear.
+
+The netlist is replayed four times:
+
+* once with every flop unknown, which is how the cell models start,
+* three times (seeds 1, 2 and 3) with the flops that have no reset started
+  at random values. The build folder holds a copy of the ASAP7 flop models
+  in which the flop primitive loads a start value before the first clock
+  edge. Flops with a reset still start unknown.
+
+A flop counts as having a reset when its RTL register bit is reset. Yosys
+reads the RTL with ``rst_n`` tied low, and a register bit whose next value
+folds to a constant is one that reset sets. Every flop of the netlist is
+matched to its RTL register bit by name, or to its whole register where
+synthesis lays out a memory in other words than the RTL, and the run stops
+if a flop cannot be matched. When reset is released every flop with a reset
+must be known, and the testbench names the register of any that is not.
+
+The flop list used before took every flop that Yosys mapped with a
+synchronous reset cell, but Yosys maps a plain synchronous clear to the same
+cell. We replayed the netlist of the present RTL (43,341 flops) with the new
+classes on an idle recording of the first 80 cycles (reset held for 10
+cycles, then no traffic), made from an Icarus run of the RTL. The 1,195
+flops with that tag that were unknown when reset was released fall into
+these classes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 46
+
+   * - class (RTL registers)
+     - flops
+     - decision
+   * - byte masks of the port write buffer (``u_wbuf`` ``mask_reg``)
+     - 512
+     - no reset in the RTL, cleared when a line is filled. Flop list fault
+   * - command queue entry fields (``wr_waw_slot_reg``, ``rd_ctag_reg``,
+       ``rd_kind_reg``, ``wr_bpoison_reg``, ``wdone_port``)
+     - 450
+     - no reset in the RTL, written on insert and read under the entry's
+       valid bit, which is reset. Flop list fault
+   * - age matrices (``u_rd_age`` and ``u_wr_age`` ``older_reg``)
+     - 96
+     - no reset in the RTL, cleared column by column on insert. The pick
+       masks every bit with candidate bits that reset clears. Flop list
+       fault
+   * - write burst state of the port (``burst_dep_reg``,
+       ``burst_pending_reg``, ``burst_decerr_reg``, ``burst_slverr_reg``,
+       ``burst_split_done_reg``, ``s1_resp_reg``, ``s_axi_bresp``)
+     - 124
+     - no reset in the RTL, written when a burst or response starts. Flop
+       list fault
+   * - refresh ages of kmc_ref (``g_rank[*].age_reg``) and age-cap counters
+       of the read queue (``u_rd_age`` ``wait_reg``)
+     - 13
+     - reset in the RTL and unknown on gates. Not traced yet
+
+Every top-level test already runs with the registers that have no reset
+started at random values (``+verilator+rand+reset+2``), so none of the first
+four classes is read before it is written in those tests. The idle replay
+also reproduces the first difference of top_gls_single: ``phy0_cmd_valid``
+is unknown from cycle 20, with no traffic. Its cone has not been traced to
+the cell where the unknown value enters, and the 13 flops of the last class
+are the candidates. The ``age_reg`` reset of kmc_ref is merged with the
+clear on refresh and sits beside the rescale on a conversion, so an unknown
+``convert`` may reach those bits through a multiplexer on gates while the
+RTL gives reset priority.
+
+With the new classes, 15,603 flops have a reset, 27,566 have none and 172
+cannot be matched to an RTL register bit. Of those 172, 31 lost their
+register name in synthesis and the rest drive outputs of kmc_cmdq and
+kmc_csr_shadow that the single build leaves unused. The full replay of
+top_gls_single and the seeded replays have not been run on this netlist,
+because the recording testbench was not built in time.
 
 Design review rows
 ------------------

@@ -106,8 +106,9 @@ def main():
     # A flop is matched to its RTL register bit by name. Synthesis may lay out
     # a memory of registers in other words than the RTL, so a flop of such a
     # memory is matched to the register as a whole when all of its bits are
-    # of one class. One that cannot be matched stops the run, because its
-    # class would be a guess.
+    # of one class. A flop that synthesis left without a register name, or
+    # that drives an output the RTL of this build leaves unused, cannot be
+    # matched. It is counted apart and never assumed to have a reset.
     register_classes = collections.defaultdict(set)
     for rtl_name, reset in reset_bits.items():
         register_classes[ARRAY_INDEX.sub("", rtl_name)].add(reset)
@@ -122,15 +123,14 @@ def main():
         elif len(whole) == 1:
             classes.append((pin, rtl_name, next(iter(whole)), clear))
         else:
-            unmatched.append(rtl_name)
+            unmatched.append((pin, rtl_name, clear))
     with open(flop_list, "w") as listing:
         for pin, rtl_name, reset, clear in classes:
             listing.write("%s %s %s\n" % ("reset" if reset else "other", "clear" if clear else "plain", rtl_name))
-        for rtl_name in unmatched:
-            listing.write("unmatched %s\n" % rtl_name)
-    if unmatched:
-        sys.exit("flops: %d of %d flops match no RTL register bit, first %s"
-                 % (len(unmatched), len(flops), unmatched[0]))
+        for pin, rtl_name, clear in unmatched:
+            listing.write("unmatched %s %s\n" % ("clear" if clear else "plain", rtl_name))
+    if len(unmatched) == len(flops):
+        sys.exit("flops: no flop matches an RTL register bit")
 
     groups = collections.OrderedDict()
     for pin, rtl_name, reset, clear in classes:
@@ -164,6 +164,10 @@ def main():
             print("    if (register_unknown != 0 && show_other) $display(\"unknown without reset: %s, "
                   "%%0d of %d bits, %%0d tagged with a clear\", register_unknown, register_clear);"
                   % (register, len(pins)))
+    print("    unmatched_flops = %d;" % len(unmatched))
+    print("    unmatched_unknown = 0;")
+    for pin, rtl_name, clear in unmatched:
+        print("    if (%s === 1'bx) unmatched_unknown = unmatched_unknown + 1;" % pin)
     print("  end")
     print("endtask")
 

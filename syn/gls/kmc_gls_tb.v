@@ -176,6 +176,8 @@ module kmc_gls_tb;
   integer other_unknown;
   integer register_unknown;
   integer register_clear;
+  integer unmatched_flops;
+  integer unmatched_unknown;
   integer start_seed;
   reg     show_other;
   `include "kmc_gls_flops.vh"
@@ -263,6 +265,7 @@ module kmc_gls_tb;
         check_flops;
         $display("reset released at cycle %0d: %0d of %0d flops with a reset unknown, %0d of %0d without one unknown",
                  cycle, reset_unknown, reset_flops, other_unknown, other_flops);
+        $display("%0d of %0d flops without an RTL register unknown", unmatched_unknown, unmatched_flops);
       end
       cycle = cycle + 1;
       if (cycle % PROGRESS_EVERY == 0) begin
