@@ -400,9 +400,9 @@ The flop list used before took every flop that Yosys mapped with a
 synchronous reset cell, but Yosys maps a plain synchronous clear to the same
 cell. We replayed the netlist of the present RTL (43,341 flops) with the new
 classes on an idle recording of the first 80 cycles (reset held for 10
-cycles, then no traffic), made from an Icarus run of the RTL. The 1,195
-flops with that tag that were unknown when reset was released fall into
-these classes:
+cycles, then no traffic), made from an Icarus run of the RTL. The flops
+that were unknown when reset was released fall into the classes below. The
+first four hold the 1,182 flops with that tag and no reset in the RTL.
 
 .. list-table::
    :header-rows: 1
