@@ -347,13 +347,16 @@ Flow
      - stage of ``make ci``
    * - self-checking unit and top-level tests
      - ``make test``
-     - stage of ``make ci``
+     - stage of ``make ci``, all but the long tests below
+   * - long top-level tests
+     - ``make perf``
+     - outside ``make ci``, listed in Tests outside make ci
    * - formal proofs at small sizes
      - ``make formal``
      - stage of ``make ci``, four units
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 44 rows of which 41 active, 2 waived, 6 proved
+     - stage of ``make ci``, 44 rows, all active, 2 waived, 6 proved
        equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
@@ -367,6 +370,132 @@ Flow
      - outside ``make ci``. Only kmc_arb and kmc_init are laid out, and
        ``make gls`` fails, because ``phy0_cmd_valid`` is unknown on gates
        from cycle 20 of top_gls_single
+
+Testbench build
+---------------
+
+Each top-level testbench is one Verilator model of the whole build with
+every checker, property module and cover module bound in. Verilator inlines
+all 448 instances of tb_full into the root class, so each channel, port and
+bound checker is compiled once per instance. The C++ compile of that model
+is the largest single cost of ``make test``, and it decides whether a
+mutant of the channel or top level can be built within its limit.
+
+We compile the fast code of the top-level models at ``-O1`` and the
+start-up code at ``-O0`` (``TB_OPT`` in ``dv/tests.mk``). On the largest file
+of tb_full, g++ took 45 s at ``-O2``, 16 s at ``-O1`` and 5 s at ``-O0``. The
+mutant stage builds top-level testbenches at ``-O0``, because a mutant that
+changes the root model misses the object cache for every file.
+
+We measured the builds pinned to two cores (``taskset -c 0,1``,
+``JOBS=2``) without the object cache, on a machine shared with other builds
+at a load average of 14 to 21, so the wall times are long and the CPU times
+are the figures to compare:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 18 18 20
+
+   * - testbench
+     - C++ (MB)
+     - Verilator CPU
+     - build CPU
+     - build wall
+   * - tb_full at ``-O2``, before
+     - 158.9
+     - 120 s
+     - 44 min
+     - 25 min 13 s
+   * - tb_full at ``-O1``
+     - 145.2
+     - 138 s
+     - 19 min 28 s
+     - 20 min 1 s
+   * - tb_single at ``-O2``, before
+     - 95.1
+     - not measured
+     - not measured
+     - not measured
+   * - tb_single at ``-O1``
+     - 91.7
+     - 77 s
+     - 14 min 27 s
+     - 21 min 13 s
+
+The build CPU includes Verilator. The ``-O2`` build of tb_full is the run
+given in the README under Build and test, and its C++ size is from a
+Verilator run alone. The tb_single build moved to two other cores halfway,
+so its wall time mixes both. We have not measured how much slower the
+simulations run at ``-O1``, because no ``-O2`` model was built beside it on
+the same load.
+
+The write line buffer of ``kmc_axi_port_wbuf`` holds one mask and one data
+vector per entry, written under the byte enables of the beat. As one
+register per byte it gave Verilator 512 always blocks per port, about a
+tenth of the generated code. Both forms hold the same flops with the same
+enables. axi_port_full and axi_port_single give identical logs on their
+seeds with either form, and the top-level tests pass on the new one. A Yosys
+equivalence run could not pair the registers, whose names differ, and was
+not completed.
+
+Hierarchical Verilation, which would compile one copy of kmc_channel and
+kmc_axi_port, does not work with Verilator 5.052 on this design:
+
+* Both modules have parameters. The final run of ``--hierarchical`` ignores
+  the library of a parameterized block and inlines the module again, so the
+  model is no smaller. In a small test case the instances were dropped
+  from the model altogether.
+* A module without parameters (kmc_bank, kmc_sched) does become a separate
+  library, but every ``bind`` to it is applied a second time in the final
+  run, to the wrapper, so its checkers get a copy wired to the wrapper.
+* The testbench reads the refresh debt of kmc_ref and the write queue
+  level of kmc_sched by hierarchical name, which Verilator refuses inside a
+  hierarchical block.
+
+Tests outside make ci
+---------------------
+
+The long top-level tests of ``PERF_TESTS`` run in ``make perf``. The
+utilization tests keep their 100,000-cycle windows there. Each requirement,
+corner case and review row that a moved test checks keeps at least one test
+in ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 36 38
+
+   * - moved test
+     - what it checks
+     - test that stays in make test
+   * - top_perf_seq_ab, top_perf_random_ab, top_perf_mix_ab
+     - the three utilization targets with all-bank refresh
+     - top_perf_seq, top_perf_random, top_perf_mix (the same targets with
+       per-bank refresh), top_refresh_ab
+   * - top_perf_seq_ecc, top_perf_random_ecc, top_perf_mix_ecc
+     - the three utilization targets with ECC
+     - top_perf_seq, top_perf_random, top_perf_mix for the targets,
+       top_latency_ecc for the ECC latency
+   * - top_sr5
+     - rewrite of every line with only correctable errors after a scrub
+       pass
+     - unit_ecc_scrub, top_dr10, top_sr1 (scrubber)
+   * - top_sr6
+     - scrub reads meeting sparse partial writes
+     - top_dr10, top_sr1, top_ecc_rmw_double
+   * - top_dr9
+     - DR-9, stall watchdog and drain with ECC and full queues
+     - unit_ecc_cache (DR-9)
+   * - top_ecc_errors
+     - DR-12, counters and log of injected errors
+     - top_ecc_rmw_double (DR-12 and the partial-write corner case),
+       unit_ecc_code
+   * - top_urgent_ranks
+     - urgent refresh on both ranks at once, refresh deadline
+     - unit_ref, top_dr5, top_dr8, top_sr3, and the net's deadline in every
+       test
+   * - top_refresh_pb, top_refresh_p2b
+     - per-bank and per-2-bank refresh counts and rotation
+     - unit_ref, top_dr7_pb, top_dr7_p2b
 
 Design review rows
 ------------------
