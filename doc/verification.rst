@@ -452,6 +452,27 @@ kmc_axi_port, does not work with Verilator 5.052 on this design:
   level of kmc_sched by hierarchical name, which Verilator refuses inside a
   hierarchical block.
 
+Continuous integration time
+---------------------------
+
+``make ci`` prints the wall time of each stage and the CPU time of the
+processes it ran. We started ``.ci/run`` on a clean clone with an empty
+object cache, pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the
+shared machine. Its static stage took 325 s (285 s CPU). After 35 minutes
+its test stage was still compiling tb_full and tb_single side by side, so
+the test, formal and mutant stages of this tree have no two-core figure yet.
+
+All 80 top-level tests were also run on the ``-O1`` testbenches above,
+two or three at a time on the loaded machine. Every one passed except
+top_switch_ref_postponed, which fails as before at its 300,000-cycle
+watchdog. The 67 tests that stay in ``make test`` took 4,214 s of wall time
+together and the 13 of ``make perf`` took 3,158 s. The longest tests left in
+``make test`` are top_switch_ref_postponed (706 s), top_dr10 (470 s) and
+top_sr1 (283 s), which are the only top-level tests of the first corner
+case, DR-10 and SR-1. The mutant rows of the channel and top
+level (62 to 64) are active, with their testbenches built at ``-O0``, but
+they have not been run yet.
+
 Tests outside make ci
 ---------------------
 
