@@ -356,7 +356,7 @@ Flow
      - stage of ``make ci``, four units
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 44 rows, all active, 2 waived, 6 proved
+     - stage of ``make ci``, 44 rows, all active, 2 waived, 7 proved
        equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
