@@ -240,11 +240,8 @@ bound checker of kmc_ecc asserts. The answers in G are:
   column pick. A read inserted in the cycle of that pick does not wait.
 * ``ecc_block`` is registered. While it is high ``rd_free`` and ``wr_free``
   read zero.
-* ``pin_wr_*`` is registered and reports a new port write entry in the
-  first cycle it is visible, which is G + 1, or G + 2 for a write that lost
-  its merge. The lookup in G keeps the cache entry from being taken or
-  written back through G + 2, so the later pin leaves no gap. A read entry
-  is unpinned by the lookup of its check bytes or by ``fwd_done``.
+* ``pin_wr_*`` reports a new write entry in G + 1. A read entry is unpinned
+  by the lookup of its check bytes or by ``fwd_done``.
 * ``rmw_req_*`` is registered in G + 1 for a write with a partly written
   word. kmc_ecc inserts a fill first if the check bytes are missing, then
   the read-modify-write read with ``int_target`` naming the write slot.

@@ -797,7 +797,7 @@ module kmc_cmdq #(
       iss_rd_kind_reg     <= KIND_PLAIN;
       iss_wr_ecc_reg      <= 1'b0;
     end else begin
-      pin_wr_valid_reg    <= ecc_on & ((wr_ins_alloc & ~ins_internal) | race_lost);
+      pin_wr_valid_reg    <= ecc_on & wr_ins_alloc & ~ins_internal;
       iss_rd_kind_reg     <= pick_read ? rd_pick_kind : KIND_PLAIN;
       iss_wr_ecc_reg      <= pick_write & wr_pick_ecc;
       pm_valid_reg        <= ins_write & wr_do_merge;
@@ -837,7 +837,7 @@ module kmc_cmdq #(
     fwd_slot_reg        <= cand_slot;
     fwd_entry_reg       <= rd_alloc_index;
     fwd_ctag_reg        <= ins_ctag;
-    pin_wr_index_reg    <= race_lost ? pm_cidx_reg : ecc_index;
+    pin_wr_index_reg    <= ecc_index;
     iss_rd_index_reg    <= rd_pick_cidx;
     iss_rd_rank_reg     <= rd_pick_rank;
     iss_rd_bank_reg     <= rd_pick_bank;
@@ -941,13 +941,12 @@ module kmc_cmdq #(
   assign ecc_fill_taken = fill_companion;
   assign fill_pick_valid = fill_pick_now;
   assign fill_pick_index = rd_pick_cidx;
-  // A write that lost its merge takes its entry in G + 1 and is pinned from
-  // the register in G + 2, to keep the column pick off this output. The
-  // cache keeps the entry looked up in G from eviction and write-back
-  // through G + 2, and no write is inserted in G + 1, so the pin is neither
-  // late nor shared with another.
-  assign pin_wr_valid = pin_wr_valid_reg;
-  assign pin_wr_index = pin_wr_index_reg;
+  // A write that lost its merge in G takes its entry in G + 1 and is pinned
+  // in that cycle like a new write, never later, so the check bytes of its
+  // line cannot be written back before its own update. The merging write
+  // pinned nothing in G + 1, so the two never meet.
+  assign pin_wr_valid = pin_wr_valid_reg | (ecc_on & race_lost);
+  assign pin_wr_index = race_lost ? pm_cidx_reg : pin_wr_index_reg;
   assign unpin_fwd_valid = rd_fwd_free & (fwd_done_kind == KIND_DATA);
   assign unpin_fwd_index = fwd_done_cidx;
   assign rd_issue_kind = iss_rd_kind_reg;

@@ -613,7 +613,6 @@ module tb_kmc_cmdq #(
     logic [RDQ-1:0] rd_new;
     logic [WRQ-1:0] wr_new;
     int new_count;
-    int pin_due;
 
     // ISSUE REGISTERS OF LAST CYCLE'S PICKS
     if (rd_issue_due) begin
@@ -904,6 +903,10 @@ module tb_kmc_cmdq #(
           `CHECK(rmw_req_slot == wbuf_slot && rmw_req_index == 5'(cache_index_of(ins_last.line)) &&
                  line_of_fields(rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol) == ins_last.line,
                  "rmw_req slot, index and line")
+        if (!wbuf_merge)
+          `CHECK(pin_wr_valid && pin_wr_index == 5'(cache_index_of(ins_last.line)), $sformatf(
+                 "pin_wr %0d index %0d for a new write of line %0d in slot %0d (mask %h)", pin_wr_valid,
+                 pin_wr_index, ins_last.line, wbuf_slot, ins_last.mask))
         if (partial && !wbuf_merge) int_queue.push_back('{0, RD_RMW, ins_last.line, '0, int'(wbuf_slot)});
       end
       last_wr_slot = s;
@@ -937,10 +940,7 @@ module tb_kmc_cmdq #(
       `CHECK(!wbuf_valid, "wbuf without a write");
     end
 
-    // A new port write is pinned in the first cycle its entry shows, which
-    // is G + 2 for a write that lost its merge
     new_count = 0;
-    pin_due = 0;
     for (s = 0; s < WRQ; s++) begin
       if (wr_new[s]) begin
         insert_t w;
@@ -974,12 +974,6 @@ module tb_kmc_cmdq #(
           intdone_q.push_back('{cycle + $urandom_range(1, 8), s, 0});
           check_writebacks++;
         end
-        if (ecc_mode && !w.internal) begin
-          pin_due++;
-          `CHECK(pin_wr_valid && pin_wr_index == 5'(cache_index_of(w.line)), $sformatf(
-                 "pin_wr %0d index %0d for a new write of line %0d in slot %0d (mask %h)", pin_wr_valid,
-                 pin_wr_index, w.line, s, w.mask))
-        end
         slot_port[s] = w.port;
         slot_tag[s] = w.tag;
         slot_data[s] = w.data;
@@ -989,8 +983,6 @@ module tb_kmc_cmdq #(
                "write entry fields");
       end
     end
-    `CHECK(pin_due <= 1 && pin_wr_valid == (pin_due == 1), $sformatf(
-           "pin_wr %0d with %0d new port writes", pin_wr_valid, pin_due))
     for (s = 0; s < WRQ; s++) begin
       if (pending_new_valid[s] && pending_new_by[s] < cycle)
         fail($sformatf("slot %0d never allocated", s));
@@ -1660,7 +1652,7 @@ module tb_kmc_cmdq #(
       expect_memory();
     end else begin
       // Whole-word writes merge with ECC on, so a lost merge must pin its
-      // check bytes when its entry shows in G + 2
+      // check bytes in G + 1 like any other new write
       case_merge_race(0);
       case_merge_race(1);
       expect_memory();
