@@ -62,8 +62,7 @@ does not pass yet, and the row says so.
      - Debt cleared at SRE skips refreshes owed before self-refresh.
      - high
      - Debt and ages freeze from SRE to SRX.
-     - unit_ref, pwr_unit, top_sr3; top_switch_ref_postponed (known issue:
-       rewritten and not yet run)
+     - unit_ref, pwr_unit, top_sr3, top_switch_ref_postponed
    * - DR-7
      - Per-bank debt counters each grew every tREFIpb, so every bank went
        urgent at once.
