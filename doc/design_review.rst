@@ -4,7 +4,10 @@ Design review of the plan
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case
 and the plan was fixed. A second set of cases was later found by reading the
-plan and the requirements (rows SR-1 to SR-6). The last column names the
+plan and the requirements (rows SR-1 to SR-6). Rows ER-1 and ER-2 come
+from the same kind of review of three later changes: the check-byte lookup
+taken a cycle before the grant, the swap held until every bank is closed,
+and one postponed-refresh event per rank. The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -156,3 +159,22 @@ does not pass yet, and the row says so.
      - After a per-bank or per-2-bank refresh pick, ACT and refresh to the
        rank are masked, and after an ACT refresh is masked.
      - sched_unit, top_trace_pbr2act
+   * - ER-1
+     - With the check-byte lookup taken a cycle before the grant, two reads
+       of one cold check-byte line in consecutive grants insert one fill,
+       while the specification asked for a fill until one had issued.
+     - low
+     - No change to the design. The specification now says that a read
+       inserts a fill only when none of that cache entry is queued or
+       picked, and waits only for a queued one.
+     - unit_ecc_cache (back-to-back reads of one check-byte line); no
+       top-level test compares the check-byte reads on the PHY
+   * - ER-2
+     - A refresh interval and a refresh of the same rank in one cycle at
+       debt 1 count as postponed, an outcome the specification did not
+       state.
+     - low
+     - No change to the design. The specification now judges both by the
+       debt at the start of the cycle.
+     - none yet; unit_ref checks each postponed pulse against its model
+       but does not aim a grant at the interval tick

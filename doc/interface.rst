@@ -309,6 +309,11 @@ logged in REF_ERR and sets IRQ_STATUS.ref_overrun. An interval that meets a
 refresh in the same cycle is counted, so debt stays at +31. Overruns occur
 only under a timing set that breaks the rule above.
 
+An interval and a refresh of the same rank in one cycle are both judged by
+the debt at the start of that cycle. The interval counts in
+CNT_REF_POSTPONED when that debt is 1 or more, and the refresh counts in
+CNT_REF_PULLIN when that debt is 0 or below.
+
 The interval phase is held as a fraction of the current interval, and ages
 as whole intervals, so both keep their meaning when the tick length
 changes. The phase step is rounded up, so the refresh clock runs slightly
@@ -892,10 +897,13 @@ Check-byte cache
 Each channel caches 32 check-byte lines, fully associative, with a valid
 and a dirty bit per check byte.
 
-* A read whose eight check bytes are not all valid, and are not on their
-  way from a fill already issued, inserts a check-byte line read (a fill)
-  in the same cycle on a reserved read entry. The data read is not picked
-  before its fill. A fill writes only bytes that are still invalid.
+* A read whose eight check bytes are not all valid inserts a check-byte
+  line read (a fill) in the same cycle on a reserved read entry, unless a
+  fill of that cache entry is already queued or picked. A read that finds
+  a queued fill waits for it and is not picked before it. A read that
+  finds a picked fill neither waits nor inserts one, because that fill
+  returns before its data. A fill writes only bytes that are still
+  invalid.
 * A write takes a cache entry at insert without a fill. When it issues,
   the check bytes of its whole words enter the cache, valid and dirty,
   once every read issued before it has read its check bytes, and before

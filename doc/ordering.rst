@@ -104,8 +104,9 @@ ECC holes (see decode errors below), so only kmc_ecc reads and writes them,
 through the same CAMs and under the same compare.
 
 - A data read whose check bytes are not all valid in the cache inserts an
-  ECC-line read. The data read is not picked before that ECC-line read has
-  been picked, so the fill arrives first. A fill writes only bytes that are
+  ECC-line read, unless an ECC-line read of that cache entry is already
+  queued or picked. The data read is not picked before the queued ECC-line
+  read has been picked, so the fill arrives first. A fill writes only bytes that are
   not yet valid.
 - An ECC-line read is never forwarded. It waits for an unissued check-byte
   write-back of the same ECC line to issue.
