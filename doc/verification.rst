@@ -666,9 +666,8 @@ are the figures to compare:
      - 14 min 27 s
      - 21 min 13 s
 
-The build CPU includes Verilator. The ``-O2`` build of tb_full is the run
-given in the README under Build and test, and its C++ size is from a
-Verilator run alone. The tb_single build moved to two other cores halfway,
+The build CPU includes Verilator. The ``-O2`` build of tb_full is an
+earlier measurement, and its C++ size is from a Verilator run alone. The tb_single build moved to two other cores halfway,
 so its wall time mixes both. We have not measured how much slower the
 simulations run at ``-O1``, because no ``-O2`` model was built beside it on
 the same load.
@@ -705,6 +704,32 @@ object cache, pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the
 shared machine. Its static stage took 325 s (285 s CPU). After 35 minutes
 its test stage was still compiling tb_full and tb_single side by side, so
 the test, formal and mutant stages of this tree have no two-core figure yet.
+
+A clean-clone ``.ci/run`` of the present tree on all eight cores, with an
+empty object cache and one layout run beside it, passed in 1,665 s:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25
+
+   * - stage
+     - wall
+     - CPU
+   * - static
+     - 154 s
+     - 270 s
+   * - test
+     - 788 s
+     - 4,965 s
+   * - formal
+     - 310 s
+     - 883 s
+   * - mutants
+     - 412 s
+     - 1,703 s
+
+The 7,821 s of CPU time put a two-core run at 65 minutes or more, above
+its 60-minute target.
 
 All 80 top-level tests were also run on the ``-O1`` testbenches above,
 two or three at a time on the loaded machine, before top_switch_ref_postponed
