@@ -887,6 +887,6 @@ Without a passing test
   instrumented tb_single has not been built, so ``make coverage`` has not
   been run to its end.
 * Timing of the whole design at 575 MHz has no run, only kmc_arb, kmc_ref,
-  kmc_init, kmc_pwr, kmc_axi_port_split and kmc_axi_port_wbuf have been
-  through ``make pnr``, and ``make gls`` fails on the netlist of kmc_single.
+  kmc_init, kmc_pwr and kmc_axi_port_split have been through ``make pnr``,
+  and ``make gls`` fails on the netlist of kmc_single.
 

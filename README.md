@@ -214,14 +214,15 @@ unit by unit. Slack is on the final database with extracted parasitics.
 |---|---|---|---|---|---|---|---|---|---|
 | kmc_pwr | 2,223 | 277 | 55% | +484.5 / 0 ps | +13.8 / 0 ps | +604.5 / 0 ps | +50.3 / 0 ps | 0 | 26 min |
 | kmc_axi_port_split | 1,271 | 168 | 55% | +90.4 / 0 ps | +19.4 / 0 ps | +627.7 / 0 ps | +50.5 / 0 ps | 0 | 37 min |
-@@WBUF@@| kmc_arb | 8,232 | 968 | 60% | +21.3 / 0 ps | +10.9 / 0 ps | +384.7 / 0 ps | +43.2 / 0 ps | 0 | 39 min |
+| kmc_arb | 8,232 | 968 | 60% | +21.3 / 0 ps | +10.9 / 0 ps | +384.7 / 0 ps | +43.2 / 0 ps | 0 | 39 min |
 | kmc_ref (before the per-rank postponed events) | 11,348 | 1,341 | 50% | +117.4 / 0 ps | +23.2 / 0 ps | +724.1 / 0 ps | +44.4 / 0 ps | 0 | 101 min |
 | kmc_init (before its store read was registered) | 20,204 | 2,970 | 51% | -10.0 / -14.5 ps | +29.5 / 0 ps | +340.6 / 0 ps | +38.1 / 0 ps | 0 | 80 min |
 
 Cells include the buffers and clock tree that the flow adds and leave out
 fill and tap cells. Wall time is summed over the flow logs, on a machine
 shared with other builds. kmc_csr, kmc_bank, kmc_dp_read, kmc_dp_write,
-kmc_axi_port_rob, kmc_ecc, kmc_sched and kmc_cmdq have not been laid out.
+kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_ecc, kmc_sched and kmc_cmdq have
+not been laid out.
 
 ### Gate-level simulation
 
@@ -281,7 +282,7 @@ Every test of `make test` and `make perf` passes on the present tree.
   and taken out, because it came after the cycles in which the early cache
   lookup protects the entry (`a_pin_kept` failed in top_ecc_random, seed
   161). kmc_cmdq.v is 970 lines, about 500 of them logic.
-- Only kmc_pwr, kmc_axi_port_split, @@WBUFKI@@kmc_arb, kmc_ref and kmc_init
+- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref and kmc_init
   have been laid out. The second layout of kmc_init (with the registered
   store read) was stopped in detailed routing at 70% with 3,431
   violations after 58 minutes, so its best figure is the first layout's
