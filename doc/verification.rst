@@ -320,8 +320,8 @@ cover task fails when one is not reached.
      - 133 s
 
 The times are those of one ``make formal`` run, which took 13 min 56 s
-with one proof at a time while other builds shared the machine. ``make -j4
-formal`` runs the four side by side.
+with one proof at a time while other builds shared the machine. In
+``make ci`` the four run side by side, and the formal stage took 310 s.
 
 The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
 up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
@@ -526,7 +526,8 @@ Flow
      - outside ``make ci``, as required
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. Only kmc_arb and kmc_init are laid out, and
+     - outside ``make ci``. Only kmc_arb, kmc_ref, kmc_init, kmc_pwr and
+       kmc_axi_port_split are laid out, and
        ``make gls`` fails, because ``phy0_cmd_valid`` is unknown on gates
        from cycle 20 and 13 flops with a reset are unknown after reset
 
