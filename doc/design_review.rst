@@ -7,7 +7,8 @@ and the plan was fixed. A second set of cases was later found by reading the
 plan and the requirements (rows SR-1 to SR-6). Rows ER-1 and ER-2 come
 from the same kind of review of three later changes: the check-byte lookup
 taken a cycle before the grant, the swap held until every bank is closed,
-and one postponed-refresh event per rank. The last column names the
+and one postponed-refresh event per rank. Rows ER-3 and ER-4 come from the
+review of the pipelined scheduler pick. The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -178,3 +179,77 @@ does not pass yet, and the row says so.
        debt at the start of the cycle.
      - none yet; unit_ref checks each postponed pulse against its model
        but does not aim a grant at the interval tick
+   * - ER-3
+     - With the masks of DR-1 held for two cycles of picks, a column pick
+       masks the column picks of the next two cycles, and a row hit to the
+       bank of a pick waits two cycles as well. Sequential 64-byte reads then
+       get one RD every third cycle, so the data bus is busy at most 2/3 of
+       the time (66.7%) against the 90% target, and the 65% random-read
+       target keeps less than two points for refresh and turnarounds.
+     - high
+     - Keep the column spacing exact. The data-bus, tCCD, tWTR, tRTW and
+       tCCD_R flags stay registered in kmc_bank for the next placement and
+       are applied at the pick, so a column pick masks the next column pick
+       for one cycle only. The one-cycle-old entry flags carry only bank
+       state (open, row, tRCD, tRAS, tRP). In the second cycle only PRE,
+       PREA and refresh to the bank of a column pick are masked, because a
+       column command changes no other flag of its bank.
+     - top_perf_seq, top_perf_random, top_perf_mix (utilization against
+       the targets)
+   * - ER-4
+     - An entry that takes no bypass has no lookup of its own in its first
+       cycle, and its flag register still holds the flags of the previous
+       entry in that slot. Read entry 5 to bank 3 (open, row hit) is picked
+       and freed. A read of bank 7 row 0x22 then takes entry 5 while bank 7
+       is open on row 0x30 with other entries queued. In its first cycle
+       entry 5 shows the old row hit, and RD to bank 7 reads row 0x30 and
+       returns its data with OKAY. With bank 7 closed the RD is illegal.
+     - high
+     - Clear the flags of an entry in the cycle it is written, so an entry
+       that takes no bypass is not pickable before its own lookup.
+     - none yet
+
+Later changes
+-------------
+
+We worked these cases through the early check-byte lookup and found no
+fault beyond ER-1:
+
+* A pop or a reset at a FIFO head. The lookup and the grant fall in the
+  same cycle H, and every head is compared again in each cycle, so the
+  result used in G always belongs to the granted head. There is one reset
+  for the whole block, which clears the lookup results with the grant
+  register.
+* Two ports with one check-byte line in consecutive grants. The second
+  compare sees the entry that the first grant takes in its cycle G, and
+  ER-1 gives the fill rule.
+* A fill, a fill pick or an eviction of the looked-up line in H. The
+  compare uses the state at the end of H. At most one entry is taken in a
+  cycle, by the grant register or by a scrub lookup, and a scrub looks up
+  only in a cycle without a grant.
+* A cache full of dirty lines. The takeable count falls by at most one a
+  cycle, and ``ecc_block`` is registered, so at most two grants are in
+  flight when it rises and two of the four entries are left. The documents
+  do not give the depth of the internal request queue, so we could not
+  recompute its half-full margin.
+* A frequency switch or self-refresh entry between the lookup and the
+  grant. The cache and the arbiter keep running during the hold, and the
+  lookup does not depend on rank state.
+* A double-bit error on a fill or a read-modify-write read. It is found at
+  the decode in kmc_dp, well after the lookup, and the early compare does
+  not change its outcome.
+
+For the pipelined scheduler pick we also worked ACT then RD to one bank two
+cycles apart, PRE then ACT, a refresh grant in the cycle between, tFAW and
+tRRD at the window edge, a write-to-read turnaround, the timing-set swap and
+an entry merged, held or freed between lookup and pick. Apart from ER-3 and
+ER-4 they hold. Every timing relation is a minimum distance, so a flag that
+is one cycle old only delays a command, and the two-cycle mask covers every
+command that the flags cannot see. At a swap every bank is closed and
+traffic is held for far longer than two cycles. The bypass keeps AR accept
+to ACT at 6 cycles, because the new entry's flags are registered with the
+entry itself. These cases assume that the readiness of an entry in the CAM
+(merge-pending, holds, waits), the age caps, refresh urgency and
+``traffic_hold`` are taken at the pick and not through the lookup. If any
+of them moved into the lookup, DR-3 and the drain count of kmc_pwr would
+need the same review again.
