@@ -8,18 +8,21 @@ and slot 1). Every DRAM timing value is programmed in ticks. At the top
 operating point a channel moves 256 bits per cycle, so one 64-byte line is
 one RD or WR command and two cycles (four ticks) of data bus.
 
-Two builds come from one RTL:
+Two builds come from one RTL. Each wrapper sets the parameters of kmc_top
+and has none of its own:
 
 =====================  ==============  ======================
-parameter              full build      single-channel build
+kmc_top parameter      full build      single-channel build
 =====================  ==============  ======================
 ``NUM_PORTS``          4               1
 ``NUM_CHANNELS``       2               1
-``NUM_RANKS``          2               2
 ``ECC_PRESENT``        1               0
 wrapper module         kmc_full        kmc_single
 file list              rtl/kmc_full.f  rtl/kmc_single.f
 =====================  ==============  ======================
+
+Both builds have two ranks per channel. The rank count is the macro
+``KMC_RANKS`` of ``rtl/kmc_defs.vh`` and is not a parameter.
 
 Shared widths and encodings are in ``rtl/kmc_defs.vh``. The software view of
 the registers is ``sw/kmc_regs.h``.
@@ -57,22 +60,27 @@ awcache            in   4      ignored
 awprot             in   3      ignored
 awqos              in   4      QoS value, mapped to a class
 awurgent           in   1      sideband, sampled with AW
-awvalid, awready
+awvalid            in   1
+awready            out  1
 wdata              in   256
 wstrb              in   32
 wlast              in   1
-wvalid, wready
+wvalid             in   1
+wready             out  1
 bid                out  8
 bresp              out  2      OKAY, SLVERR, DECERR
-bvalid, bready
+bvalid             out  1
+bready             in   1
 arid .. arqos      in          as for AW
 arurgent           in   1      sideband, sampled with AR
-arvalid, arready
+arvalid            in   1
+arready            out  1
 rid                out  8
 rdata              out  256
 rresp              out  2      per beat
 rlast              out  1
-rvalid, rready
+rvalid             out  1
+rready             in   1
 =================  ===  =====  ============================================
 
 The rules at these ports:
@@ -1022,20 +1030,19 @@ hits to its bank without end, so no bound holds then.
 The outcome of a scrub depends on what its read found:
 
 =================================  ==============================  ==================
-read of the line                   write-back                      event
+read of the line                   write-back                      counted in
 =================================  ==============================  ==================
 every word clean                   none, no WR is issued           none
-corrected words, no uncorrectable  the whole corrected line with   ``ev_scrub_corr``
+corrected words, no uncorrectable  the whole corrected line with   CNT_SCRUB_CORR
 word, no later write of the line   new check bytes
-corrected words, and a write of    dropped, no WR is issued        ``ev_scrub_drop``
+corrected words, and a write of    dropped, no WR is issued        CNT_SCRUB_DROP
 the line inserted after the
 scrub read
-an uncorrectable word              dropped, no WR is issued        ``ev_scrub_drop``
+an uncorrectable word              dropped, no WR is issued        CNT_SCRUB_DROP
 =================================  ==============================  ==================
 
-The two scrub events reach the register file, which has no counter for
-them in this register map. Corrected and uncorrectable words of scrub
-reads count in CNT_ECC_CORR and CNT_ECC_UNCORR like those of port reads.
+Corrected and uncorrectable words of scrub reads count in CNT_ECC_CORR and
+CNT_ECC_UNCORR like those of port reads.
 Each beat with an uncorrectable word logs its first one in ECC_ERR_ADDR and
 ECC_ERR_INFO with kind 2 and sets IRQ_STATUS.ecc_uncorrected. A dropped or
 clean write-back leaves the line and its check bytes as they are, so an

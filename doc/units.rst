@@ -49,7 +49,8 @@ above zero (likewise writes with ``wr_free``).
 
 A port drives the two beats of a granted write line on ``wd_*`` of that
 channel in cycles H + 2 (bytes 0 to 31) and H + 3 (bytes 32 to 63), and
-keeps ``wd_valid`` low otherwise. ``wd_strb`` is the line's byte mask.
+keeps ``wd_valid`` low otherwise. ``wd_strb`` carries the 32 byte strobes
+of the beat on ``wd_data``, so the two beats together give the line's mask.
 
 Command queue
 -------------
@@ -248,8 +249,8 @@ bound checker of kmc_ecc asserts. The answers in G are:
   At most four read-modify-writes are between that queue and their merge.
 * ``int_ready`` for a fill may use any reserved read entry, and for a
   read-modify-write read any but the last. An internal write is inserted
-  not ready until ``int_done`` reports that kmc_ecc has written both halves
-  of its data into the slot through ``ib_*``.
+  not ready until kmc_dp reports on ``int_done_*`` that both halves of its
+  data, sent by kmc_ecc on ``ib_*``, are in the slot.
 * A check-byte write-back is queued with every mask bit set. kmc_ecc reads
   the cache RAM for it after the pop, one half at a time in cycles without
   a lookup, clears the dirty bits of that half in the same cycle, and sends
@@ -265,8 +266,9 @@ The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
   write-back.
 * Its write-back is an internal write of ``int_kind`` 1 with an empty
   mask. kmc_cmdq places it on a reserved write entry other than the last,
-  with ``wr_ecc`` set and the read-modify-write flag instead of the no-data
-  flag, and sends no B for it. ``int_slot`` in the pop cycle names the
+  marked to update its check bytes (``wr_issue_ecc`` when it issues) and
+  with the read-modify-write flag instead of the no-data flag, and sends no
+  B for it. ``int_slot`` in the pop cycle names the
   slot.
 * The scrub read goes ahead of the read-modify-write queue of kmc_ecc,
   within its limit of four in flight, and is inserted as kind 3 with
@@ -341,7 +343,8 @@ asks, so the bank check does not delay a switch. It makes the closed-bank
 rule hold at this interface for any requester.
 
 While ``ref_step_target`` is high, kmc_ref works out its phase step from the
-set named by ``ref_target_sel`` instead of the active one. ``step_ready``
+timing set that ``ref_target_sel`` selects (kmc_ref's ``timing_target``
+input) instead of the active one. ``step_ready``
 is registered. It is high once the step in use belongs to the interval
 selected in the cycle before, at most two divider rounds (52 cycles) after
 a change, so it can stay high for one cycle after the selection changes.
@@ -446,7 +449,27 @@ Module structure
 A unit that grew past about 600 lines of logic is split into submodules
 named by their job. The unit keeps its ports, and its submodules are
 connected by name inside it, so the tables below matter only to someone
-who reads or binds to internal signals.
+who reads or binds to internal signals. The single-channel build leaves
+kmc_ecc, kmc_ecc_scrub, kmc_ecc_enc, kmc_ecc_dec, kmc_dp_ecc and kmc_dp_rmw
+out of its file list.
+
+AXI port (kmc_axi_port):
+
+==================  ====================================================
+module              contents
+==================  ====================================================
+kmc_axi_port_split  address capture and the split of a burst into one run
+                    of beats per line, one instance for AW and one for AR
+kmc_axi_port_wbuf   W line buffer, write beats to the channels, B order
+                    per ID and the B channel
+kmc_axi_port_rob    read reorder buffer with one RAM per channel, the
+                    ordering queues and the R channel
+kmc_axi_port_fifo   request FIFO with a registered head and a bypass when
+                    empty, also used inside the two buffers
+==================  ====================================================
+
+kmc_axi_port itself holds the read-side and write-side kmc_map and the
+read and write request FIFOs of each channel.
 
 Register file (kmc_csr):
 
@@ -522,7 +545,23 @@ kmc_dp_rmw         read-modify-write merge of partial writes and scrubs,
 =================  =====================================================
 
 kmc_dp itself selects ``wr_done_*`` by ``ecc_on`` and ties the ECC
-outputs off in a build without ECC.
+outputs off in a build without ECC. kmc_dp_ecc takes the code from
+kmc_ecc_enc (the check byte of one word) and kmc_ecc_dec (the two-stage
+decode of the four words of a beat).
+
+Check-byte cache (kmc_ecc):
+
+=================  =====================================================
+module             contents
+=================  =====================================================
+kmc_ecc_scrub      scrub line pointer and pace, the one scrub in flight
+                   with its lookup, write-back and read requests, and the
+                   keep or drop decision
+=================  =====================================================
+
+kmc_ecc itself holds the tags with the valid, dirty and fill state, the
+early compare of the FIFO heads, the cache RAM, the internal request queue
+and the write-back reads.
 
 Channel (kmc_channel):
 
