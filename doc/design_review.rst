@@ -197,16 +197,19 @@ does not pass yet, and the row says so.
      - top_perf_seq, top_perf_random, top_perf_mix (utilization against
        the targets)
    * - ER-4
-     - An entry that takes no bypass has no lookup of its own in its first
-       cycle, and its flag register still holds the flags of the previous
-       entry in that slot. Read entry 5 to bank 3 (open, row hit) is picked
-       and freed. A read of bank 7 row 0x22 then takes entry 5 while bank 7
-       is open on row 0x30 with other entries queued. In its first cycle
-       entry 5 shows the old row hit, and RD to bank 7 reads row 0x30 and
-       returns its data with OKAY. With bank 7 closed the RD is illegal.
+     - The plan does not say which flags an entry has in its first cycle
+       when it takes no bypass, because its own lookup comes a cycle later.
+       If the flag register still holds the lookup of the previous entry in
+       that slot, the pick acts on it. Read entry 5 to bank 3 (open, row
+       hit) is picked and freed. A read of bank 7 row 0x22 then takes entry
+       5 while bank 7 is open on row 0x30 with other entries queued. In its
+       first cycle entry 5 shows the old row hit, and RD to bank 7 reads
+       row 0x30 and returns its data with OKAY. With bank 7 closed the RD is
+       illegal.
      - high
-     - Clear the flags of an entry in the cycle it is written, so an entry
-       that takes no bypass is not pickable before its own lookup.
+     - Gate the lookup with the valid bit of the entry in the lookup cycle,
+       so an entry that takes no bypass has no flag set before its own
+       lookup. The unit notes must state it.
      - none yet
 
 Later changes
@@ -218,15 +221,19 @@ fault beyond ER-1:
 * A pop or a reset at a FIFO head. The lookup and the grant fall in the
   same cycle H, and every head is compared again in each cycle, so the
   result used in G always belongs to the granted head. There is one reset
-  for the whole block, which clears the lookup results with the grant
-  register.
+  for the whole block. It empties the grant register, so no result from
+  before the reset is used.
 * Two ports with one check-byte line in consecutive grants. The second
   compare sees the entry that the first grant takes in its cycle G, and
   ER-1 gives the fill rule.
 * A fill, a fill pick or an eviction of the looked-up line in H. The
   compare uses the state at the end of H. At most one entry is taken in a
   cycle, by the grant register or by a scrub lookup, and a scrub looks up
-  only in a cycle without a grant.
+  only in a cycle without a grant. A write pins its entry only through
+  ``pin_wr_*`` in G + 1, so the choice of an entry to take in G + 1 must
+  already count that pin. The rule that only unused entries are taken
+  covers this, and unit_ecc_cache checks that two write misses in
+  consecutive grants take two entries.
 * A cache full of dirty lines. The takeable count falls by at most one a
   cycle, and ``ecc_block`` is registered, so at most two grants are in
   flight when it rises and two of the four entries are left. The documents
@@ -235,9 +242,11 @@ fault beyond ER-1:
 * A frequency switch or self-refresh entry between the lookup and the
   grant. The cache and the arbiter keep running during the hold, and the
   lookup does not depend on rank state.
-* A double-bit error on a fill or a read-modify-write read. It is found at
-  the decode in kmc_dp, well after the lookup, and the early compare does
-  not change its outcome.
+* A double-bit error on a fill or a read-modify-write read. Check bytes
+  carry no code of their own, so a bad fill shows as uncorrectable words
+  when the data is decoded in kmc_dp, and a bad read-modify-write read is
+  found at its own decode. Both come well after the lookup, and the early
+  compare does not change their outcome.
 
 For the pipelined scheduler pick we also worked ACT then RD to one bank two
 cycles apart, PRE then ACT, a refresh grant in the cycle between, tFAW and
