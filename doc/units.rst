@@ -422,7 +422,7 @@ CLOSE    a PREA taken for every rank
 RUN      ``init_busy`` seen high (``run_req`` is high until then)
 ROUTINE  ``init_busy`` low again
 SLEEP    every rank in self-refresh (SRE once its ``ref_due`` is low)
-FREQ     every channel's ``freq_ack`` seen
+FREQ     every channel's ``phy_freq_ack`` seen
 SWAP     every channel's ``swap_done`` seen and every ``step_ready``
 EXIT     every rank awake and ``rank_ready`` after SRX
 RESUME   one cycle, ``traffic_hold`` low
@@ -437,9 +437,9 @@ FREQ, SWAP, EXIT, the post routine and RESUME. A training job runs WAKE,
 CLOSE and its routine, and then returns to IDLE.
 
 The cost count is set to one in the cycle after ``switch_start`` and grows
-by one in every cycle without a ``freq_req`` high, until an ACT, RD or WR is
-on the PHY after RESUME, or until RESUME itself when ``rank_pending`` is low
-everywhere. ``switch_done`` and ``switch_cost`` (the count less tXSR of the
+by one in every cycle without a ``phy_freq_req`` high, until an ACT, RD or
+WR is on the PHY after RESUME, or until RESUME itself when ``rank_pending``
+is low everywhere. ``switch_done`` and ``switch_cost`` (the count less tXSR of the
 new set, rounded up) follow one cycle later. ``switch_refused`` is a
 registered pulse one cycle after the refused ``switch_start``.
 
