@@ -453,6 +453,12 @@ who reads or binds to internal signals. The single-channel build leaves
 kmc_ecc, kmc_ecc_scrub, kmc_ecc_enc, kmc_ecc_dec, kmc_dp_ecc and kmc_dp_rmw
 out of its file list.
 
+The build parameters ``NUM_PORTS``, ``NUM_CHANNELS`` and ``ECC_PRESENT``
+are passed down by name to the modules that declare them. kmc_channel and
+the modules under it serve one channel and take no ``NUM_CHANNELS``, and
+kmc_bank and kmc_ref take no parameter at all. The cache index width
+``CIDX_W`` is 5 (32 entries) in every module that declares it.
+
 AXI port (kmc_axi_port):
 
 ==================  ====================================================
