@@ -190,7 +190,9 @@ does not pass yet, and the row says so.
      - Keep the column spacing exact. The data-bus, tCCD, tWTR, tRTW and
        tCCD_R flags stay registered in kmc_bank for the next placement and
        are applied at the pick, so a column pick masks the next column pick
-       for one cycle only. The one-cycle-old entry flags carry only bank
+       for one cycle only. The rank and bank group of each entry can be
+       decoded in the lookup stage, so the pick adds one AND-OR over eight
+       flags. The one-cycle-old entry flags carry only bank
        state (open, row, tRCD, tRAS, tRP). In the second cycle only PRE,
        PREA and refresh to the bank of a column pick are masked, because a
        column command changes no other flag of its bank.
