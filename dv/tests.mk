@@ -278,3 +278,20 @@ TOP_FIRST := top_switch_ref_postponed top_sr5 top_dr9 top_ecc_errors top_dr10 to
 TOP_FIRST += top_perf_random_ecc top_perf_mix_ecc top_perf_seq_ecc top_perf_random_ab top_perf_mix_ab
 TOP_FIRST += top_perf_seq_ab top_perf_random top_perf_mix top_perf_seq
 TOP_FIRST += top_urgent_ranks top_switch_live top_refresh_pb top_refresh_p2b top_refresh_ab
+
+# REVIEW CASES OF THE STABLE UNITS
+UNIT_TESTS += unit_dp_long_rl
+
+.PHONY: unit_dp_long_rl
+
+DP_LONG_RL_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
+                      rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
+                      dv/unit/dp/tb_kmc_dp_long_rl.sv
+
+$(BUILD)/dp_long_rl/tb_kmc_dp_long_rl: $(DP_LONG_RL_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_long_rl -Mdir $(@D) \
+	  -o tb_kmc_dp_long_rl $(DP_LONG_RL_SOURCES)
+
+unit_dp_long_rl: $(BUILD)/dp_long_rl/tb_kmc_dp_long_rl
+	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+31)
