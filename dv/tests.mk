@@ -295,3 +295,19 @@ $(BUILD)/dp_long_rl/tb_kmc_dp_long_rl: $(DP_LONG_RL_SOURCES)
 
 unit_dp_long_rl: $(BUILD)/dp_long_rl/tb_kmc_dp_long_rl
 	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+31)
+
+UNIT_TESTS += axi_port_decerr_count
+
+.PHONY: axi_port_decerr_count
+
+AXI_PORT_DECERR_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_axi_port_fifo.v \
+                           rtl/kmc_axi_port_split.v rtl/kmc_axi_port_rob.v rtl/kmc_axi_port_wbuf.v \
+                           rtl/kmc_axi_port.v dv/unit/axi_port/tb_axi_port_decerr_count.sv
+
+$(BUILD)/axi_port_decerr/tb_axi_port_decerr_count: $(AXI_PORT_DECERR_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_axi_port_decerr_count -Mdir $(@D) \
+	  -o tb_axi_port_decerr_count $(AXI_PORT_DECERR_SOURCES)
+
+axi_port_decerr_count: $(BUILD)/axi_port_decerr/tb_axi_port_decerr_count
+	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+32)
