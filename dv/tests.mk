@@ -311,3 +311,19 @@ $(BUILD)/axi_port_decerr/tb_axi_port_decerr_count: $(AXI_PORT_DECERR_SOURCES)
 
 axi_port_decerr_count: $(BUILD)/axi_port_decerr/tb_axi_port_decerr_count
 	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+32)
+
+UNIT_TESTS += csr_store_race
+
+.PHONY: csr_store_race
+
+CSR_STORE_RACE_SOURCES := rtl/kmc_csr_counters.v rtl/kmc_csr_apb.v rtl/kmc_csr_shadow.v \
+                          rtl/kmc_csr_irq.v rtl/kmc_csr.v rtl/kmc_init.v \
+                          dv/unit/csr/tb_kmc_csr_store_race.sv
+
+$(BUILD)/csr_store_race/tb_kmc_csr_store_race: $(CSR_STORE_RACE_SOURCES) rtl/kmc_defs.vh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_csr_store_race -Mdir $(@D) \
+	  -o tb_kmc_csr_store_race $(CSR_STORE_RACE_SOURCES)
+
+csr_store_race: $(BUILD)/csr_store_race/tb_kmc_csr_store_race
+	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+33)
