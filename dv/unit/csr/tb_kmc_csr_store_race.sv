@@ -55,7 +55,7 @@ module tb_kmc_csr_store_race;
 
   // ENGINE
   logic                       run_req = 1'b0;
-  logic [           NC-1:0] maint_valid;
+  logic [             NC-1:0] maint_valid;
   logic [     `KMC_CMD_W-1:0] maint_type;
   logic [     `KMC_MRA_W-1:0] maint_mra;
   logic [     `KMC_MRD_W-1:0] maint_mrd;
