@@ -9,18 +9,18 @@ module kmc_dp_ecc #(
     input wire ecc_on,
 
     // READS IN ISSUE ORDER, BESIDE THE TAG FIFO
-    input wire                     rd_issue_valid,
-    input wire                     rd_issue_mrr,
-    input wire [              1:0] rd_issue_kind,
-    input wire [       CIDX_W-1:0] rd_issue_index,
-    input wire [  `KMC_RANK_W-1:0] rd_issue_rank,
-    input wire [  `KMC_BANK_W-1:0] rd_issue_bank,
-    input wire [   `KMC_ROW_W-1:0] rd_issue_row,
-    input wire [  `KMC_LCOL_W-1:0] rd_issue_lcol,
+    input wire                      rd_issue_valid,
+    input wire                      rd_issue_mrr,
+    input wire [               1:0] rd_issue_kind,
+    input wire [        CIDX_W-1:0] rd_issue_index,
+    input wire [   `KMC_RANK_W-1:0] rd_issue_rank,
+    input wire [   `KMC_BANK_W-1:0] rd_issue_bank,
+    input wire [    `KMC_ROW_W-1:0] rd_issue_row,
+    input wire [   `KMC_LCOL_W-1:0] rd_issue_lcol,
     input wire [`KMC_WRQ_IDX_W-1:0] rd_issue_target,
-    input wire                     tag_push,
-    input wire                     tag_pop,
-    input wire                     rd_beat,
+    input wire                      tag_push,
+    input wire                      tag_pop,
+    input wire                      rd_beat,
 
     // PHY BEAT REGISTER
     input wire                   beat_valid,
@@ -51,21 +51,21 @@ module kmc_dp_ecc #(
     output wire                      scrub_beat_fixed,
 
     // WRITE SLOTS
-    input  wire [                                 1:0] buf_wr_en,
+    input  wire [                                   1:0] buf_wr_en,
     input  wire [`KMC_BEATS_PER_LINE*`KMC_WRQ_IDX_W-1:0] buf_wr_addr,
     input  wire [   `KMC_BEATS_PER_LINE*`KMC_DATA_W-1:0] buf_wr_data,
-    input  wire                                        wr_issue_valid,
-    input  wire [                  `KMC_WRQ_IDX_W-1:0] wr_issue_slot,
-    input  wire                                        wr_issue_ecc,
-    input  wire [                          CIDX_W-1:0] wr_issue_index,
-    input  wire [                                 2:0] wr_issue_sub,
-    input  wire                                        wr_out_valid,
-    input  wire [                  `KMC_WRQ_IDX_W-1:0] wr_out_slot,
-    output wire                                        wr_done_valid,
-    output wire [                  `KMC_WRQ_IDX_W-1:0] wr_done_slot,
-    output wire [                  `KMC_WRQ_IDX_W-1:0] upd_slot,
-    input  wire [               `KMC_LINE_MASK_W-1:0] upd_mask,
-    input  wire [                                 7:0] upd_poison,
+    input  wire                                          wr_issue_valid,
+    input  wire [                    `KMC_WRQ_IDX_W-1:0] wr_issue_slot,
+    input  wire                                          wr_issue_ecc,
+    input  wire [                            CIDX_W-1:0] wr_issue_index,
+    input  wire [                                   2:0] wr_issue_sub,
+    input  wire                                          wr_out_valid,
+    input  wire [                    `KMC_WRQ_IDX_W-1:0] wr_out_slot,
+    output wire                                          wr_done_valid,
+    output wire [                    `KMC_WRQ_IDX_W-1:0] wr_done_slot,
+    output wire [                    `KMC_WRQ_IDX_W-1:0] upd_slot,
+    input  wire [                  `KMC_LINE_MASK_W-1:0] upd_mask,
+    input  wire [                                   7:0] upd_poison,
 
     // CHECK-BYTE CACHE
     output wire                   look_valid,
@@ -84,10 +84,10 @@ module kmc_dp_ecc #(
     input  wire                   upd_ready,
 
     // EVENTS
-    output wire [                2:0] ev_corr,
-    output wire [                2:0] ev_uncorr,
-    output wire                       log_valid,
-    output wire [`KMC_ECC_LOG_W-1:0]  log_entry
+    output wire [               2:0] ev_corr,
+    output wire [               2:0] ev_uncorr,
+    output wire                      log_valid,
+    output wire [`KMC_ECC_LOG_W-1:0] log_entry
 );
 
   localparam WORDS = 4;  // 64-bit words in a beat
@@ -97,9 +97,9 @@ module kmc_dp_ecc #(
   localparam CTAG_W = `KMC_CTAG_W;
   localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
   localparam SIDE_W = 2 + CIDX_W + `KMC_WRQ_IDX_W + LINE_W;
-  localparam TAGQ_DEPTH = 64;
-  localparam TAGQ_PTR_W = 6;
-  localparam SEQ_W = 8;  // more than twice the reads that can be in flight
+  localparam TAGQ_DEPTH = 128;
+  localparam TAGQ_PTR_W = 7;
+  localparam SEQ_W = 9;  // more than twice the reads that can be in flight
   localparam [1:0] KIND_DATA = 2'd1;
   localparam [1:0] KIND_FILL = 2'd2;
   localparam [1:0] KIND_RMW = 2'd3;
@@ -111,10 +111,17 @@ module kmc_dp_ecc #(
   // =====================================================================
 
   // Kind, cache entry and line of every RD, kept in step with the tag FIFO
-  reg [SIDE_W-1:0] side_reg[0:TAGQ_DEPTH-1];
   reg [TAGQ_PTR_W-1:0] side_wr_ptr_reg;
   reg [TAGQ_PTR_W-1:0] side_rd_ptr_reg;
-  wire [SIDE_W-1:0] side_head = side_reg[side_rd_ptr_reg];
+  wire [SIDE_W-1:0] side_wr_data = {
+    rd_issue_mrr ? 2'd0 : rd_issue_kind,
+    rd_issue_index,
+    rd_issue_target,
+    rd_issue_rank,
+    rd_issue_bank,
+    rd_issue_row,
+    rd_issue_lcol
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -124,29 +131,33 @@ module kmc_dp_ecc #(
       if (tag_push) side_wr_ptr_reg <= side_wr_ptr_reg + 1'b1;
       if (tag_pop) side_rd_ptr_reg <= side_rd_ptr_reg + 1'b1;
     end
-    if (tag_push) begin
-      side_reg[side_wr_ptr_reg] <= {
-        rd_issue_mrr ? 2'd0 : rd_issue_kind,
-        rd_issue_index,
-        rd_issue_target,
-        rd_issue_rank,
-        rd_issue_bank,
-        rd_issue_row,
-        rd_issue_lcol
-      };
-    end
   end
 
-  // Side fields of the beat in the PHY beat register
-  reg [SIDE_W-1:0] beat_side_reg;
-  always @(posedge clk) begin
-    if (rd_beat) beat_side_reg <= side_head;
-  end
+  // Side fields of the beat in the PHY beat register. The entry is read at
+  // the first beat only and held for the second, because a push into a full
+  // queue writes the head entry in the cycle of its second beat.
+  wire side_read = rd_beat & ~tag_pop;
+  wire [SIDE_W-1:0] beat_side;
 
-  wire [1:0] beat_kind = beat_side_reg[SIDE_W-1-:2];
-  wire [CIDX_W-1:0] beat_cidx = beat_side_reg[LINE_W+SLOT_W+:CIDX_W];
-  wire [SLOT_W-1:0] beat_target = beat_side_reg[LINE_W+:SLOT_W];
-  wire [LINE_W-1:0] beat_line = beat_side_reg[LINE_W-1:0];
+  kmc_ram_1r1w #(
+      .DEPTH (TAGQ_DEPTH),
+      .WIDTH (SIDE_W),
+      .ADDR_W(TAGQ_PTR_W)
+  ) u_side_ram (
+      .clk           (clk),
+      .wr_enable     (tag_push),
+      .wr_addr       (side_wr_ptr_reg),
+      .wr_data       (side_wr_data),
+      .wr_byte_enable({((SIDE_W + 7) / 8) {1'b1}}),
+      .rd_enable     (side_read),
+      .rd_addr       (side_rd_ptr_reg),
+      .rd_data       (beat_side)
+  );
+
+  wire [1:0] beat_kind = beat_side[SIDE_W-1-:2];
+  wire [CIDX_W-1:0] beat_cidx = beat_side[LINE_W+SLOT_W+:CIDX_W];
+  wire [SLOT_W-1:0] beat_target = beat_side[LINE_W+:SLOT_W];
+  wire [LINE_W-1:0] beat_line = beat_side[LINE_W-1:0];
   wire [2:0] beat_sub = beat_line[2:0];
   wire beat_data_read = ecc_on & beat_valid & ~beat_mrr & (beat_kind == KIND_DATA);
   wire beat_rmw = ecc_on & beat_valid & ~beat_mrr & (beat_kind == KIND_RMW);
@@ -159,11 +170,11 @@ module kmc_dp_ecc #(
   // Lookup at the first beat, the eight check bytes serve both beats
   assign look_valid = (beat_data_read | beat_rmw) & ~beat_second;
   assign look_index = beat_cidx;
-  assign look_sub = beat_sub;
+  assign look_sub   = beat_sub;
   assign fill_valid = beat_fill;
   assign fill_index = beat_cidx;
-  assign fill_half = beat_second;
-  assign fill_data = beat_data;
+  assign fill_half  = beat_second;
+  assign fill_data  = beat_data;
 
   // Check-byte stage
   reg s2_valid_reg;
@@ -228,10 +239,10 @@ module kmc_dp_ecc #(
 
   assign dec_valid = s3_valid_reg & ~s3_rmw_reg;
   assign rmw_valid = s3_valid_reg & s3_rmw_reg;
-  assign rmw_slot = s3_target_reg;
-  assign rmw_half = s3_second_reg;
-  assign rmw_data = dec_data;
-  assign rmw_bad = uncorrectable;
+  assign rmw_slot  = s3_target_reg;
+  assign rmw_half  = s3_second_reg;
+  assign rmw_data  = dec_data;
+  assign rmw_bad   = uncorrectable;
 
   // A read-modify-write read into the scrub slot is the scrub read
   wire s3_scrub = s3_rmw_reg & scrub_valid & (s3_target_reg == scrub_slot);
@@ -251,7 +262,7 @@ module kmc_dp_ecc #(
     uncorr_count = 3'd0;
     first_bad = 2'd0;
     for (i = WORDS - 1; i >= 0; i = i - 1) begin
-      corr_count = corr_count + {2'b00, corrected[i]};
+      corr_count   = corr_count + {2'b00, corrected[i]};
       uncorr_count = uncorr_count + {2'b00, uncorrectable[i]};
       if (uncorrectable[i]) first_bad = i[1:0];
     end
@@ -273,7 +284,7 @@ module kmc_dp_ecc #(
       log_valid_reg <= s3_valid_reg & |uncorrectable;
     end
     log_entry_reg[`KMC_ECC_LOG_LCOL] <= s3_line_reg[`KMC_LCOL_W-1:0];
-    log_entry_reg[`KMC_ECC_LOG_ROW]  <= s3_line_reg[`KMC_LCOL_W+:`KMC_ROW_W];
+    log_entry_reg[`KMC_ECC_LOG_ROW] <= s3_line_reg[`KMC_LCOL_W+:`KMC_ROW_W];
     log_entry_reg[`KMC_ECC_LOG_BANK] <= s3_line_reg[`KMC_LCOL_W+`KMC_ROW_W+:`KMC_BANK_W];
     log_entry_reg[`KMC_ECC_LOG_RANK] <= s3_line_reg[LINE_W-1];
     log_entry_reg[`KMC_ECC_LOG_WORD] <= {s3_second_reg, first_bad};
@@ -281,7 +292,7 @@ module kmc_dp_ecc #(
         s3_rmw_reg ? `KMC_ECC_KIND_RMW : `KMC_ECC_KIND_READ;
   end
 
-  assign ev_corr = ev_corr_reg;
+  assign ev_corr   = ev_corr_reg;
   assign ev_uncorr = ev_uncorr_reg;
   assign log_valid = log_valid_reg;
   assign log_entry = log_entry_reg;
@@ -336,10 +347,10 @@ module kmc_dp_ecc #(
   wire head_eligible = ~updq_empty & ~head_lag[SEQ_W-1];
   wire upd_fire = upd_valid & upd_ready;
 
-  assign upd_slot = updq_slot_reg[head];
+  assign upd_slot  = updq_slot_reg[head];
   assign upd_valid = head_eligible;
   assign upd_index = updq_cidx_reg[head];
-  assign upd_sub = updq_sub_reg[head];
+  assign upd_sub   = updq_sub_reg[head];
   // A poisoned word is written with the two low bits of its check byte inverted
   reg [63:0] poison_flip;
   always @(*) begin
@@ -416,6 +427,6 @@ module kmc_dp_ecc #(
   end
 
   assign wr_done_valid = wr_done_valid_reg;
-  assign wr_done_slot = wr_done_slot_reg;
+  assign wr_done_slot  = wr_done_slot_reg;
 
 endmodule

@@ -65,9 +65,10 @@ module kmc_dp_read #(
   localparam CTAG_W = `KMC_CTAG_W;
   localparam ENTRY_W = `KMC_RDQ_IDX_W;
 
-  // Reads in flight at RL 63 and one read per two cycles, rounded up
-  localparam TAGQ_DEPTH = 64;
-  localparam TAGQ_PTR_W = 6;
+  // A read holds its tag for at most RL + 2 cycles, and the data bus carries
+  // one beat a cycle, so at RL 255 no more than 128 reads are in flight
+  localparam TAGQ_DEPTH = 128;
+  localparam TAGQ_PTR_W = 7;
 
   // Every read entry can be a forward
   localparam FWDQ_DEPTH = `KMC_RDQ_DEPTH;
@@ -87,11 +88,11 @@ module kmc_dp_read #(
   reg rd_second_reg;
 
   wire tagq_empty = tagq_wr_ptr_reg == tagq_rd_ptr_reg;
-  wire tagq_full = (tagq_wr_ptr_reg[TAGQ_PTR_W-1:0] == tagq_rd_ptr_reg[TAGQ_PTR_W-1:0]) &
-        (tagq_wr_ptr_reg[TAGQ_PTR_W] != tagq_rd_ptr_reg[TAGQ_PTR_W]);
-  assign tagq_push = rd_issue_valid & ~tagq_full;
+  assign tagq_push = rd_issue_valid;
 
-  // A PHY beat without a tag is dropped
+  // A PHY beat without a tag is dropped. At the bound a tag is pushed into a
+  // full queue in the cycle that the oldest read takes its second beat, and
+  // the entry read for that beat is the one overwritten.
   assign rd_beat   = phy_rd_valid & ~tagq_empty;
   assign tagq_pop  = rd_beat & rd_second_reg;
 

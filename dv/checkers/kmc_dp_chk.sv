@@ -2,7 +2,8 @@
 
 module kmc_dp_chk #(
     parameter NUM_PORTS = 4,
-    parameter LAT_W = 8
+    parameter LAT_W = 8,
+    parameter TAGQ_PTR_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,11 +32,13 @@ module kmc_dp_chk #(
     input logic phy_takes_ret,
     input logic [1:0] wo_read,
     input logic [1:0] merge_read,
-    input logic [1:0] fwd_read
+    input logic [1:0] fwd_read,
+    input logic [TAGQ_PTR_W:0] tagq_wr_ptr,
+    input logic [TAGQ_PTR_W:0] tagq_rd_ptr
 );
 
   localparam SLOTS = `KMC_WRQ_DEPTH;
-  localparam TAGQ_DEPTH = 64;
+  localparam TAGQ_DEPTH = 1 << TAGQ_PTR_W;
   localparam FWDQ_DEPTH = `KMC_RDQ_DEPTH;
   localparam WL_MIN = 2;
   localparam WL_MAX = 63;
@@ -89,7 +92,12 @@ module kmc_dp_chk #(
   wire beat_with_slot = wd_valid == wbuf_valid;
   wire pair_complete = !first_beat_seen ||
         (wbuf_valid && wbuf_slot == first_slot && wbuf_merge == first_merge);
-  wire tagq_no_overflow = !rd_issue_valid || read_beats < 2 * TAGQ_DEPTH;
+  // A read keeps its tag until its second beat, and a tag may enter a full
+  // queue only in the cycle that the oldest read takes its second beat
+  wire tagq_no_overflow = !rd_issue_valid ||
+        read_beats - (phy_rd_valid ? 1 : 0) <= 2 * TAGQ_DEPTH - 2;
+  wire [TAGQ_PTR_W:0] tagq_count = tagq_wr_ptr - tagq_rd_ptr;
+  wire tagq_in_step = int'(tagq_count) == (read_beats + 1) / 2;
   wire tagq_no_underflow = !phy_rd_valid || read_beats > 0;
   wire fwdq_no_overflow = !fwd_valid || forwards < FWDQ_DEPTH;
   wire fwd_done_owed = !fwd_done_valid || slot_forwards[fwd_done_slot] > 0;
@@ -117,6 +125,8 @@ module kmc_dp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tagq_no_overflow);
   a_tagq_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) tagq_no_underflow);
+  a_tagq_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) tagq_in_step);
   a_fwdq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) fwdq_no_overflow);
   a_fwd_done_owed :
@@ -149,6 +159,7 @@ module kmc_dp_chk #(
       f_pair_complete : assert (pair_complete);
       f_tagq_no_overflow : assert (tagq_no_overflow);
       f_tagq_no_underflow : assert (tagq_no_underflow);
+      f_tagq_in_step : assert (tagq_in_step);
       f_fwdq_no_overflow : assert (fwdq_no_overflow);
       f_fwd_done_owed : assert (fwd_done_owed);
       f_merge_done_owed : assert (merge_done_owed);
@@ -173,5 +184,7 @@ bind kmc_dp kmc_dp_chk #(
     .fwd_hold_valid_reg  (u_read.fwd_hold_valid_reg),
     .fwd_flight_valid_reg(u_read.fwd_flight_valid_reg),
     .phy_takes_ret       (u_read.phy_takes_ret),
+    .tagq_wr_ptr         (u_read.tagq_wr_ptr_reg),
+    .tagq_rd_ptr         (u_read.tagq_rd_ptr_reg),
     .*
 );
