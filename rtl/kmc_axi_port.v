@@ -96,7 +96,7 @@ module kmc_axi_port #(
 
     // HINTS AND EVENTS
     output wire wake,
-    output wire ev_decerr
+    output wire [`KMC_DECERR_EV_W-1:0] ev_decerr
 );
 
   localparam TAG_W = `KMC_TAG_W;
@@ -105,7 +105,6 @@ module kmc_axi_port #(
   localparam ENTRY_W = 3;
   localparam REQ_BODY_ADDR_W = 2;
   localparam [REQ_BODY_ADDR_W:0] REQ_CAPACITY = (1 << REQ_BODY_ADDR_W) + 1;
-  localparam OWED_W = 10;
 
   genvar g;
   integer                  c;
@@ -476,22 +475,15 @@ module kmc_axi_port #(
   endgenerate
 
   // DECODE ERROR EVENTS
-  // A read line and a write line can fail in the same cycle, so events are
-  // owed and paid one per cycle.
-  reg [OWED_W-1:0] owed_reg;
-  reg ev_decerr_reg;
-  wire [OWED_W-1:0] owed_total = owed_reg
-        + {{(OWED_W - 1) {1'b0}}, rs_push & rd_decerr}
-        + {{(OWED_W - 1) {1'b0}}, line_take & wr_decerr};
-  wire owed_any = (owed_total != {OWED_W{1'b0}});
+  // A read line and a write line can fail in the same cycle, so the count
+  // of both goes to the counter block.
+  reg [`KMC_DECERR_EV_W-1:0] ev_decerr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      owed_reg      <= {OWED_W{1'b0}};
-      ev_decerr_reg <= 1'b0;
+      ev_decerr_reg <= {`KMC_DECERR_EV_W{1'b0}};
     end else begin
-      owed_reg      <= owed_total - {{(OWED_W - 1) {1'b0}}, owed_any};
-      ev_decerr_reg <= owed_any;
+      ev_decerr_reg <= {1'b0, rs_push & rd_decerr} + {1'b0, line_take & wr_decerr};
     end
   end
 

@@ -50,7 +50,7 @@ module kmc_csr #(
     input wire [NUM_CHANNELS-1:0] ev_rd,
     input wire [NUM_CHANNELS-1:0] ev_wr,
     input wire [NUM_CHANNELS-1:0] ev_ref,
-    input wire [   NUM_PORTS-1:0] ev_decerr,
+    input wire [NUM_PORTS*`KMC_DECERR_EV_W-1:0] ev_decerr,
 
     // POWER AND FREQUENCY SWITCH
     output wire [`KMC_PWRCFG_W-1:0] pwr_cfg,

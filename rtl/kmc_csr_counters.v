@@ -27,10 +27,10 @@ module kmc_csr_counters #(
     input wire [            NUM_CHANNELS-1:0] grant_write,
 
     // BLOCK EVENTS
-    input wire [NUM_PORTS-1:0] ev_decerr,
-    input wire                 ev_train_timeout,
-    input wire                 ev_switch_done,
-    input wire                 ev_switch_refused,
+    input wire [NUM_PORTS*`KMC_DECERR_EV_W-1:0] ev_decerr,
+    input wire                                  ev_train_timeout,
+    input wire                                  ev_switch_done,
+    input wire                                  ev_switch_refused,
 
     // READ PORT
     input  wire [ 4:0] read_index,
@@ -133,7 +133,7 @@ module kmc_csr_counters #(
 
     for (c = 0; c < NP; c = c + 1) begin
       increment[CNT_DECERR*INC_W+:INC_W] = increment[CNT_DECERR*INC_W+:INC_W] +
-          bit_inc(ev_decerr[c]);
+          {{(INC_W - `KMC_DECERR_EV_W) {1'b0}}, ev_decerr[c*`KMC_DECERR_EV_W+:`KMC_DECERR_EV_W]};
     end
 
     increment[CNT_TRAIN_TIMEOUT*INC_W+:INC_W] = bit_inc(ev_train_timeout);

@@ -73,6 +73,8 @@
 `define KMC_PORT_W        2
 // Column tag: {port, tag} of a read, write-buffer slot of a write
 `define KMC_CTAG_W        7
+// Decode-error events of one port in a cycle, up to a read and a write line
+`define KMC_DECERR_EV_W   2
 
 // Queue sizes per channel
 `define KMC_RDQ_DEPTH     64

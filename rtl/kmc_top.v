@@ -123,7 +123,7 @@ module kmc_top #(
   wire [      NPC*`KMC_DATA_W-1:0] port_wd_data;
   wire [      NPC*`KMC_STRB_W-1:0] port_wd_strb;
   wire [                   NP-1:0] port_wake;
-  wire [                   NP-1:0] ev_decerr;
+  wire [  NP*`KMC_DECERR_EV_W-1:0] ev_decerr;
 
   // ARBITER TO CHANNELS
   wire [                   NC-1:0] grant_valid;

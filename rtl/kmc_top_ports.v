@@ -57,12 +57,12 @@ module kmc_top_ports #(
     input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_cfg,
 
     // GRANTS TO CHANNELS
-    output wire [                   NUM_CHANNELS-1:0] grant_valid,
-    output wire [       NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
-    output wire [        NUM_CHANNELS*`KMC_REQ_W-1:0] grant_req,
+    output wire [NUM_CHANNELS-1:0] grant_valid,
+    output wire [NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
+    output wire [NUM_CHANNELS*`KMC_REQ_W-1:0] grant_req,
     output wire [NUM_CHANNELS*2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
-    input  wire [NUM_CHANNELS*(`KMC_RDQ_IDX_W+1)-1:0] rd_free,
-    input  wire [NUM_CHANNELS*(`KMC_WRQ_IDX_W+1)-1:0] wr_free,
+    input wire [NUM_CHANNELS*(`KMC_RDQ_IDX_W+1)-1:0] rd_free,
+    input wire [NUM_CHANNELS*(`KMC_WRQ_IDX_W+1)-1:0] wr_free,
 
     // WRITE BEATS, INDEX p * NC + c
     output wire [            NUM_PORTS*NUM_CHANNELS-1:0] port_wd_valid,
@@ -83,7 +83,7 @@ module kmc_top_ports #(
 
     // EVENTS
     output wire [NUM_PORTS-1:0] port_wake,
-    output wire [NUM_PORTS-1:0] ev_decerr
+    output wire [NUM_PORTS*`KMC_DECERR_EV_W-1:0] ev_decerr
 );
 
   localparam NP = NUM_PORTS;
@@ -179,7 +179,7 @@ module kmc_top_ports #(
           .wdone_tag     (ch_wdone_tag),
           .wdone_resp    (ch_wdone_resp),
           .wake          (port_wake[p]),
-          .ev_decerr     (ev_decerr[p])
+          .ev_decerr     (ev_decerr[p*`KMC_DECERR_EV_W+:`KMC_DECERR_EV_W])
       );
     end
   endgenerate
@@ -199,10 +199,16 @@ module kmc_top_ports #(
         wire [`KMC_REQ_W-1:0] wr_head = wrreq_data[(hp*NC+hc)*`KMC_REQ_W+:`KMC_REQ_W];
         /* verilator lint_on UNUSEDSIGNAL */
         assign arb_head_line[(hc*2*NP+hp)*HEAD_LINE_W+:HEAD_LINE_W] = {
-          rd_head[`KMC_REQ_RANK], rd_head[`KMC_REQ_BANK], rd_head[`KMC_REQ_ROW], rd_head[`KMC_REQ_LCOL]
+          rd_head[`KMC_REQ_RANK],
+          rd_head[`KMC_REQ_BANK],
+          rd_head[`KMC_REQ_ROW],
+          rd_head[`KMC_REQ_LCOL]
         };
         assign arb_head_line[(hc*2*NP+NP+hp)*HEAD_LINE_W+:HEAD_LINE_W] = {
-          wr_head[`KMC_REQ_RANK], wr_head[`KMC_REQ_BANK], wr_head[`KMC_REQ_ROW], wr_head[`KMC_REQ_LCOL]
+          wr_head[`KMC_REQ_RANK],
+          wr_head[`KMC_REQ_BANK],
+          wr_head[`KMC_REQ_ROW],
+          wr_head[`KMC_REQ_LCOL]
         };
       end
     end

@@ -56,7 +56,9 @@ module kmc_axi_port_chk #(
     input logic [           2:0] wbuf_entry_pick,
     input logic [           7:0] wbuf_entry_alloc,
     input logic [           7:0] wbuf_entry_done,
-    input logic [           9:0] decerr_owed
+    input logic                  rd_line_decerr,
+    input logic                  wr_line_decerr,
+    input logic [`KMC_DECERR_EV_W-1:0] ev_decerr
 );
 
   localparam int TAG_W = `KMC_TAG_W;
@@ -135,8 +137,21 @@ module kmc_axi_port_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rob_alloc_valid |-> !rob_allocated[rob_alloc_slot]);
   a_wbuf_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_run_take |-> !wbuf_entry_alloc[wbuf_entry_pick]);
-  a_decerr_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) decerr_owed != '1);
+
+  // DECODE ERROR EVENTS
+  // Every failed line is reported in the cycle after it fails
+  logic [`KMC_DECERR_EV_W-1:0] decerr_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decerr_due <= '0;
+    end else begin
+      decerr_due <= `KMC_DECERR_EV_W'(rd_line_decerr) + `KMC_DECERR_EV_W'(wr_line_decerr);
+    end
+  end
+
+  a_decerr_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_decerr == decerr_due);
 
   // OUTSTANDING READS IN ACCEPT ORDER
   logic [ AR_DEPTH-1:0] ar_live;
@@ -299,7 +314,7 @@ module kmc_axi_port_chk #(
       assert (((wrreq_valid & wrreq_ready) & past_write_grant) == '0);
       assert (!rob_alloc_valid || !rob_allocated[rob_alloc_slot]);
       assert (!wbuf_run_take || !wbuf_entry_alloc[wbuf_entry_pick]);
-      assert (decerr_owed != '1);
+      assert (ev_decerr == decerr_due);
       assert (!r_fire || (r_known && s_axi_rlast == r_last_due));
       assert (!(r_fire && r_in_burst) || s_axi_rid == ar_id[r_entry]);
       assert (!ar_fire || !ar_live[ar_tail]);
@@ -410,5 +425,7 @@ bind kmc_axi_port kmc_axi_port_chk #(
     .wbuf_entry_pick (u_wbuf.entry_pick),
     .wbuf_entry_alloc(u_wbuf.entry_alloc_reg),
     .wbuf_entry_done (u_wbuf.entry_done_reg),
-    .decerr_owed     (owed_reg)
+    .rd_line_decerr  (rs_push & rd_decerr),
+    .wr_line_decerr  (line_take & wr_decerr),
+    .ev_decerr       (ev_decerr)
 );

@@ -73,7 +73,7 @@ module tb_axi_port;
   logic [ NC*`KMC_TAG_W-1:0] wdone_tag;
   logic [NC*`KMC_RESP_W-1:0] wdone_resp;
   logic                      wake;
-  logic                      ev_decerr;
+  logic [`KMC_DECERR_EV_W-1:0] ev_decerr;
 
   kmc_axi_port #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -771,7 +771,7 @@ module tb_axi_port;
       bready <= chance(p_bready);
 
       // EVENTS AND HINTS
-      if (ev_decerr) decerr_events++;
+      decerr_events += ev_decerr;
       `CHECK(wake == (arvalid || awvalid), "wake is not ARVALID or AWVALID")
 
       for (int c = 0; c < NC; c++) begin

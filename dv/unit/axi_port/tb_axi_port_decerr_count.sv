@@ -38,7 +38,7 @@ module tb_axi_port_decerr_count;
   logic [NC*`KMC_DATA_W-1:0] wd_data;
   logic [NC*`KMC_STRB_W-1:0] wd_strb;
   logic                      wake;
-  logic                      ev_decerr;
+  logic [`KMC_DECERR_EV_W-1:0] ev_decerr;
 
   always_comb begin
     map_cfg = '0;
@@ -148,7 +148,7 @@ module tb_axi_port_decerr_count;
         b_count++;
         if (bresp == `KMC_RESP_DECERR) b_decerr++;
       end
-      if (ev_decerr) events++;
+      events += ev_decerr;
 
       arvalid <= traffic_on | (arvalid & ~arready);
       awvalid <= traffic_on | (awvalid & ~awready);

@@ -49,7 +49,7 @@ module tb_kmc_csr #(
   logic [              NC-1:0] ev_rd = '0;
   logic [              NC-1:0] ev_wr = '0;
   logic [              NC-1:0] ev_ref = '0;
-  logic [              NP-1:0] ev_decerr = '0;
+  logic [NP*`KMC_DECERR_EV_W-1:0] ev_decerr = '0;
   wire  [   `KMC_PWRCFG_W-1:0] pwr_cfg;
   wire                         switch_start;
   logic                        switch_busy = 1'b0;
@@ -595,7 +595,7 @@ module tb_kmc_csr #(
         end
       end
     end
-    m_cnt[C_DECERR] += ones(8'(ev_decerr));
+    for (int p = 0; p < NP; p++) m_cnt[C_DECERR] += ev_decerr[p*`KMC_DECERR_EV_W+:`KMC_DECERR_EV_W];
     m_cnt[C_TRAIN_TIMEOUT] += ev_train_timeout;
     m_cnt[C_SWITCH_DONE] += switch_done;
     m_cnt[C_SWITCH_REFUSED] += switch_refused;
@@ -655,7 +655,9 @@ module tb_kmc_csr #(
         grant_valid[c] = roll(event_percent);
         grant_port[c*`KMC_PORT_W+:`KMC_PORT_W] = `KMC_PORT_W'($urandom_range(NP - 1));
       end
-      for (int p = 0; p < NP; p++) ev_decerr[p] = roll(event_percent);
+      for (int p = 0; p < NP; p++)
+      ev_decerr[p*`KMC_DECERR_EV_W+:`KMC_DECERR_EV_W] =
+          `KMC_DECERR_EV_W'(roll(event_percent)) + `KMC_DECERR_EV_W'(roll(event_percent));
     end
 
     if (rst_n && irq_events_on) begin
