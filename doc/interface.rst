@@ -443,6 +443,10 @@ More rules of the register file:
   refused, as the Frequency switch section says. A refused start sets
   SWITCH_STATUS.error, STATUS.switch_error and IRQ_STATUS.switch_error.
 * SWITCH_STATUS.error and STATUS.switch_error stay set until reset.
+* A write to the microcode store or MRW tables counts as made while the
+  engine is busy if a routine runs in either access cycle (PREADY low or
+  PREADY high). A routine requested in the cycle with PREADY high of an
+  accepted write starts one cycle later and sees the new word.
   SWITCH_STATUS.cost is loaded when a switch ends and holds until the next
   one ends.
 * Every shadowed register is listed as S below: the QoS registers, SCHED0

@@ -118,6 +118,7 @@ module kmc_csr #(
   reg [TIMEOUT_W-1:0] train_timeout_reg;
   reg store_wr_valid_reg;
   reg [WORD_W-1:0] store_wr_data_reg;
+  wire access_error;  // PSLVERR of the register decode
   reg switch_start_reg;
   reg [15:0] switch_cost_reg;
 
@@ -187,7 +188,7 @@ module kmc_csr #(
       .apb_pstrb          (apb_pstrb),
       .apb_prdata         (apb_prdata),
       .apb_pready         (apb_pready),
-      .apb_pslverr        (apb_pslverr),
+      .apb_pslverr        (access_error),
       .store_wr_table     (store_wr_table),
       .store_index        (store_index),
       .wdata              (wdata),
@@ -413,5 +414,9 @@ module kmc_csr #(
   assign store_wr_valid = store_wr_valid_reg;
   assign store_wr_data  = store_wr_data_reg;
   assign switch_start   = switch_start_reg;
+
+  // A store write that lands after a routine has started is dropped by the
+  // engine and ends with PSLVERR
+  assign apb_pslverr    = access_error | (store_wr_valid_reg & init_busy);
 
 endmodule

@@ -74,11 +74,13 @@ module kmc_init #(
 
   // STORE
   // Both arrays are flops with a read port for the CSR and one for the
-  // engine. The CSR refuses writes while the engine is busy, so a routine
-  // never sees a word change under it.
+  // engine. A write lands one cycle after its APB access cycle. It is
+  // dropped if the engine is busy by then, and kmc_csr answers it with
+  // PSLVERR, so a routine never sees a word change under it.
   reg     [WORD_W-1:0] ucode_reg                            [0:`KMC_UC_DEPTH-1];
   reg     [ MRW_W-1:0] mrw_table_reg                        [  0:TABLE_DEPTH-1];
   wire    [ADDR_W-1:0] store_word = store_index[ADDR_W-1:0];
+  wire                 store_write;
   integer              i;
 
   always @(posedge clk) begin
@@ -89,7 +91,7 @@ module kmc_init #(
       for (i = 0; i < TABLE_DEPTH; i = i + 1) begin
         mrw_table_reg[i] <= {MRW_W{1'b0}};
       end
-    end else if (store_wr_valid) begin
+    end else if (store_write) begin
       if (store_wr_table) begin
         mrw_table_reg[store_word] <= {
           store_wr_data[`KMC_MRW_VALID],
@@ -243,7 +245,9 @@ module kmc_init #(
   // The next instruction is read from the store as the current one ends,
   // so an instruction that waits on nothing takes one cycle.
   wire start_accept = start & ~busy_reg;
-  wire run_accept = run_req & ~busy_reg & ~start;
+  // A routine is held in the cycle that a store write lands, because its
+  // first fetch would read the word before the write.
+  wire run_accept = run_req & ~busy_reg & ~start & ~store_wr_valid;
   wire stop = busy_reg & op_end;
   wire step = busy_reg & instr_done & ~op_end;
   wire fetch = start_accept | run_accept | step;
@@ -264,6 +268,8 @@ module kmc_init #(
   end
 
   wire [WORD_W-1:0] fetch_word = ucode_reg[fetch_addr];
+
+  assign store_write = store_wr_valid & ~busy_reg;
 
   // SEQUENCER
   always @(posedge clk) begin

@@ -15,6 +15,7 @@ module kmc_csr_chk #(
     input wire [                       31:0] apb_pwdata,
     input wire [                        3:0] apb_pstrb,
     input wire                               apb_pready,
+    input wire                               apb_pslverr,
     input wire                               irq,
     input wire                               init_start,
     input wire                               init_busy,
@@ -78,8 +79,10 @@ module kmc_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) init_start |=> !init_start);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) init_start |-> !init_busy && !init_done);
+  // A store write lands in the PREADY cycle, and is refused if a routine has
+  // started since its access cycle
   a_store_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) store_wr_valid |-> !init_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) store_wr_valid |-> apb_pslverr == init_busy);
   a_store_write_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) store_wr_valid |=> !store_wr_valid);
   a_irq_registered :
@@ -179,7 +182,7 @@ module kmc_csr_chk #(
     end else begin
       assert (!apb_pready || access);
       assert (!init_start || (!init_busy && !init_done));
-      assert (!store_wr_valid || !init_busy);
+      assert (!store_wr_valid || apb_pslverr == init_busy);
       assert (ECC_PRESENT != 0 || !ecc_enable);
       if (past_valid) begin
         assert (!past_setup || access);

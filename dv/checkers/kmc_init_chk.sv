@@ -19,7 +19,8 @@ module kmc_init_chk #(
     input wire                    busy,
     input wire                    done,
     input wire                    ev_train_timeout,
-    input wire                    dram_reset_n
+    input wire                    dram_reset_n,
+    input wire                    store_wr_valid
 );
 
   localparam NC = NUM_CHANNELS;
@@ -64,6 +65,8 @@ module kmc_init_chk #(
   ) |-> $stable(
       train_step
   ));
+  a_store_before_routine :
+  assert property (@(posedge clk) disable iff (!rst_n) store_wr_valid && !busy |=> !busy);
   a_done_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> done);
   a_timeout_pulse :
@@ -79,6 +82,7 @@ module kmc_init_chk #(
   reg                                                                past_train_req;
   reg                                                                past_done;
   reg                                                                past_timeout;
+  reg                                                                past_store_idle;
   reg [                                                         3:0] past_step;
   reg [`KMC_CMD_W+`KMC_RANK_W+`KMC_BANK_W+`KMC_MRA_W+`KMC_MRD_W-1:0] past_command;
 
@@ -89,6 +93,7 @@ module kmc_init_chk #(
     past_train_req <= train_req;
     past_done      <= done;
     past_timeout   <= ev_train_timeout;
+    past_store_idle <= store_wr_valid & ~busy;
     past_step      <= train_step;
     past_command   <= command;
   end
@@ -107,6 +112,7 @@ module kmc_init_chk #(
         assert (!(train_req && past_train_req) || train_step == past_step);
         assert (!past_done || done);
         assert (!past_timeout || !ev_train_timeout);
+        assert (!past_store_idle || !busy);
       end
     end
   end
