@@ -188,7 +188,7 @@ Slot rules:
 * Write data for a WR in cycle ``t`` is presented with ``wr_valid`` high in
   cycles ``t + WL`` (bytes 0 to 31 of the line) and ``t + WL + 1`` (bytes 32
   to 63), where WL is the write latency field of the timing set in force.
-  WL must be 2 to 63 cycles.
+  WL is 2 to 63 cycles.
 * Read data of RD and MRR commands returns on ``rd_valid`` as two beats per
   command, in command order, at a latency the PHY chooses (the testbench
   PHY uses the RL field). The first beat holds bytes 0 to 31. MRR data is in
@@ -664,6 +664,10 @@ word  bits        field      bits        field
 9     15:0        tREFIp2b   17:16       granularity
 10    1:0         point
 ====  ==========  =========  ==========  =========
+
+A write of word 7 whose WL field is written with a value outside 2 to 63
+ends with PSLVERR and has no effect, so the WL of either set is always in
+that range once programmed.
 
 Granularity is 0 for all-bank, 1 for per-bank and 2 for per-2-bank
 refresh. The point is the operating point whose MRW table the set uses and

@@ -119,6 +119,14 @@ module kmc_csr_apb #(
   localparam ERR_INFO_OVERFLOW = 30;
   localparam REF_ERR_RANK = 4;
 
+  // WL field of a timing set and the range the write datapath supports
+  localparam [3:0] TSET_WL_WORD = 4'd7;
+  localparam TSET_WL_LSB = 16;
+  localparam TSET_WL_BYTE = 2;
+  localparam LAT_W = 8;
+  localparam [LAT_W-1:0] WL_MIN = 8'd2;
+  localparam [LAT_W-1:0] WL_MAX = 8'd63;
+
   // APB ACCESS
   // The setup phase registers the address, the first access cycle decodes,
   // writes and reads, and the second answers from registers, so PREADY is
@@ -190,11 +198,15 @@ module kmc_csr_apb #(
 
   wire [`KMC_TSET_W-1:0] tset_selected = tset_index ? timing_set1 : timing_set0;
 
+  wire [LAT_W-1:0] wl_written = wdata_reg[TSET_WL_LSB+:LAT_W];
+  wire wl_refused = (tset_word == TSET_WL_WORD) & strb_reg[TSET_WL_BYTE] &
+        ((wl_written < WL_MIN) | (wl_written > WL_MAX));
+
   // READ MUX AND ACCESS CHECK
-  reg                    reg_listed;
-  reg                    reg_read_only;
-  reg                    reg_locked;
-  reg  [     WORD_W-1:0] read_value;
+  reg reg_listed;
+  reg reg_read_only;
+  reg reg_locked;
+  reg [WORD_W-1:0] read_value;
 
   always @(*) begin
     reg_listed    = 1'b1;
@@ -213,7 +225,7 @@ module kmc_csr_apb #(
       reg_listed    = cnt_present & (in_cnt_block | (cnt_index < OLD_COUNTERS));
     end else if (in_tset_block) begin
       read_value = tset_selected[tset_word*WORD_W+:WORD_W];
-      reg_locked = init_done & (tset_index == timing_sel);
+      reg_locked = (init_done & (tset_index == timing_sel)) | wl_refused;
     end else if (in_store_block) begin
       read_value = store_rd_data;
       reg_locked = init_busy;
@@ -362,11 +374,11 @@ module kmc_csr_apb #(
   wire [8:2] store_addr = (apb_psel & ~apb_penable) ? apb_paddr[8:2] : addr_reg[8:2];
 
   // OUTPUTS
-  assign apb_pready          = pready_reg & rst_n;
-  assign apb_pslverr         = pslverr_reg;
-  assign apb_prdata          = prdata_reg;
-  assign store_wr_table      = store_addr[8];
-  assign store_index         = {1'b0, store_addr[7:2]};
-  assign wdata               = wdata_reg;
+  assign apb_pready     = pready_reg & rst_n;
+  assign apb_pslverr    = pslverr_reg;
+  assign apb_prdata     = prdata_reg;
+  assign store_wr_table = store_addr[8];
+  assign store_index    = {1'b0, store_addr[7:2]};
+  assign wdata          = wdata_reg;
 
 endmodule

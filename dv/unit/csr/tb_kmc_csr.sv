@@ -383,6 +383,9 @@ module tb_kmc_csr #(
     if (!listed(a) || read_only(a)) return 1;
     if (is_map(a) && init_done) return 1;
     if (is_tset(a) && init_done && a[6] == timing_sel) return 1;
+    // A WL outside 2 to 63 is refused
+    if (is_tset(a) && a[5:2] == 4'd7 && strb[2] && (data[23:16] < 8'd2 || data[23:16] > 8'd63))
+      return 1;
     if (is_store(a) && init_busy) return 1;
 
     if (a == A_CTRL && strb[0]) begin
@@ -954,6 +957,20 @@ module tb_kmc_csr #(
         reg_write(A_TSET1 + 12'(4 * w), $urandom);
       end
       for (int w = 0; w < 8; w++) reg_write(A_MAP0 + 12'(4 * w), $urandom);
+      check_outputs();
+    end
+
+    // WL field at the ends of its range, in the set that is not in force
+    begin
+      logic [11:0] wl_word;
+      logic [7:0] wl_probe[6] = '{8'd0, 8'd1, 8'd2, 8'd63, 8'd64, 8'd255};
+      wl_word = (timing_sel ? A_TSET0 : A_TSET1) + 12'h01C;
+      foreach (wl_probe[i]) begin
+        reg_write(wl_word, {8'h00, wl_probe[i], 16'h0000});
+        reg_check(wl_word);
+      end
+      reg_write(wl_word, 32'h00FF_0000, 4'hB);
+      reg_check(wl_word);
       check_outputs();
     end
     reg_write(A_UCODE + 12'h10, $urandom, 4'h6);
