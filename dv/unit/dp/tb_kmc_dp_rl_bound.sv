@@ -1,0 +1,230 @@
+`include "kmc_defs.vh"
+
+module tb_kmc_dp_rl_bound;
+
+  // At RL 255 and one RD every two cycles, 128 reads are in flight, and
+  // every further RD meets the second beat of the oldest one. The PHY
+  // returns the first half of the reads at exactly RL and the second half
+  // at random latencies up to RL, in command order.
+  localparam READS = 600;
+  localparam READ_LATENCY = 255;
+  localparam LATENCY_SPREAD = 6;
+  localparam RD_SPACING = 2;
+  localparam TAGS = 1 << `KMC_CTAG_W;
+  localparam TIMEOUT = 2000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic rd_issue_valid;
+  logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
+  logic ret_valid;
+  logic [`KMC_PORT_W-1:0] ret_port;
+  logic [`KMC_TAG_W-1:0] ret_tag;
+  logic ret_beat;
+  logic [`KMC_RESP_W-1:0] ret_resp;
+  logic [`KMC_DATA_W-1:0] ret_data;
+  logic phy_rd_valid;
+  logic [`KMC_DATA_W-1:0] phy_rd_data;
+
+  always #5 clk = ~clk;
+
+  kmc_dp #(
+      .NUM_PORTS(4)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_latency   (8'd8),
+      .wd_valid        (1'b0),
+      .wd_data         ('0),
+      .wd_strb         ('0),
+      .wbuf_valid      (1'b0),
+      .wbuf_slot       ('0),
+      .wbuf_merge      (1'b0),
+      .merge_done_valid(),
+      .merge_done_slot (),
+      .wr_issue_valid  (1'b0),
+      .wr_issue_slot   ('0),
+      .wr_done_valid   (),
+      .wr_done_slot    (),
+      .rd_issue_valid  (rd_issue_valid),
+      .rd_issue_mrr    (1'b0),
+      .rd_issue_ctag   (rd_issue_ctag),
+      .fwd_valid       (1'b0),
+      .fwd_slot        ('0),
+      .fwd_entry       ('0),
+      .fwd_ctag        ('0),
+      .fwd_done_valid  (),
+      .fwd_done_slot   (),
+      .fwd_done_entry  (),
+      .ret_valid       (ret_valid),
+      .ret_port        (ret_port),
+      .ret_tag         (ret_tag),
+      .ret_beat        (ret_beat),
+      .ret_resp        (ret_resp),
+      .ret_data        (ret_data),
+      .mrr_valid       (),
+      .mrr_ctag        (),
+      .mrr_data        (),
+      .phy_wr_valid    (),
+      .phy_wr_data     (),
+      .phy_wr_mask     (),
+      .phy_rd_valid    (phy_rd_valid),
+      .phy_rd_data     (phy_rd_data),
+      .ecc_on          (1'b0),
+      .rd_issue_kind   (2'd0),
+      .rd_issue_index  (5'd0),
+      .rd_issue_rank   ('0),
+      .rd_issue_bank   ('0),
+      .rd_issue_row    ('0),
+      .rd_issue_lcol   ('0),
+      .rd_issue_target ('0),
+      .wr_issue_ecc    (1'b0),
+      .wr_issue_index  (5'd0),
+      .wr_issue_sub    (3'd0),
+      .ib_valid        (1'b0),
+      .ib_half         (1'b0),
+      .ib_slot         ('0),
+      .ib_data         ('0),
+      .ib_mask         ('0),
+      .ib_ready        (),
+      .int_done_valid  (),
+      .int_done_slot   (),
+      .look_valid      (),
+      .look_index      (),
+      .look_sub        (),
+      .look_check      (64'd0),
+      .fill_valid      (),
+      .fill_index      (),
+      .fill_half       (),
+      .fill_data       (),
+      .upd_valid       (),
+      .upd_index       (),
+      .upd_sub         (),
+      .upd_check       (),
+      .upd_words       (),
+      .upd_ready       (1'b1),
+      .ev_ecc_corr     (),
+      .ev_ecc_uncorr   (),
+      .ev_ecc_poison   (),
+      .rmw_done_valid  (),
+      .rmw_done_slot   (),
+      .rmw_done_poison (),
+      .ecc_log_valid   (),
+      .ecc_log         ()
+  );
+
+  // READ DATA PATTERN
+  function automatic logic [`KMC_DATA_W-1:0] beat_pattern(int read, int beat);
+    logic [`KMC_DATA_W-1:0] value;
+    for (int word = 0; word < `KMC_DATA_W / 32; word++) begin
+      value[word*32+:32] = 32'hC300_0000 ^ (read << 12) ^ (beat << 8) ^ word;
+    end
+    return value;
+  endfunction
+
+  // ISSUE AND PHY RETURN
+  // A first beat comes no earlier than one cycle after the second beat of
+  // the read before, and no later than READ_LATENCY cycles after its RD.
+  longint cycle = 0;
+  int issued = 0;
+  longint return_cycle[READS];
+  longint last_beat_cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_issue_valid <= 1'b0;
+      rd_issue_ctag  <= '0;
+    end else if (issued < READS && cycle % RD_SPACING == 0) begin
+      automatic int spread = issued < READS / 2 ? 0 : LATENCY_SPREAD;
+      automatic longint due = cycle + 1 + READ_LATENCY - $urandom_range(spread);
+      if (due <= last_beat_cycle) due = last_beat_cycle + 1;
+      rd_issue_valid <= 1'b1;
+      rd_issue_ctag  <= `KMC_CTAG_W'(issued % TAGS);
+      return_cycle[issued] = due;
+      last_beat_cycle = due + 1;
+      issued++;
+    end else begin
+      rd_issue_valid <= 1'b0;
+    end
+  end
+
+  int phy_read = 0;
+  int phy_beat = 0;
+
+  always @(posedge clk) begin
+    phy_rd_valid <= 1'b0;
+    phy_rd_data  <= '0;
+    if (rst_n && phy_read < issued && cycle + 1 >= return_cycle[phy_read] + phy_beat) begin
+      phy_rd_valid <= 1'b1;
+      phy_rd_data  <= beat_pattern(phy_read, phy_beat);
+      if (phy_beat == 1) begin
+        phy_beat = 0;
+        phy_read++;
+      end else begin
+        phy_beat = 1;
+      end
+    end
+  end
+
+  // RETURN CHECK
+  // Reads return in command order, each with both beats, its own tag and
+  // its own data.
+  int returned_beats = 0;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ret_valid) begin
+      automatic int read = returned_beats / 2;
+      automatic int beat = returned_beats % 2;
+      if (read >= READS) begin
+        $display("ERROR: return beyond the last read");
+        errors++;
+      end else begin
+        if (int'({ret_port, ret_tag}) != read % TAGS || int'(ret_beat) != beat) begin
+          $display("ERROR: read %0d beat %0d returned as tag %0d beat %0d", read, beat,
+                   {ret_port, ret_tag}, ret_beat);
+          errors++;
+        end
+        if (ret_data !== beat_pattern(read, beat)) begin
+          $display("ERROR: read %0d beat %0d returned wrong data", read, beat);
+          errors++;
+        end
+        if (ret_resp !== `KMC_RESP_OKAY) begin
+          $display("ERROR: read %0d beat %0d returned response %0d", read, beat, ret_resp);
+          errors++;
+        end
+      end
+      returned_beats++;
+    end
+  end
+
+  // Reads in flight as the testbench counts them
+  int in_flight = 0;
+  int most_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      in_flight = issued - phy_read;
+      if (in_flight > most_in_flight) most_in_flight = in_flight;
+    end
+  end
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    wait (cycle >= TIMEOUT);
+
+    $display("%0d reads issued, %0d beats returned, at most %0d reads in flight, %0d errors",
+             issued, returned_beats, most_in_flight, errors);
+    if (issued == READS && returned_beats == 2 * READS && most_in_flight >= TAGS &&
+        errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
