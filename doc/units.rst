@@ -199,6 +199,7 @@ read reorder buffer, per port and channel  full    32 x 256      6 x fakeregfile
 read reorder buffer                        single  64 x 256      4 x fakeregfile_64x64
 kmc_dp write buffer, per half line         both    32 x 256      6 x fakeregfile_32x46
 check-byte cache, per channel              full    64 x 256      4 x fakeregfile_64x64
+ECC side fields of reads, per channel      full    128 x 40      1 x fakeregfile_128x64
 =========================================  ======  ============  =====================
 
 Only the check-byte cache uses the byte enables, and the other buffers tie
