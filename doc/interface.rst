@@ -194,10 +194,10 @@ Slot rules:
   PHY uses the RL field). The first beat holds bytes 0 to 31. MRR data is in
   bits 7:0 of its first beat.
 * The first beat of a read in cycle ``t`` must come in a cycle from
-  ``t + 1`` to ``t + RL``, where RL is the RL field (0 to 255 cycles) of the
-  timing set in force. Because the beats of one read hold the data bus for
-  two cycles, at most ``floor((RL + 2) / 2)`` reads are then in flight, and
-  the controller holds 128, the count at RL 255.
+  ``t + 1`` to ``t + RL``, where RL is the RL field of the timing set in
+  force (1 to 255 cycles). Because the beats of one read hold the data bus
+  for two cycles, at most ``floor((RL + 2) / 2)`` reads are then in flight,
+  and the controller holds 128, the count at RL 255.
 * ``train_req``, ``freq_req``: the controller raises the request with its
   code stable and holds it until the one-cycle acknowledge, then lowers it in
   the next cycle. A new request may follow one cycle later.
