@@ -188,11 +188,16 @@ Slot rules:
 * Write data for a WR in cycle ``t`` is presented with ``wr_valid`` high in
   cycles ``t + WL`` (bytes 0 to 31 of the line) and ``t + WL + 1`` (bytes 32
   to 63), where WL is the write latency field of the timing set in force.
-  WL must be 2 to 63 cycles.
+  WL is 2 to 63 cycles.
 * Read data of RD and MRR commands returns on ``rd_valid`` as two beats per
-  command, in command order, at any latency the PHY chooses (the testbench
+  command, in command order, at a latency the PHY chooses (the testbench
   PHY uses the RL field). The first beat holds bytes 0 to 31. MRR data is in
   bits 7:0 of its first beat.
+* The first beat of a read in cycle ``t`` must come in a cycle from
+  ``t + 1`` to ``t + RL``, where RL is the RL field of the timing set in
+  force (1 to 255 cycles). Because the beats of one read hold the data bus
+  for two cycles, at most ``floor((RL + 2) / 2)`` reads are then in flight,
+  and the controller holds 128, the count at RL 255.
 * ``train_req``, ``freq_req``: the controller raises the request with its
   code stable and holds it until the one-cycle acknowledge, then lowers it in
   the next cycle. A new request may follow one cycle later.
@@ -438,6 +443,10 @@ More rules of the register file:
   refused, as the Frequency switch section says. A refused start sets
   SWITCH_STATUS.error, STATUS.switch_error and IRQ_STATUS.switch_error.
 * SWITCH_STATUS.error and STATUS.switch_error stay set until reset.
+* A write to the microcode store or MRW tables counts as made while the
+  engine is busy if a routine runs in either access cycle (PREADY low or
+  PREADY high). A routine requested in the cycle with PREADY high of an
+  accepted write starts one cycle later and sees the new word.
   SWITCH_STATUS.cost is loaded when a switch ends and holds until the next
   one ends.
 * Every shadowed register is listed as S below: the QoS registers, SCHED0
@@ -655,6 +664,10 @@ word  bits        field      bits        field
 9     15:0        tREFIp2b   17:16       granularity
 10    1:0         point
 ====  ==========  =========  ==========  =========
+
+A write of word 7 whose WL field is written with a value outside 2 to 63
+ends with PSLVERR and has no effect, so the WL of either set is always in
+that range once programmed.
 
 Granularity is 0 for all-bank, 1 for per-bank and 2 for per-2-bank
 refresh. The point is the operating point whose MRW table the set uses and
