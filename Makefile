@@ -6,14 +6,15 @@ VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
 COVERAGE   ?=
 COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
 # The code that runs once at start-up (Verilator's Slow files) is compiled
-# without optimization. Unit testbenches run for seconds, so their model is
-# compiled at -O1, and the top-level testbenches raise it to -O2 outside the
-# coverage build. Unit testbenches compile one file at a time, because
-# Verilator groups the files of a parallel build, and a group that holds a
-# mutated module misses the object cache below.
+# without optimization, and the model at -Og. Over the large generated
+# functions g++ takes less than half the time of -O1, while a test runs
+# about a fifth longer. Unit testbenches compile one file at a time,
+# because Verilator groups the files of a parallel build, and a group that
+# holds a mutated module misses the object cache below.
+SIM_OPT    ?= -Og
 SIMFLAGS   := --binary --timing --assert -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -Idv/tb -Irtl $(COVERAGE) \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+              -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 
 # C++ OBJECT CACHE
 # Every Verilator build goes through ccache where it is installed, so a

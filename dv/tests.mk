@@ -12,10 +12,8 @@ COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
 # Verilator joins its output into as many C++ files as build jobs, and one
 # compile of a very large file costs far more than several of a fraction of
 # its size, so the number of files is fixed here whatever the job count.
-# The model is compiled at -O1, because g++ takes about three times as long
-# over the large scheduling functions at -O2.
 TB_GROUPS  ?= 16
-TB_OPT     ?= -O1
+TB_OPT     ?= $(SIM_OPT)
 TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) --output-groups $(TB_GROUPS) -MAKEFLAGS OPT_FAST=$(TB_OPT) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
@@ -273,8 +271,10 @@ PERF_TESTS += top_sr5 top_sr6 top_dr9 top_ecc_errors top_urgent_ranks top_refres
 # RUN ORDER
 # make starts the prerequisites of test in the order given, so the longest
 # tests come first and the two job slots of a two-core run end close
-# together. The order follows the measured run times.
-TOP_FIRST := top_switch_ref_postponed top_sr5 top_dr9 top_ecc_errors top_dr10 top_sr6 top_sr1
-TOP_FIRST += top_perf_random_ecc top_perf_mix_ecc top_perf_seq_ecc top_perf_random_ab top_perf_mix_ab
-TOP_FIRST += top_perf_seq_ab top_perf_random top_perf_mix top_perf_seq
-TOP_FIRST += top_urgent_ranks top_switch_live top_refresh_pb top_refresh_p2b top_refresh_ab
+# together. The order follows the run times of the last CI run.
+TOP_FIRST := top_sr5 top_dr9 top_ecc_errors top_dr10 top_sr1
+TOP_FIRST += top_perf_random_ecc top_perf_seq_ecc top_perf_mix_ecc top_perf_random_ab top_perf_random
+TOP_FIRST += top_perf_seq top_perf_mix_ab top_perf_mix top_perf_seq_ab top_refresh_ab top_urgent_ranks
+TOP_FIRST += top_dr7_pb top_dr7_p2b top_sr3 top_refresh_pb top_switch_live top_refresh_p2b top_dr8
+TOP_FIRST += top_qos_live top_sr6 top_mr4_bound top_sr4 top_dr5 top_ref_overrun top_reset_first
+TOP_FIRST += top_ecc_rmw_double top_reset_traffic top_switch_live_single top_trace_pbr2act
