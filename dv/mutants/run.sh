@@ -72,8 +72,9 @@ rows=$(grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line 
     echo "$units" | tr ' ' '\n' | grep -qx "$unit" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
 done)
 [ -n "$rows" ] || { echo "no mutants to run"; exit 1; }
-# The mutants of the largest unit testbenches start first
-echo "$rows" | awk -F'\t' '{ print ($6 ~ /^(sched_unit|bank_unit)$/ ? 0 : 1) "\t" $0 }' | sort -s -n -k1,1 | cut -f2- |
+# The mutants of the largest testbenches start first
+echo "$rows" | awk -F'\t' '{ print ($6 ~ /^top_/ ? 0 : $6 ~ /^(sched_unit|bank_unit)$/ ? 1 : 2) "\t" $0 }' |
+    sort -s -n -k1,1 | cut -f2- |
 while IFS=$'\t' read -r id file line old new test; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
