@@ -180,16 +180,16 @@ Arrays of more than 4,096 bits are built from the ASAP7 platform's macros
 inside the RAM wrappers, and smaller arrays stay in flops. kmc_ram_1r1w
 tiles the word across the shallowest one-read one-write register file that
 holds the depth (fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to
-64 and fakeregfile_128x64 up to 128). kmc_ram_1p does the same with
-fakeram7_64x256 or fakeram7_256x256. Every tile sees the same addresses, so
-the wrappers keep the one-cycle registered read of the flop version, and a
-deeper array stops elaboration.
+64 and fakeregfile_128x64 up to 128). Every tile sees the same addresses,
+so the wrapper keeps the one-cycle registered read of the flop version, and
+a deeper array stops elaboration. The builds instantiate fakeregfile_32x46
+and fakeregfile_64x64 only, so the file lists and the synthesis macro list
+name those two. fakeregfile_128x64 is kept for the unit test of the wrapper.
 
 kmc_ram_1r1w has one write enable per byte (``wr_byte_enable``, byte ``b``
 covering bits ``8b`` to ``8b + 7``). Inside the wrapper each byte enable
 drives the bit mask of its eight bits, so a byte may straddle two tiles of
 fakeregfile_32x46, and the flop version writes only the enabled bytes.
-kmc_ram_1p has no byte enables, because fakeram7 has no write mask.
 
 =========================================  ======  ============  =====================
 buffer                                     build   words x bits  macros per instance
@@ -211,8 +211,8 @@ register file row of 32 check bytes serves without banking. A lookup of a
 row that is written in the same cycle takes the written bytes from a bypass
 register in kmc_ecc.
 
-The wrappers, and the simulation models of the macros in
-``rtl/fakeregfile_*.v`` and ``rtl/fakeram7_*.v``, behave as follows. A read
+The wrapper, and the simulation models of the macros in
+``rtl/fakeregfile_*.v``, behave as follows. A read
 of the word being written in the same cycle returns the old word, and
 ``rd_data`` holds its value while no read is enabled. The flow reads the
 macros from their Liberty views as black boxes and never sees the models.

@@ -1,10 +1,6 @@
 +incdir+rtl
 rtl/fakeregfile_32x46.v
 rtl/fakeregfile_64x64.v
-rtl/fakeregfile_128x64.v
-rtl/fakeram7_64x256.v
-rtl/fakeram7_256x256.v
-rtl/kmc_ram_1p.v
 rtl/kmc_ram_1r1w.v
 rtl/kmc_map.v
 rtl/kmc_axi_port_fifo.v
