@@ -127,6 +127,10 @@ UNIT_FULL      := $(filter-out %_single $(COVER_NO_RTL),$(UNIT_TESTS))
 
 cover_data = $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(1)))
 
+# The instrumented top-level models are compiled at -O0. The counters make
+# every file larger, and g++ at -O0 needs far less time and memory on them.
+COVER_MAKE     := BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" TB_OPT=-O0
+
 define cover_merge
 	@status=0; \
 	  for build in full single; do \
@@ -144,10 +148,13 @@ endef
 
 coverage:
 	@start=$$(date +%s); \
-	  $(MAKE) -j$(JOBS) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report; status=$$?; \
+	  $(MAKE) -j$(JOBS) $(COVER_MAKE) coverage-report; status=$$?; \
 	  echo "make coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
-coverage-report: $(TEST_ORDER) $(PERF_TESTS)
+# Longest top-level tests first, the long ones of make perf among them
+COVER_ORDER    := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS)) $(UNIT_TESTS)
+
+coverage-report: $(COVER_ORDER)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
 	$(cover_merge)
@@ -157,7 +164,7 @@ coverage-report: $(TEST_ORDER) $(PERF_TESTS)
 # The two instrumented top-level testbenches alone, for a machine that
 # serializes its large compiles
 coverage-build:
-	$(MAKE) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" $(BUILD)/cover/tb_full/Vtb_top $(BUILD)/cover/tb_single/Vtb_top
+	$(MAKE) $(COVER_MAKE) $(BUILD)/cover/tb_full/Vtb_top $(BUILD)/cover/tb_single/Vtb_top
 
 coverage-merge:
 	@mkdir -p $(BUILD)/cover/coverage
