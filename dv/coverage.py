@@ -129,7 +129,7 @@ def main():
             if not fields.get("f", "").startswith("dv/cover/"):
                 continue
             name = fields.get("h", "").split(".")[-1]
-            unit = fields.get("page", "").split("/", 1)[-1]
+            unit = module_of(fields)
             key = (unit, name)
             covers[key] = covers.get(key, 0) + count
             continue
