@@ -262,6 +262,19 @@ GLS_RUN := +test=gls_mix +seed=251 +verilator+seed+251 $(TB_RUN)
 top_gls_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) $(GLS_RUN))
 
+# SINGLE BUILD, FOR ITS COVER POINTS
+# Register, training, refresh and switch tests that otherwise run on the
+# full build only. top_irq checks the ECC interrupts and top_ref_overrun
+# compares two channels at different refresh rates, so neither runs here.
+COVER_SINGLE_TESTS := commit_live switch_pd_sr train_in_switch switch_in_train sr_exit_switch \
+                      switch_twice refresh_p2b mr4_bound
+TOP_TESTS += $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS)))
+
+.PHONY: $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS)))
+
+$(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS))): top_%_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=$* +seed=301 +verilator+seed+301 $(TB_RUN))
+
 # LONG TESTS
 # These run in make perf, outside continuous integration. Every requirement,
 # corner case and review row that one of them checks also has a test that
