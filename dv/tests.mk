@@ -275,6 +275,18 @@ TOP_TESTS += $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS)))
 $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS))): top_%_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=$* +seed=301 +verilator+seed+301 $(TB_RUN))
 
+# REFUSED REGISTER ACCESSES
+TOP_TESTS += top_apb_errors top_apb_errors_single
+
+.PHONY: top_apb_errors top_apb_errors_single
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_cover.sv
+
+top_apb_errors: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=apb_errors +seed=311 +verilator+seed+311 $(TB_RUN))
+top_apb_errors_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=apb_errors +seed=312 +verilator+seed+312 $(TB_RUN))
+
 # LONG TESTS
 # These run in make perf, outside continuous integration. Every requirement,
 # corner case and review row that one of them checks also has a test that
