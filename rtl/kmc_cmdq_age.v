@@ -19,12 +19,12 @@ module kmc_cmdq_age #(
     output wire [      DEPTH-1:0] capped
 );
 
-  reg  [DEPTH*DEPTH-1:0] older_reg;
-  reg  [  CAP_CNT_W-1:0] wait_reg                                 [0:DEPTH-1];
-  reg  [      DEPTH-1:0] capped_reg;
-  reg  [      DEPTH-1:0] forced_reg;  // capped from its insert on
+  reg  [    DEPTH*DEPTH-1:0] older_reg;
+  reg  [DEPTH*CAP_CNT_W-1:0] wait_reg;  // one counter per entry
+  reg  [          DEPTH-1:0] capped_reg;
+  reg  [          DEPTH-1:0] forced_reg;  // capped from its insert on
 
-  wire [      DEPTH-1:0] insert = alloc | extra;
+  wire [          DEPTH-1:0] insert = alloc | extra;
 
   // AGE MATRIX
   // A new entry is younger than every valid entry, so its row copies the
@@ -48,25 +48,30 @@ module kmc_cmdq_age #(
 
   // AGE CAP
   // The wait counters tick every 16 cycles and saturate, so an entry is
-  // capped between cap and cap + 33 cycles after its insert.
+  // capped between cap and cap + 33 cycles after its insert. The counters
+  // are one vector, because synthesis lays an array of them out as a memory
+  // with the reset under the write enable, which leaves some bits unknown
+  // after reset in the gate-level replay.
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_cap
+      wire [CAP_CNT_W-1:0] count = wait_reg[entry*CAP_CNT_W+:CAP_CNT_W];
+
       always @(posedge clk) begin
         if (!rst_n) begin
-          wait_reg[entry]   <= {CAP_CNT_W{1'b0}};
+          wait_reg[entry*CAP_CNT_W+:CAP_CNT_W] <= {CAP_CNT_W{1'b0}};
           capped_reg[entry] <= 1'b0;
           forced_reg[entry] <= 1'b0;
         end else if (insert[entry]) begin
-          wait_reg[entry]   <= {CAP_CNT_W{1'b0}};
+          wait_reg[entry*CAP_CNT_W+:CAP_CNT_W] <= {CAP_CNT_W{1'b0}};
           capped_reg[entry] <= alloc[entry] & alloc_capped;
           forced_reg[entry] <= alloc[entry] & alloc_capped;
         end else begin
-          if (tick && !(&wait_reg[entry])) begin
-            wait_reg[entry] <= wait_reg[entry] + 1'b1;
+          if (tick && !(&count)) begin
+            wait_reg[entry*CAP_CNT_W+:CAP_CNT_W] <= count + 1'b1;
           end
           capped_reg[entry] <= live_next[entry] &
-              (forced_reg[entry] | (cap_enable & (wait_reg[entry] >= cap_threshold)));
+              (forced_reg[entry] | (cap_enable & (count >= cap_threshold)));
         end
       end
     end

@@ -330,7 +330,7 @@ module kmc_ref (
       reg interval_done_reg;
       reg signed [DEBT_W-1:0] debt_reg;
       reg [BANK_W-1:0] pointer_reg;
-      reg [AGE_W-1:0] age_reg[0:BANKS-1];
+      reg [BANKS*AGE_W-1:0] age_reg;  // one field per bank
       wire [BANKS-1:0] age_over;
       wire [BANKS-1:0] busy = bank_busy[rank*BANKS+:BANKS];
       wire [PAIR_W-1:0] pair = pointer_reg[PAIR_W-1:0];
@@ -376,7 +376,7 @@ module kmc_ref (
       reg [AGE_W-1:0] age_top_reg;
 
       for (node = 0; node < BANKS; node = node + 1) begin : g_age_leaf
-        assign age_node[BANKS-1+node] = age_reg[node];
+        assign age_node[BANKS-1+node] = age_reg[node*AGE_W+:AGE_W];
       end
 
       for (node = 0; node < BANKS - 1; node = node + 1) begin : g_age_tree
@@ -433,20 +433,28 @@ module kmc_ref (
         localparam [PAIR_W-1:0] PAIR = PAIR_INDEX[PAIR_W-1:0];
         wire refreshed = grant & (gran_ab | (gran_pb & (pointer_reg == BANK)) |
                     (gran_p2b & (pair == PAIR)));
-        wire [AGE_W-1:0] pair_top = age_reg[PARTNER] > age_reg[bank] ? age_reg[PARTNER] : age_reg[bank];
-        wire [AGE_W-1:0] age_source = gran_ab ? age_top_reg : gran_p2b ? pair_top : age_reg[bank];
+        wire [AGE_W-1:0] age = age_reg[bank*AGE_W+:AGE_W];
+        wire [AGE_W-1:0] partner_age = age_reg[PARTNER*AGE_W+:AGE_W];
+        wire [AGE_W-1:0] pair_top = partner_age > age ? partner_age : age;
+        wire [AGE_W-1:0] age_source = gran_ab ? age_top_reg : gran_p2b ? pair_top : age;
 
+        // Reset has a branch of its own and the ages are one vector, not an
+        // array. Synthesis otherwise lays the array out as a memory with the
+        // reset inside its write data, and the gate-level replay leaves some
+        // bits unknown after reset.
         always @(posedge clk) begin
-          if (!rst_n || (refreshed && !convert)) begin
-            age_reg[bank] <= {AGE_W{1'b0}};
+          if (!rst_n) begin
+            age_reg[bank*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
           end else if (convert) begin
-            age_reg[bank] <= rescale(age_source, from_log, to_log);
-          end else if (tick && age_reg[bank] != AGE_MAX) begin
-            age_reg[bank] <= age_reg[bank] + 1'b1;
+            age_reg[bank*AGE_W+:AGE_W] <= rescale(age_source, from_log, to_log);
+          end else if (refreshed) begin
+            age_reg[bank*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+          end else if (tick && age != AGE_MAX) begin
+            age_reg[bank*AGE_W+:AGE_W] <= age + 1'b1;
           end
         end
 
-        assign age_over[bank] = age_reg[bank] >= age_limit;
+        assign age_over[bank] = age >= age_limit;
       end
 
       // Target state

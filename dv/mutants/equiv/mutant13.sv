@@ -259,8 +259,6 @@ module mutant13 #(
   );
 
   // POWER-UP AND RESET
-  // The wait counters are memories, which the generated lists leave out
-  integer entry;
   reg started = 1'b0;
   reg after_reset = 1'b0;
   always @(posedge clk) begin
@@ -272,10 +270,6 @@ module mutant13 #(
     if (!started) begin
       assume (!rst_n);
 `include "power_up.svh"
-      for (entry = 0; entry < `KMC_RDQ_DEPTH; entry = entry + 1)
-        assume (original.u_rd_age.wait_reg[entry] == mutant.u_rd_age.wait_reg[entry]);
-      for (entry = 0; entry < `KMC_WRQ_DEPTH; entry = entry + 1)
-        assume (original.u_wr_age.wait_reg[entry] == mutant.u_wr_age.wait_reg[entry]);
     end
   end
 
@@ -288,7 +282,6 @@ module mutant13 #(
   // size: KMC_WRQ_IDX_W 4
 
   // STATE
-  // same memory: u_rd_age.wait_reg u_wr_age.wait_reg
   // own check: fwd_entry_reg
   // The reserved read index only reaches the forwarding entry register
   // when no read is inserted, and then no forward is sent.
@@ -297,10 +290,6 @@ module mutant13 #(
   end
   always @(*) begin
 `include "same_state.svh"
-    for (entry = 0; entry < `KMC_RDQ_DEPTH; entry = entry + 1)
-      assert (original.u_rd_age.wait_reg[entry] == mutant.u_rd_age.wait_reg[entry]);
-    for (entry = 0; entry < `KMC_WRQ_DEPTH; entry = entry + 1)
-      assert (original.u_wr_age.wait_reg[entry] == mutant.u_wr_age.wait_reg[entry]);
   end
 
   // OUTPUTS
