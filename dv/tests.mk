@@ -262,6 +262,30 @@ GLS_RUN := +test=gls_mix +seed=251 +verilator+seed+251 $(TB_RUN)
 top_gls_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) $(GLS_RUN))
 
+# LIVE CHANGES AND REVIEW ROWS
+TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
+TOP_TESTS += top_er1 top_er2 top_ref_ranks_same_cycle
+
+.PHONY: top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
+.PHONY: top_er1 top_er2 top_ref_ranks_same_cycle
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_live.sv dv/tb/kmc_tests_review.sv
+
+top_live_changes: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=261 +verilator+seed+261 $(TB_RUN))
+top_live_changes_2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=273 +verilator+seed+273 $(TB_RUN))
+top_live_changes_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=live_changes +seed=262 +verilator+seed+262 $(TB_RUN))
+top_live_cap_zero: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_cap_zero +seed=266 +verilator+seed+266 $(TB_RUN))
+top_er1: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=er1 +seed=263 +verilator+seed+263 $(TB_RUN))
+top_er2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=er2 +seed=264 +verilator+seed+264 $(TB_RUN))
+top_ref_ranks_same_cycle: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=ref_ranks_same_cycle +seed=265 +verilator+seed+265 $(TB_RUN))
+
 # LONG TESTS
 # These run in make perf, outside continuous integration. Every requirement,
 # corner case and review row that one of them checks also has a test that

@@ -1365,7 +1365,8 @@
              "latency_pd", "dr15", "sr3", "commit_live", "irq", "ecc_errors", "ecc_rmw_double", "dr9",
              "dr10", "sr1", "dr11", "sr2", "sr4", "sr5", "sr6", "perf_seq_ecc", "perf_random_ecc",
              "perf_mix_ecc", "reset_traffic", "reset_switch", "reset_train", "reset_sr", "reset_first",
-             "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw", "gls_mix"};
+             "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw", "gls_mix",
+             "live_changes", "live_cap_zero", "er1", "er2", "ref_ranks_same_cycle"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);
@@ -1420,3 +1421,5 @@
 
 `include "kmc_tests_reset.sv"
 `include "kmc_tests_trace.sv"
+`include "kmc_tests_live.sv"
+`include "kmc_tests_review.sv"

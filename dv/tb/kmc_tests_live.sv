@@ -1,0 +1,277 @@
+  // LIVE CHANGES UNDER TRAFFIC
+  // Random traffic runs on every port while frequency switches, MR4 rate changes, QoS and
+  // scheduler settings through shadow and COMMIT, and a new refresh granularity for the next
+  // switch come at random points. Some switches start with settings written but not committed
+  // and right after a new MR4 rate took effect, and are committed while the switch runs.
+  localparam int LIVE_ROUNDS = 10;
+  localparam int LIVE_POSTPONE = 8;  // P of the net's deadline, the largest P the test commits
+  localparam int LIVE_RATE_WAIT = 6000;
+
+  int     live_switches[2];  // switches ended in each set
+  int     live_gran_changes;
+  int     live_mr4_changes;
+  int     live_commits;
+  int     live_qos_writes;
+  int     live_overlaps;
+  bit     live_pending;  // shadows written since the last COMMIT
+
+  task automatic live_mr4(int channel, int code);
+    $display("[%0d] live MR4 of channel %0d to code %0d", cycle, channel, code);
+    phy_mr4[channel] = code;
+    ->phy_update;
+    @(posedge clk);
+    live_mr4_changes++;
+  endtask
+
+  // A code whose rate differs from the one the channel runs at now
+  function automatic int live_new_code(int channel);
+    int code;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 8; i++) begin
+      code = range(0, 3);
+      if (rate_of(8'(code)) != rate_of(8'(phy_mr4[channel]))) return code;
+    end
+    return phy_mr4[channel] == 0 ? 1 : 0;
+  endfunction
+
+  task automatic live_commit();
+    $display("[%0d] live COMMIT", cycle);
+    u_fw.commit();
+    live_commits++;
+    live_pending = 1'b0;
+  endtask
+
+  task automatic live_qos(bit apply);
+    int port;
+    bit [31:0] ctrl;
+    bit [31:0] rate;
+    port = range(0, NUM_PORTS - 1);
+    ctrl = u_fw.qos_word(range(8, 15), range(1, 7), range(0, 255), 2'(range(0, 2)), 1'(range(0, 1)));
+    rate = u_fw.rate_word(range(64, 2048), range(4, 128));
+    $display("[%0d] live QOS_CTRL%0d 0x%08x QOS_RATE%0d 0x%08x%s", cycle, port, ctrl, port, rate,
+             apply ? " with COMMIT" : "");
+    u_fw.set_qos(port, ctrl, rate, 1'b0);
+    u_fw.check_reg(`KMC_REG_QOS0 + 12'(8 * port), ctrl);
+    live_qos_writes++;
+    live_pending = 1'b1;
+    if (apply) live_commit();
+  endtask
+
+  task automatic live_settings(bit apply);
+    int high;
+    high = range(12, 24);
+    u_fw.set_sched(high, high - 8 - range(0, 4), range(0, 1) ? 0 : range(16, 300),
+                   range(0, 3) == 0 ? 0 : range(50, 1000), range(0, 3) == 0 ? 0 : range(50, 2000), 1'b0);
+    u_fw.set_refresh(1'b1, range(4, LIVE_POSTPONE), range(0, 8), 1'b1, range(400, 1500), 1'b0);
+    u_fw.check_reg(`KMC_REG_REF0, u_fw.ref0);
+    $display("[%0d] live SCHED0 0x%08x SCHED1 0x%08x REF0 0x%08x REF1 %0d%s", cycle, u_fw.sched0, u_fw.sched1,
+             u_fw.ref0, u_fw.ref1, apply ? " with COMMIT" : "");
+    live_pending = 1'b1;
+    if (apply) live_commit();
+  endtask
+
+  // The granularity changes only through a switch, so the inactive set gets a new one
+  task automatic live_granularity();
+    int set;
+    int gran;
+    set = 1 - timing_active;
+    gran = range(0, 2);
+    $display("[%0d] live granularity %0d loaded in set %0d", cycle, gran, set);
+    u_fw.timing[set].gran = gran;
+    u_fw.load_timing(set);
+  endtask
+
+  task automatic live_action();
+    case (range(0, 5))
+      0: live_mr4(range(0, NUM_CHANNELS - 1), range(0, 2));
+      1: live_qos(1'b1);
+      2: live_qos(1'b0);
+      3: live_settings(chance(50));
+      4: if (live_pending) live_commit();
+      default: live_granularity();
+    endcase
+  endtask
+
+  function automatic void live_switched();
+    live_switches[timing_active]++;
+    if (u_fw.timing[0].gran != u_fw.timing[1].gran) live_gran_changes++;
+  endfunction
+
+  task automatic live_switch(int round);
+    switch_t sw;
+    run_switch(sw, 1'b0, $sformatf("live change switch %0d", round));
+    live_switched();
+  endtask
+
+  // Settings are left in the shadows, a new MR4 rate is set and its poll awaited, and the
+  // switch is written in the cycles that follow. The COMMIT and one more rate change then
+  // come while the switch runs.
+  task automatic live_overlap(int round);
+    int channel;
+    int code;
+    int rate_before[2];
+    int waited;
+    int finished;
+    longint written;
+    longint rate_at;
+    longint commit_at;
+    live_qos(1'b0);
+    live_settings(1'b0);
+
+    channel = range(0, NUM_CHANNELS - 1);
+    code = live_new_code(channel);
+    rate_before = refresh_rate[channel];
+    live_mr4(channel, code);
+    waited = 0;
+    while (refresh_rate[channel][0] == rate_before[0] && refresh_rate[channel][1] == rate_before[1] &&
+           waited < LIVE_RATE_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= LIVE_RATE_WAIT)
+      tb_error($sformatf("overlap %0d: channel %0d MR4 code %0d not read within %0d cycles", round, channel,
+                         code, LIVE_RATE_WAIT));
+    rate_at = cycle;
+
+    written = switch_writes;
+    finished = switches_finished;
+    fork
+      background_switch($sformatf("live change overlap %0d", round));
+    join_none
+    while (switch_writes == written) @(posedge clk);
+    idle(range(2, 60));
+    commit_at = cycle;
+    live_commit();
+    if (chance(50)) live_mr4(range(0, NUM_CHANNELS - 1), range(0, 2));
+    wait_switches(finished + 1);
+    live_switched();
+
+    $display("[%0d] overlap %0d: rate of channel %0d changed at %0d, start written at %0d, COMMIT at %0d, switch ended at %0d",
+             cycle, round, channel, rate_at, last_switch.written, commit_at, last_switch.ended);
+    if (commit_at > last_switch.written && commit_at < last_switch.ended && last_switch.written - rate_at < 200)
+      live_overlaps++;
+  endtask
+
+  // Progress line, so a stall shows when the responses and the column commands stopped
+  bit live_progress;
+
+  task automatic live_report();
+    while (live_progress) begin
+      string line;
+      idle(2000);
+      line = $sformatf("[%0d] live progress: %0d responses checked", cycle, txn_checked());
+      /* verilator unroll_disable */
+      for (int c = 0; c < NUM_CHANNELS; c++)
+        line = {line, $sformatf(", channel %0d ACT %0d RD %0d WR %0d REF %0d", c, command_count[c][`KMC_CMD_ACT],
+                                command_count[c][`KMC_CMD_RD], command_count[c][`KMC_CMD_WR],
+                                command_count[c][`KMC_CMD_REFAB] + command_count[c][`KMC_CMD_REFPB] +
+                                command_count[c][`KMC_CMD_REFP2B])};
+      $display("%s", line);
+    end
+  endtask
+
+  task automatic test_live_changes();
+    traffic_t t;
+    longint started;
+    u_fw.defaults(ECC_PRESENT != 0);
+    u_fw.ref0 = u_fw.ref_word(1'b1, LIVE_POSTPONE, 4, 1'b1);
+    u_fw.ref1 = 1000;
+    u_fw.timing[1].gran = `KMC_REFGRAN_AB;
+    phy_freq_latency = 120;
+    pwr_boot();
+    set_power(40, 3000, 1'b1, 1'b0, 1'b0);
+    live_pending = 1'b0;
+    started = cycle;
+    live_progress = 1'b1;
+    fork
+      live_report();
+    join_none
+
+    // Mixed sizes, narrow and partial strobes, few IDs, bursts over both channels
+    t = traffic(64'h1300_0000, 8192, 55);
+    t.ids = 4;
+    t.max_len = 12;
+    set_knobs(85, 60, 60);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 6);
+
+    /* verilator unroll_disable */
+    for (int round = 0; round < LIVE_ROUNDS; round++) begin
+      /* verilator unroll_disable */
+      for (int k = range(2, 4); k > 0; k--) begin
+        idle(range(100, 1200));
+        live_action();
+      end
+      if (round == 2 || round == 5 || chance(20)) live_overlap(round);
+      else live_switch(round);
+      idle(range(200, 1500));
+
+      // Every fourth round lets every transaction finish before traffic starts again
+      if (round % 4 == 3) begin
+        stop_traffic();
+        drain();
+        /* verilator unroll_disable */
+        for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 6);
+      end
+    end
+
+    stop_traffic();
+    drain();
+    live_progress = 1'b0;
+    if (live_pending) live_commit();
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) phy_mr4[c] = 0;
+    ->phy_update;
+    set_knobs(100, 100, 100);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (txn_outstanding(p) != 0) tb_error($sformatf("port %0d ends with %0d open transactions", p, txn_outstanding(p)));
+
+    $display("[%0d] live changes over %0d cycles: %0d switches to set 0 and %0d to set 1, %0d granularity changes, %0d MR4 changes, %0d QoS writes, %0d COMMITs, %0d overlapped switches",
+             cycle, cycle - started, live_switches[0], live_switches[1], live_gran_changes, live_mr4_changes,
+             live_qos_writes, live_commits, live_overlaps);
+    if (live_switches[0] < 3 || live_switches[1] < 3)
+      tb_error($sformatf("%0d and %0d switches to each set, at least 3 expected", live_switches[0],
+                         live_switches[1]));
+    if (live_overlaps < 2) tb_error($sformatf("%0d overlapped switches, at least 2 expected", live_overlaps));
+    if (live_gran_changes < 1) tb_error("no switch changed the refresh granularity");
+    if (live_mr4_changes < 3) tb_error($sformatf("%0d MR4 changes, at least 3 expected", live_mr4_changes));
+  endtask
+
+  // READ AGE CAP OF ZERO UNDER LIVE TRAFFIC
+  // The load above with only the scheduler settings changed, to the three settings that
+  // preceded a stall in live_changes runs. Every transaction must still end once the ports stop.
+  localparam int CAP_ZERO_LOAD = 6000;
+
+  task automatic test_live_cap_zero();
+    traffic_t t;
+    longint stopped;
+    int settings[3][5] = '{'{18, 10, 118, 0, 0}, '{15, 7, 0, 0, 726}, '{24, 15, 297, 0, 781}};
+    u_fw.defaults(ECC_PRESENT != 0);
+    boot();
+    t = traffic(64'h1300_0000, 8192, 55);
+    t.ids = 4;
+    t.max_len = 12;
+    set_knobs(85, 60, 60);
+    /* verilator unroll_disable */
+    for (int round = 0; round < 3; round++) begin
+      /* verilator unroll_disable */
+      for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 6);
+      idle(range(500, 2000));
+      u_fw.set_sched(settings[round][0], settings[round][1], settings[round][2], settings[round][3],
+                     settings[round][4]);
+      $display("[%0d] SCHED0 0x%08x SCHED1 0x%08x committed, %0d responses checked", cycle, u_fw.sched0,
+               u_fw.sched1, txn_checked());
+      idle(CAP_ZERO_LOAD);
+      stopped = cycle;
+      stop_traffic();
+      drain();
+      $display("[%0d] round %0d: %0d responses checked, drained %0d cycles after the ports stopped", cycle,
+               round, txn_checked(), cycle - stopped);
+      u_fw.set_sched(20, 8, 0, 400, 800);
+    end
+    set_knobs(100, 100, 100);
+  endtask
+
+  `KMC_TOP_TEST("live_changes", test_live_changes())
+  `KMC_TOP_TEST("live_cap_zero", test_live_cap_zero())
