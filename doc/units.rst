@@ -421,7 +421,7 @@ ROUTINE  ``init_busy`` low again
 SLEEP    every rank in self-refresh (SRE once its ``ref_due`` is low)
 FREQ     every channel's ``freq_ack`` seen
 SWAP     every channel's ``swap_done`` seen and every ``step_ready``
-EXIT     every rank awake and ``rank_ready`` after SRX
+EXIT     every rank awake, with ``rank_ready`` seen since its SRX
 RESUME   one cycle, ``traffic_hold`` low
 =======  ==============================================================
 

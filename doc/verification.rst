@@ -139,8 +139,9 @@ Units
      - pwr_unit, pwr_unit_single, formal kmc_pwr_channel, top_switch_*,
        top_commit_live, top_sr_exit_switch, top_switch_pd_sr
      - unit model, PDE or SRE not right behind a PREA of the rank, a rank
-       not in the expected state within 60,000 cycles, the switch checks
-       below
+       not in the expected state within 60,000 cycles, a post routine later
+       than 8 cycles after the last rank is past tXSR (an urgent refresh may
+       hold ``rank_ready`` low then), the switch checks below
    * - kmc_init: microcode, MRW tables, initial and periodic training
      - init_full, init_single, every boot, top_trace_switch_mrw,
        top_trace_switch_mrw_single, top_train_in_pd, top_switch_in_train,

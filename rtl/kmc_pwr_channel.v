@@ -258,21 +258,39 @@ module kmc_pwr_channel (
     end
   end
 
-  wire drained = (settle_reg == SETTLE) & data_idle;
+  wire          drained = (settle_reg == SETTLE) & data_idle;
 
   // =====================================================================
   // STEP DONE
   // =====================================================================
 
-  wire all_awake = ~|(rank_pd | rank_sr);
-  wire all_ready = &rank_ready;
+  wire          all_awake = ~|(rank_pd | rank_sr);
+  wire          all_ready = &rank_ready;
+
+  // Ranks ready after SRX
+  // An urgent refresh can take a rank in the first cycle after tXSR and
+  // hold rank_ready low for tRFCab. The exit counts a rank once rank_ready
+  // has been high since its SRX, so the post routine does not wait for
+  // that refresh.
+  reg  [NR-1:0] exit_ready_reg;
+  wire [NR-1:0] ready_now = rank_ready & ~rank_pd & ~rank_sr;
+  wire          exit_ready = &(exit_ready_reg | ready_now);
+
+  always @(posedge clk) begin
+    if (!rst_n || !job_exit) begin
+      exit_ready_reg <= {NR{1'b0}};
+    end else begin
+      exit_ready_reg <= exit_ready_reg | ready_now;
+    end
+  end
+
   wire quiet = ~valid_reg;
 
   assign step_done = quiet & (
         (job_wake & all_awake & all_ready & drained & ~(job_pay & |ref_owed)) |
         (job_close & &closed_reg) |
         (job_sleep & &rank_sr) |
-        (job_exit & all_awake & all_ready) |
+        (job_exit & all_awake & exit_ready) |
         job_keep);
 
 endmodule

@@ -22,6 +22,10 @@ module tb_kmc_pwr #(
   localparam int EXIT_BOUND = 40;
   localparam int ENTRY_BOUND = 60;
   localparam int JOB_BOUND = 20000;
+  localparam int POST_BOUND = 8;  // last rank past tXSR to the post routine
+
+  // Urgent refresh that takes a rank at the end of tXSR in a switch
+  localparam int T_RFC_EXIT = 80;
 
   // =====================================================================
   // DUT
@@ -179,6 +183,8 @@ module tb_kmc_pwr #(
   int arrival_percent;  // chance per cycle of a new request while busy
   int busy_percent;  // chance per cycle that a quiet rank turns busy
   int owed_percent;
+  int exit_refresh_percent;  // chance that a switch exit meets an urgent refresh
+  int exit_refreshes;
   int switch_percent;
   int train_percent;
   int freq_max;
@@ -204,6 +210,7 @@ module tb_kmc_pwr #(
   int since_entry[NC][NR];
   int since_exit[NC][NR];
   int exit_wait[NC][NR];
+  int refresh_left[NC][NR];  // urgent refresh after tXSR, rank_ready low
   int pending[NC][NR];
   bit rank_busy_phase[NC][NR];
 
@@ -287,6 +294,7 @@ module tb_kmc_pwr #(
   bit swap_seen;
   bit [NC-1:0] train_asked;
   longint job_start;
+  longint exit_usable;  // cycle every rank of a switch was past tXSR, or -1
   int trainings;
 
   // Power state coverage
@@ -298,6 +306,10 @@ module tb_kmc_pwr #(
 
   function automatic bit usable(int c, int r);
     return awake(c, r) && since_exit[c][r] >= exit_wait[c][r];
+  endfunction
+
+  function automatic bit free(int c, int r);
+    return usable(c, r) && refresh_left[c][r] == 0;
   endfunction
 
   function automatic int threshold(int value);
@@ -339,6 +351,7 @@ module tb_kmc_pwr #(
         since_entry[c][r] = 1000;
         since_exit[c][r] = 1000;
         exit_wait[c][r] = 0;
+        refresh_left[c][r] = 0;
         pending[c][r] = 0;
         rank_busy_phase[c][r] = 0;
         arrival_in[c][r] = 0;
@@ -489,6 +502,7 @@ module tb_kmc_pwr #(
     hold_last = hold;
     if (job == NO_JOB && hold != '0) begin
       job_start = cycle;
+      exit_usable = -1;
       routines_done = 0;
       freq_seen = 0;
       swap_seen = 0;
@@ -506,6 +520,11 @@ module tb_kmc_pwr #(
               $sformatf("training job on channels %b, asked %b", hold, train_asked));
         trainings++;
       end
+    end
+    if (job == SWITCH_JOB && swap_seen && exit_usable < 0) begin
+      bit all_usable = 1;
+      for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) all_usable &= usable(c, r);
+      if (all_usable) exit_usable = cycle;
     end
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) begin
@@ -723,8 +742,8 @@ module tb_kmc_pwr #(
         case (kind)
           `KMC_CMD_PDX: flag = pd[c][r] && since_entry[c][r] >= T_CKE;
           `KMC_CMD_SRX: flag = sr[c][r] && since_entry[c][r] >= T_SR;
-          `KMC_CMD_PDE, `KMC_CMD_SRE: flag = usable(c, r) && !bank_open[c][r];
-          default: flag = usable(c, r);
+          `KMC_CMD_PDE, `KMC_CMD_SRE: flag = free(c, r) && !bank_open[c][r];
+          default: flag = free(c, r);
         endcase
         if (flag) begin
           next_maint_ready[c] = 1;
@@ -760,19 +779,19 @@ module tb_kmc_pwr #(
       if (!traffic_hold[c]) begin
         for (int r = 0; r < NR; r++) begin
           bit blocked = maint_valid[c] && maint_rank[c] == r;
-          if (!row_taken && !blocked && usable(c, r) && pending[c][r] > 0 && !bank_open[c][r] &&
+          if (!row_taken && !blocked && free(c, r) && pending[c][r] > 0 && !bank_open[c][r] &&
               $urandom_range(2) == 0) begin
             pick_row[c] = 1;
             pick_act[c] = 1;
             pick_row_rank[c] = r;
             row_taken = 1;
-          end else if (!row_taken && !blocked && usable(c, r) && pending[c][r] == 0 && bank_open[c][r] &&
+          end else if (!row_taken && !blocked && free(c, r) && pending[c][r] == 0 && bank_open[c][r] &&
                        $urandom_range(20) == 0) begin
             pick_row[c] = 1;
             pick_act[c] = 0;
             pick_row_rank[c] = r;
             row_taken = 1;
-          end else if (!pick_col[c] && !blocked && usable(c, r) && bank_open[c][r] && pending[c][r] > 0 &&
+          end else if (!pick_col[c] && !blocked && free(c, r) && bank_open[c][r] && pending[c][r] > 0 &&
                        $urandom_range(1) == 0) begin
             pick_col[c] = 1;
             pick_col_rank[c] = r;
@@ -818,7 +837,15 @@ module tb_kmc_pwr #(
         next_owed[c*NR+r] = owed_left[c][r] > 0;
         next_due[c*NR+r] = owed_left[c][r] > 30 && !sr[c][r];
         next_poll[c*NR+r] = poll_left[c][r] > 0;
-        next_ready[c*NR+r] = usable(c, r) && !(ready_now[c] && maint_rank[c] == r);
+        // An urgent refresh may take a rank right after its tXSR ends, so
+        // rank_ready is high for one cycle and then low for tRFCab
+        if (refresh_left[c][r] > 0) refresh_left[c][r]--;
+        else if (job == SWITCH_JOB && routines_done == 1 && awake(c, r) && since_exit[c][r] == exit_wait[c][r] + 1 &&
+                 $urandom_range(99) < exit_refresh_percent) begin
+          refresh_left[c][r] = T_RFC_EXIT;
+          exit_refreshes++;
+        end
+        next_ready[c*NR+r] = free(c, r) && !(ready_now[c] && maint_rank[c] == r);
       end
 
       // Frequency change and timing set swap
@@ -953,6 +980,10 @@ module tb_kmc_pwr #(
 
   function automatic void routine_start_checks(bit [1:0] target);
     check(job != NO_JOB, "routine outside a job");
+    if (job == SWITCH_JOB && routines_done == 1)
+      check(exit_usable >= 0 && cycle - exit_usable <= POST_BOUND,
+            $sformatf("post routine %0d cycles after every rank was past tXSR (bound %0d)",
+                      exit_usable < 0 ? -1 : cycle - exit_usable, POST_BOUND));
     for (int c = 0; c < NC; c++) begin
       if (!job_channels[c]) continue;
       check(beats_out[c] == 0, $sformatf("routine on channel %0d with data in flight", c));
@@ -1029,6 +1060,8 @@ module tb_kmc_pwr #(
     arrival_percent = 30;
     busy_percent = 20;
     owed_percent = 10;
+    exit_refresh_percent = 0;
+    exit_refreshes = 0;
     switch_percent = 0;
     train_percent = 0;
     freq_max = 40;
@@ -1074,9 +1107,12 @@ module tb_kmc_pwr #(
     sr_enable = 0;
     busy_percent = 20;
     switch_percent = 15;
+    exit_refresh_percent = 50;
     phase("switches under traffic", 40000);
     train_percent = 8;
     phase("switches and training", 40000);
+    // The refresh is not in the power-state model, so it stops here
+    exit_refresh_percent = 0;
     pd_enable = 1;
     sr_enable = 1;
     pd_idle = 10;
@@ -1106,11 +1142,12 @@ module tb_kmc_pwr #(
     switch_percent = 0;
     phase("end", 5000);
 
-    $display("switches %0d (cost mean %0d, max %0d), refused %0d, trainings %0d", switches_done,
-             switches_done == 0 ? 0 : cost_sum / switches_done, cost_max, switches_refused, trainings);
+    $display("switches %0d (cost mean %0d, max %0d), refused %0d, trainings %0d, urgent refresh after tXSR %0d",
+             switches_done, switches_done == 0 ? 0 : cost_sum / switches_done, cost_max, switches_refused, trainings,
+             exit_refreshes);
     $display("power-down %0d entries %0d exits, self-refresh %0d entries %0d exits", pd_entries,
              pd_exits, sr_entries, sr_exits);
-    if (switches_done < 10 || switches_refused < 5 || trainings < 5 || pd_entries < 20 ||
+    if (switches_done < 10 || switches_refused < 5 || trainings < 5 || exit_refreshes < 5 || pd_entries < 20 ||
         sr_entries < 10 || pd_exits < 20 || sr_exits < 10)
       fail("a sequence was exercised too rarely");
     $display("checks %0d errors %0d", checks, errors);
