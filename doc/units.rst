@@ -148,6 +148,14 @@ current direction and no capped row hit. Hits of the other direction would
 otherwise hold the page against misses of this one while the watermarks
 hold the direction.
 
+The column direction turns to writes when the write queue reaches wm_high
+and back to reads when it falls to wm_low. A ready capped entry, or a
+queued entry that waits on the other queue, turns it at once. A queue with
+no ready entry gives the direction to the other one. This matters with
+rd_age_cap at 0, because the read-modify-write reads of partial writes and
+scrubs are then never capped, and their writes would otherwise keep the
+direction on writes that cannot issue.
+
 kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
 

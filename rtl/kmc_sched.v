@@ -37,7 +37,10 @@ module kmc_sched (
     input wire [`KMC_WRQ_DEPTH*`KMC_WRQ_DEPTH-1:0] wrq_older,
 
     // QUEUE SUMMARY
+    // The direction reads the ready flags, not the read count
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [         `KMC_RDQ_IDX_W:0] rdq_count,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [         `KMC_WRQ_IDX_W:0] wrq_count,
     input wire                             rd_wait_wr,
     input wire                             wr_wait_rd,
@@ -691,12 +694,16 @@ module kmc_sched (
   end
 
   // READ/WRITE DIRECTION
-  wire rd_empty = (rdq_count == {(RI + 1) {1'b0}});
-  wire wr_empty = (wrq_count == {(WI + 1) {1'b0}});
-  wire read_pressing = (|(rdq_valid & rdq_capped)) | wr_wait_rd;
-  wire write_pressing = (|(wrq_valid & wrq_capped)) | rd_wait_wr;
-  wire to_write = ~wr_empty & (rd_empty | (~read_pressing & ((wrq_count >= wm_high) | write_pressing)));
-  wire to_read = ~rd_empty & (wr_empty | (~write_pressing & ((wrq_count <= wm_low) | read_pressing)));
+  // A queue with no ready entry gives the direction up, and only a capped
+  // entry that is ready presses for it. Read-modify-write reads, and reads
+  // that a write waits for, are never capped with rd_age_cap at 0, so a
+  // direction held for writes that wait on them would never turn.
+  wire rd_live = |(rdq_valid & rdq_ready);
+  wire wr_live = |(wrq_valid & wrq_ready);
+  wire read_pressing = (|(rdq_valid & rdq_ready & rdq_capped)) | wr_wait_rd;
+  wire write_pressing = (|(wrq_valid & wrq_ready & wrq_capped)) | rd_wait_wr;
+  wire to_write = wr_live & (~rd_live | (~read_pressing & ((wrq_count >= wm_high) | write_pressing)));
+  wire to_read = rd_live & (~wr_live | (~write_pressing & ((wrq_count <= wm_low) | read_pressing)));
   wire dir_write_next = dir_write_reg ? ~to_read : to_write;
 
   // REGISTERS

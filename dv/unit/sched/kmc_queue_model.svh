@@ -19,6 +19,7 @@ class kmc_queue_model;
         longint seq;
         longint born;
         int wait_on;  // entry of the other queue it waits for, or -1
+        bit unreported;  // wait not in rd_wait_wr or wr_wait_rd, as a read-modify-write wait
     } entry_t;
 
     entry_t rd[RDQ];
@@ -57,7 +58,8 @@ class kmc_queue_model;
         return n;
     endfunction
 
-    function int insert(bit write, int rank, int bank, int row, bit urgent, longint now, int wait_on = -1);
+    function int insert(bit write, int rank, int bank, int row, bit urgent, longint now, int wait_on = -1,
+                        bit unreported = 0);
         int index = free_index(write);
         entry_t e;
         if (index < 0) return -1;
@@ -72,6 +74,7 @@ class kmc_queue_model;
         e.seq = seq++;
         e.born = now;
         e.wait_on = wait_on;
+        e.unreported = unreported;
         if (write) wr[index] = e;
         else rd[index] = e;
         return index;
@@ -216,7 +219,7 @@ class kmc_queue_image;
                 rd_older[i*RDQ+j] = q.rd[i].valid && q.rd[j].valid && q.rd[j].seq < q.rd[i].seq;
             if (q.rd[i].valid) begin
                 busy[q.rd[i].rank*`KMC_BANKS+q.rd[i].bank] = 1;
-                if (!rd_ready[i]) rd_wait_wr = 1;
+                if (!rd_ready[i] && !q.rd[i].unreported) rd_wait_wr = 1;
             end
         end
         for (int i = 0; i < WRQ; i++) begin
@@ -233,7 +236,7 @@ class kmc_queue_image;
                 wr_older[i*WRQ+j] = q.wr[i].valid && q.wr[j].valid && q.wr[j].seq < q.wr[i].seq;
             if (q.wr[i].valid) begin
                 busy[q.wr[i].rank*`KMC_BANKS+q.wr[i].bank] = 1;
-                if (!wr_ready[i]) wr_wait_rd = 1;
+                if (!wr_ready[i] && !q.wr[i].unreported) wr_wait_rd = 1;
             end
         end
         rd_count = q.count(0);

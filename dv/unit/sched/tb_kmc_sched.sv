@@ -833,6 +833,40 @@ module tb_kmc_sched;
         quiet_traffic();
         queue.wait_limit = 3000;
 
+        // Writes that wait on an uncapped read with both caps at zero
+        // Partial writes wait on their read-modify-write read, which kmc_cmdq
+        // does not report in wr_wait_rd, and a scrub write-back is also capped
+        // from its insert. Neither may hold the write direction once no write
+        // is ready. Ten free entries are left beside the write stream. These
+        // cases come last so that the random traffic above is not shifted.
+        new_timing(minimum_set());
+        bank_span = 16;
+        row_span = 4;
+        for (int scrub = 0; scrub < 2; scrub++) begin
+            int read_index;
+            int writes;
+            string name;
+            longint start;
+            writes = scrub ? 1 : 10;
+            name = scrub ? "capped write-back on a read" : "partial writes on their read";
+            wr_keep = WRQ - 10;
+            run(200);
+            wr_keep = -1;
+            read_index = queue.insert(0, 0, 12, 4, 0, cycle);
+            for (int w = 0; w < writes; w++) begin
+                int write_index;
+                write_index = queue.insert(1, 0, 13 + w % 3, 5, 0, cycle, read_index, 1);
+                if (write_index < 0) fail({name, ": no free write entry"});
+                else if (scrub) queue.wr[write_index].capped = 1;
+            end
+            start = cycle;
+            while (queue.count(0) + queue.count(1) > 0 && cycle - start < 400) @(posedge clk);
+            if (queue.count(0) + queue.count(1) > 0) fail({name, ": queue not drained in 400 cycles"});
+            else $display("%s: drained after %0d cycles", name, cycle - start);
+            checks++;
+            quiet_traffic();
+        end
+
         $display("commands placed: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFAB %0d REFPB %0d REFP2B %0d MRR %0d",
                  placed[`KMC_CMD_ACT], placed[`KMC_CMD_RD], placed[`KMC_CMD_WR], placed[`KMC_CMD_PRE],
                  placed[`KMC_CMD_PREA], placed[`KMC_CMD_REFAB], placed[`KMC_CMD_REFPB], placed[`KMC_CMD_REFP2B],
