@@ -118,9 +118,10 @@ Units
        merged data. cmdq_full_ecc fails (known issue)
    * - kmc_sched: first-ready oldest-first, age caps, bank groups,
        watermark turnaround
-     - sched_unit, formal kmc_sched, top_dr4, top_perf_*
+     - sched_unit, formal kmc_sched, top_dr4, top_live_cap_zero, top_perf_*
      - unit queue model and pick rules, proof of pick legality, top_dr4 fails
-       on a read or write not answered within 20,000 cycles
+       on a read or write not answered within 20,000 cycles. sched_unit
+       drains writes that wait on an uncapped read with both caps at 0
    * - kmc_bank: every timing counter, two timing sets that swap atomically
      - bank_unit, formal kmc_bank, top_switch_live, top_dr15, every top-level
        test
@@ -139,8 +140,9 @@ Units
      - pwr_unit, pwr_unit_single, formal kmc_pwr_channel, top_switch_*,
        top_commit_live, top_sr_exit_switch, top_switch_pd_sr
      - unit model, PDE or SRE not right behind a PREA of the rank, a rank
-       not in the expected state within 60,000 cycles, the switch checks
-       below
+       not in the expected state within 60,000 cycles, a post routine later
+       than 8 cycles after the last rank is past tXSR (an urgent refresh may
+       hold ``rank_ready`` low then), the switch checks below
    * - kmc_init: microcode, MRW tables, initial and periodic training
      - init_full, init_single, every boot, top_trace_switch_mrw,
        top_trace_switch_mrw_single, top_train_in_pd, top_switch_in_train,
