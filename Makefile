@@ -23,7 +23,7 @@ export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 10G
 
-.PHONY: all ci lint elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
+.PHONY: all ci lint lint-format elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
@@ -59,7 +59,13 @@ ci:
 	@! grep -qv '^0$$' $(BUILD)/ci.*.rc
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every RTL file must be as Verible formats it.
+lint-format:
+	@status=0; for file in rtl/*.v; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; done; \
+	  exit $$status
 
 lint-%:
 	$(VERILATOR) --lint-only $(VFLAGS) --top-module kmc_$* -f rtl/kmc_$*.f
