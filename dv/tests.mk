@@ -267,7 +267,7 @@ top_gls_single: $(TB_SINGLE)
 # full build only. top_irq checks the ECC interrupts and top_ref_overrun
 # compares two channels at different refresh rates, so neither runs here.
 COVER_SINGLE_TESTS := commit_live switch_pd_sr train_in_switch switch_in_train sr_exit_switch \
-                      switch_twice refresh_p2b mr4_bound
+                      switch_twice refresh_p2b mr4_bound refresh_ab train_in_pd
 TOP_TESTS += $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS)))
 
 .PHONY: $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS)))
