@@ -269,14 +269,16 @@ $(GLS_TRACE): $(GLS_TRACER)
 
 # Reset bits of the RTL
 # With rst_n tied low, a register bit whose next value folds to a constant
-# is one that reset sets. The macros are black boxes, as in synthesis.
+# is one that reset sets. The macros are black boxes, as in synthesis. Every
+# register is kept, because the hierarchical netlist keeps the flops behind
+# module outputs that the single build leaves unused.
 $(GLS_DIR)/rtl_reset.json: $(call rtl_list,single) rtl/kmc_single.f
 	mkdir -p $(GLS_DIR)
 	grep -v '/fake' rtl/kmc_single.f > $(GLS_DIR)/rtl.f
 	yosys -q -l $(GLS_DIR)/rtl_reset.log -p "read_verilog -lib $(wildcard rtl/fake*.v); \
 	  read_slang --unroll-limit=1000000 --top kmc_single -f $(GLS_DIR)/rtl.f; \
-	  hierarchy -check -top kmc_single; proc; memory -nomap; memory_map; flatten; opt_clean; \
-	  setattr -set keep 1 t:\$$dff; connect -set rst_n 1'b0; \
+	  hierarchy -check -top kmc_single; proc; setattr -set keep 1 t:\$$dff; \
+	  memory -nomap; memory_map; setattr -set keep 1 t:\$$dff; flatten; opt_clean; connect -set rst_n 1'b0; \
 	  opt_expr -full; opt_clean; opt_expr -full; opt_clean; write_json $@"
 
 $(GLS_DIR)/kmc_gls_flops.vh: $(GLS_NETLIST) $(GLS_DIR)/rtl_reset.json syn/gls/kmc_gls_flops.py

@@ -11,6 +11,7 @@ OUTPUT_PIN = re.compile(r"^\s*\.(QN?)\s*\(")
 CELL_SUFFIX = re.compile(r"\$_(S?DFF|DFFE|SDFFE|SDFFCE|ALDFF|DFFSR)\w*_$")
 BIT_INDEX = re.compile(r"^(.*)\[(\d+)\]$")
 ARRAY_INDEX = re.compile(r"(\[\d+\])+$")
+ANONYMOUS = re.compile(r"^_\d+_$")
 
 
 def read_modules(path):
@@ -57,7 +58,7 @@ def walk(modules, name, prefix, rtl_prefix, flops):
 
 
 def read_reset_bits(path):
-    """Map every register bit of the RTL to whether reset sets it."""
+    """Map every register bit of the RTL to its bit number and whether reset sets it."""
     with open(path) as handle:
         design = json.load(handle)
     module = design["modules"]["kmc_single"]
@@ -81,7 +82,7 @@ def read_reset_bits(path):
         for data, output in zip(connections["D"], connections["Q"]):
             is_reset = isinstance(data, str) and data in "01"
             for label in bit_names.get(output, []):
-                reset_bits[label] = is_reset
+                reset_bits[label] = (output, is_reset)
     return reset_bits
 
 
@@ -106,40 +107,71 @@ def main():
     # A flop is matched to its RTL register bit by name. Synthesis may lay out
     # a memory of registers in other words than the RTL, so a flop of such a
     # memory is matched to the register as a whole when all of its bits are
-    # of one class. A flop that synthesis left without a register name, or
-    # that drives an output the RTL of this build leaves unused, cannot be
-    # matched. It is counted apart and never assumed to have a reset.
+    # of one class.
     register_classes = collections.defaultdict(set)
-    for rtl_name, reset in reset_bits.items():
+    for rtl_name, (_, reset) in reset_bits.items():
         register_classes[ARRAY_INDEX.sub("", rtl_name)].add(reset)
     classes = []
+    anonymous = []
     unmatched = []
+    matched_bits = set()
     for pin, rtl_name, clear in flops:
         whole = register_classes.get(ARRAY_INDEX.sub("", rtl_name), set())
         if rtl_name in reset_bits:
-            classes.append((pin, rtl_name, reset_bits[rtl_name], clear))
+            matched_bits.add(reset_bits[rtl_name][0])
+            classes.append((pin, rtl_name, reset_bits[rtl_name][1], clear, ""))
         elif rtl_name + "[0]" in reset_bits:
-            classes.append((pin, rtl_name, reset_bits[rtl_name + "[0]"], clear))
+            matched_bits.add(reset_bits[rtl_name + "[0]"][0])
+            classes.append((pin, rtl_name, reset_bits[rtl_name + "[0]"][1], clear, ""))
         elif len(whole) == 1:
-            classes.append((pin, rtl_name, next(iter(whole)), clear))
+            classes.append((pin, rtl_name, next(iter(whole)), clear, ""))
+        elif ANONYMOUS.match(rtl_name.rsplit(".", 1)[-1]):
+            anonymous.append((pin, rtl_name, clear))
         else:
             unmatched.append((pin, rtl_name, clear))
+
+    # Yosys names a flop by number only where it re-encodes a state register
+    # that it extracts as an FSM. Such a flop stands for the registers of its
+    # instance that no flop of the netlist matched, and takes their class
+    # when all of them have one.
+    missing = collections.defaultdict(list)
+    for rtl_name, (bit, reset) in reset_bits.items():
+        if bit not in matched_bits:
+            missing[bit].append(rtl_name)
+    for pin, rtl_name, clear in anonymous:
+        scope = rtl_name.rsplit(".", 1)[0] + "."
+        registers = set()
+        found = set()
+        for bit, names in missing.items():
+            inside = sorted(name for name in names if name.startswith(scope))
+            if inside:
+                named = [name for name in inside if "_reg" in name] or inside
+                registers.add(register_of(named[0]))
+                found.add(reset_bits[inside[0]][1])
+        if len(found) == 1:
+            classes.append((pin, rtl_name, next(iter(found)), clear, " ".join(sorted(registers))))
+        else:
+            unmatched.append((pin, rtl_name, clear))
+
+    # A flop that still has no class is counted apart and never assumed to
+    # have a reset
     with open(flop_list, "w") as listing:
-        for pin, rtl_name, reset, clear in classes:
-            listing.write("%s %s %s\n" % ("reset" if reset else "other", "clear" if clear else "plain", rtl_name))
+        for pin, rtl_name, reset, clear, source in classes:
+            listing.write("%s %s %s%s\n" % ("reset" if reset else "other", "clear" if clear else "plain", rtl_name,
+                                             " from " + source if source else ""))
         for pin, rtl_name, clear in unmatched:
             listing.write("unmatched %s %s\n" % ("clear" if clear else "plain", rtl_name))
     if len(unmatched) == len(flops):
         sys.exit("flops: no flop matches an RTL register bit")
 
     groups = collections.OrderedDict()
-    for pin, rtl_name, reset, clear in classes:
+    for pin, rtl_name, reset, clear, _ in classes:
         groups.setdefault((register_of(rtl_name), reset), []).append((pin, clear))
 
     print("task check_flops;")
     print("  begin")
-    print("    reset_flops = %d;" % sum(1 for _, _, reset, _ in classes if reset))
-    print("    other_flops = %d;" % sum(1 for _, _, reset, _ in classes if not reset))
+    print("    reset_flops = %d;" % sum(1 for _, _, reset, _, _ in classes if reset))
+    print("    other_flops = %d;" % sum(1 for _, _, reset, _, _ in classes if not reset))
     print("    reset_unknown = 0;")
     print("    other_unknown = 0;")
     # Synthesis also tags a flop with a plain synchronous clear as reset, so
@@ -174,7 +206,7 @@ def main():
     print("`ifdef KMC_GLS_RANDOM")
     print("task start_flops;")
     print("  begin")
-    for pin, rtl_name, reset, _ in classes:
+    for pin, rtl_name, reset, _, _ in classes:
         if not reset:
             cell = pin.rsplit(".", 1)[0]
             print("    %s.start_value = $random(start_seed) >>> 16;" % cell)
