@@ -551,70 +551,110 @@ The netlist is replayed four times:
   in which the flop primitive loads a start value before the first clock
   edge. Flops with a reset still start unknown.
 
+Flop classes
+~~~~~~~~~~~~
+
 A flop counts as having a reset when its RTL register bit is reset. Yosys
 reads the RTL with ``rst_n`` tied low, and a register bit whose next value
-folds to a constant is one that reset sets. Every flop of the netlist is
-matched to its RTL register bit by name, or to its whole register where
-synthesis lays out a memory in other words than the RTL, and the run stops
-if a flop cannot be matched. When reset is released every flop with a reset
-must be known, and the testbench names the register of any that is not.
+folds to a constant is one that reset sets. That reading keeps every
+register, also those behind module outputs that the single build leaves
+unused, because the hierarchical netlist keeps their flops too. A flop of
+the netlist is matched to an RTL register bit in one of three ways:
 
-The flop list used before took every flop that Yosys mapped with a
-synchronous reset cell, but Yosys maps a plain synchronous clear to the same
-cell. We replayed the netlist of the present RTL (43,341 flops) with the new
-classes on an idle recording of the first 80 cycles (reset held for 10
-cycles, then no traffic), made from an Icarus run of the RTL. The flops
-that were unknown when reset was released fall into the classes below. The
-first four hold the 1,182 flops with that tag and no reset in the RTL.
+* by name, where Yosys names the flop after the register bit or after the
+  module output that it drives,
+* by its whole register, where synthesis lays out a memory of registers in
+  other words than the RTL and every bit of the register has one class,
+* by the registers of its own instance that no other flop matched, where
+  Yosys names a flop by number only, as it does when it re-encodes a state
+  machine. The flop takes their class when all of them have one.
+
+A flop that is still unmatched is counted apart and is never taken as
+having a reset. When reset is released every flop with a reset must be
+known, and the testbench names the register of any that is not.
+
+Unknown values and their causes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced every unknown value of the first replay back through the netlist,
+from a dump of the nets of every module over the first 40 cycles, to the
+first flop or cell whose value became unknown. The classes below were found
+on the netlist of the RTL before the fixes in the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 10 46
+   :widths: 30 8 62
 
-   * - class (RTL registers)
+   * - class
      - flops
-     - decision
-   * - byte masks of the port write buffer (``u_wbuf`` ``mask_reg``)
-     - 512
-     - no reset in the RTL, cleared when a line is filled. Flop list fault
-   * - command queue entry fields (``wr_waw_slot_reg``, ``rd_ctag_reg``,
-       ``rd_kind_reg``, ``wr_bpoison_reg``, ``wdone_port``)
-     - 450
-     - no reset in the RTL, written on insert and read under the entry's
-       valid bit, which is reset. Flop list fault
-   * - age matrices (``u_rd_age`` and ``u_wr_age`` ``older_reg``)
-     - 96
-     - no reset in the RTL, cleared column by column on insert. The pick
-       masks every bit with candidate bits that reset clears. Flop list
-       fault
-   * - write burst state of the port (``burst_dep_reg``,
-       ``burst_pending_reg``, ``burst_decerr_reg``, ``burst_slverr_reg``,
-       ``burst_split_done_reg``, ``s1_resp_reg``, ``s_axi_bresp``)
-     - 124
-     - no reset in the RTL, written when a burst or response starts. Flop
-       list fault
-   * - refresh ages of kmc_ref (``g_rank[*].age_reg``) and age-cap counters
-       of the read queue (``u_rd_age`` ``wait_reg``)
-     - 13
-     - reset in the RTL and unknown on gates. Not traced yet
+     - cause and action
+   * - refresh ages of kmc_ref (``g_rank[*].age_reg``)
+     - 11
+     - The ages were an array, which synthesis laid out as a memory with the
+       reset merged into the write data and the clear on refresh. In reset
+       the next value of these bits reduces to ``Q & ~Q``, which is 0 in
+       silicon but unknown in a four-state simulation while Q is unknown.
+       Fixed in the RTL: the ages of a rank are one vector, and reset has a
+       branch of its own ahead of the conversion and the refresh clear.
+   * - age-cap counters of the read queue (``u_rd_age`` ``wait_reg``)
+     - 2
+     - The same case, with the reset under the write enable of the memory.
+       Fixed in the RTL: the counters are one vector.
+   * - flops without an RTL register
+     - 172
+     - The RTL reading removed the 141 register bits whose outputs the
+       single build leaves unused, among them ``rd_issue_*`` of kmc_cmdq,
+       ``ecc_*_active_reg`` of kmc_csr_shadow and the IDs of
+       kmc_axi_port_split. The other 31 flops lost their register name in
+       synthesis. Fixed in the flop list as described above. The count
+       left on the netlist of the present RTL has not been measured.
+   * - ``phy0_cmd_valid`` unknown from cycle 20
+     - 0
+     - ``wr_count_reg`` of the kmc_cmdq occupancy count becomes unknown at
+       the first clock edge after reset. The unknown comes from
+       ``fwd_done_slot`` of kmc_dp_read, a payload without a reset, which
+       the RTL reads only under ``fwd_done_valid``. Synthesis merged that
+       qualifier into the decode of the slot and the count update, and the
+       low ``fwd_done_valid`` no longer masks the slot in a four-state
+       simulation. The unknown count then reaches ``wr_free_reg``, the
+       arbiter grant, the read queue valid bits and the command slot.
+       Not fixed.
 
-Every top-level test already runs with the registers that have no reset
-started at random values (``+verilator+rand+reset+2``), so none of the first
-four classes is read before it is written in those tests. The idle replay
-also reproduces the first difference of top_gls_single: ``phy0_cmd_valid``
-is unknown from cycle 20, with no traffic. Its cone has not been traced to
-the cell where the unknown value enters, and the 13 flops of the last class
-are the candidates. The ``age_reg`` reset of kmc_ref is merged with the
-clear on refresh and sits beside the rescale on a conversion, so an unknown
-``convert`` may reach those bits through a multiplexer on gates while the
-RTL gives reset priority.
+The first two classes fail the check at reset release, and the third kept
+flops out of that check. The last class fails the comparison from cycle 20
+on. Silicon is not affected,
+because ``fwd_done_valid`` is reset, but the replay with every flop unknown
+cannot pass while it stays. We see two ways out and leave the choice open:
 
-With the new classes, 15,603 flops have a reset, 27,566 have none and 172
-cannot be matched to an RTL register bit. Of those 172, 31 lost their
-register name in synthesis and the rest drive outputs of kmc_cmdq and
-kmc_csr_shadow that the single build leaves unused. The full replay of
-top_gls_single and the seeded replays have not been run on this netlist,
-because the recording testbench was not built in time.
+* reset ``fwd_done_slot`` and any further payload that the trace then
+  finds, which costs one synthesis and replay per step,
+* check in the first replay only what reset must set (every flop with a
+  reset and every control output known at reset release), and leave the
+  comparison in every cycle to the seeded replays, in which no flop without
+  a reset starts unknown.
+
+The replays run so far are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - netlist and replay
+     - result
+     - remarks
+   * - earlier netlist, every flop unknown
+     - fails
+     - 13 flops with a reset unknown at release, 3,147 of 3,167 cycles
+       differ. 33 min wall time and 6.7 min CPU time on a loaded machine
+   * - netlist of the fixed RTL, every flop unknown
+     - not run
+     - synthesis not finished
+   * - netlist of the fixed RTL, seeds 1, 2 and 3
+     - not run
+     - synthesis not finished
+
+Synthesis of kmc_single took more than an hour on the same machine, of
+which the mapping of kmc_sched alone took more than 25 minutes.
 
 Testbench build
 ---------------
