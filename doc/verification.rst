@@ -606,8 +606,13 @@ on the netlist of the RTL before the fixes in the table.
        single build leaves unused, among them ``rd_issue_*`` of kmc_cmdq,
        ``ecc_*_active_reg`` of kmc_csr_shadow and the IDs of
        kmc_axi_port_split. The other 31 flops lost their register name in
-       synthesis. Fixed in the flop list as described above. The count
-       left on the netlist of the present RTL has not been measured.
+       synthesis. Fixed in the flop list as described above. On the
+       netlist of the present RTL, 15,674 flops have a reset, 27,646 have
+       none and 21 are unmatched, all of them named by number (4 in
+       kmc_top, 6 in kmc_dp_read, 6 in kmc_axi_port_wbuf, 4 in
+       kmc_axi_port and 1 in its read FIFO). Ten more such flops of
+       kmc_dp_write take the class of ``wo_wait_slot_reg``, which has no
+       reset.
    * - ``phy0_cmd_valid`` unknown from cycle 20
      - 0
      - ``wr_count_reg`` of the kmc_cmdq occupancy count becomes unknown at
@@ -647,14 +652,14 @@ The replays run so far are listed below.
      - 13 flops with a reset unknown at release, 3,147 of 3,167 cycles
        differ. 33 min wall time and 6.7 min CPU time on a loaded machine
    * - netlist of the fixed RTL, every flop unknown
-     - not run
-     - synthesis not finished
+     - not finished
+     - the replay had not ended when these notes were last updated
    * - netlist of the fixed RTL, seeds 1, 2 and 3
-     - not run
-     - synthesis not finished
+     - not finished
+     - as above
 
-Synthesis of kmc_single took more than an hour on the same machine, of
-which the mapping of kmc_sched alone took more than 25 minutes.
+Synthesis of kmc_single took 90 minutes on the same machine, of which the
+mapping of kmc_sched alone took more than 30 minutes.
 
 Testbench build
 ---------------
