@@ -116,7 +116,9 @@ endmodule
 
 // Deferred check-byte updates of the datapath
 module kmc_dp_ecc_chk #(
-    parameter CIDX_W = 5
+    parameter CIDX_W = 5,
+    parameter SEQ_W = 9,
+    parameter READS_IN_FLIGHT = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -125,19 +127,20 @@ module kmc_dp_ecc_chk #(
     input logic upd_ready,
     input logic [5:0] updq_wr_ptr_reg,
     input logic [5:0] updq_rd_ptr_reg,
-    input logic [7:0] updq_after_reg[0:31],
-    input logic [7:0] look_seq_reg,
-    input logic [7:0] rd_seq_reg
+    input logic [SEQ_W-1:0] updq_after_reg[0:31],
+    input logic [SEQ_W-1:0] look_seq_reg,
+    input logic [SEQ_W-1:0] rd_seq_reg
 );
 
   // A lookup may meet at most one update of a write issued before its read,
   // the head, which enters the cache in the same cycle. A second one would
   // be late, because the PHY returned the reads closer than they issued.
   wire [5:0] pending = updq_wr_ptr_reg - updq_rd_ptr_reg;
-  wire [7:0] second_lag = look_seq_reg - updq_after_reg[updq_rd_ptr_reg[4:0]+5'd1];
+  wire [SEQ_W-1:0] second_lag = look_seq_reg - updq_after_reg[updq_rd_ptr_reg[4:0]+5'd1];
   wire head_late = look_valid && upd_valid && !upd_ready;
-  wire second_late = look_valid && pending >= 6'd2 && !second_lag[7];
-  wire reads_sane = (rd_seq_reg - look_seq_reg) <= 8'd64;
+  wire second_late = look_valid && pending >= 6'd2 && !second_lag[SEQ_W-1];
+  wire [SEQ_W-1:0] reads_ahead = rd_seq_reg - look_seq_reg;
+  wire reads_sane = reads_ahead <= SEQ_W'(READS_IN_FLIGHT);
   wire updq_sane = pending <= 6'd32;
 
   a_head_in_time : assert property (@(posedge clk) disable iff (!rst_n) !head_late);
