@@ -16,7 +16,7 @@ export ADDER_MAP_FILE      =
 export SYNTH_HIERARCHICAL  = 1
 
 # RAM MACROS
-KMC_MACROS                 = fakeregfile_32x46 fakeregfile_64x64
+KMC_MACROS                 = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS     = $(foreach macro,$(KMC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(KMC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
