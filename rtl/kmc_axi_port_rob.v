@@ -385,14 +385,14 @@ module kmc_axi_port_rob #(
           .WIDTH (`KMC_DATA_W),
           .ADDR_W(RAM_ADDR_W)
       ) u_ram (
-          .clk      (clk),
-          .wr_enable(ret_valid[g]),
-          .wr_addr  ({ret_tag[g*TAG_W+:LOCAL_W], ret_beat[g]}),
-          .wr_data  (ret_data[g*`KMC_DATA_W+:`KMC_DATA_W]),
+          .clk           (clk),
+          .wr_enable     (ret_valid[g]),
+          .wr_addr       ({ret_tag[g*TAG_W+:LOCAL_W], ret_beat[g]}),
+          .wr_data       (ret_data[g*`KMC_DATA_W+:`KMC_DATA_W]),
           .wr_byte_enable({`KMC_STRB_W{1'b1}}),
-          .rd_enable(issue & select_channel[g]),
-          .rd_addr  ({select_slot[LOCAL_W-1:0], select_half}),
-          .rd_data  (ram_data[g])
+          .rd_enable     (issue & select_channel[g]),
+          .rd_addr       ({select_slot[LOCAL_W-1:0], select_half}),
+          .rd_data       (ram_data[g])
       );
     end
   endgenerate

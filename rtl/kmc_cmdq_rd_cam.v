@@ -90,20 +90,20 @@ module kmc_cmdq_rd_cam #(
   localparam ISSUE_W = 2 + CIDX_W + LINE_W + WI;
   localparam [1:0] KIND_FILL = 2'd2;
 
-  reg  [             `KMC_RDQ_DEPTH*2-1:0] rd_kind_reg;
-  reg  [`KMC_RDQ_DEPTH*`KMC_WRQ_IDX_W-1:0] rd_wait_slot_reg;
-  reg  [               `KMC_RDQ_DEPTH-1:0] rd_wait_reg;
-  reg  [               `KMC_RDQ_DEPTH-1:0] rd_fwd_reg;
-  reg  [                          RDQ-1:0] rd_fill_wait_reg;  // waits for the pick of its check-byte fill
-  reg  [                   RDQ*CIDX_W-1:0] rd_cidx_reg;
-  reg  [                       RDQ*WI-1:0] rd_target_reg;
+  reg [`KMC_RDQ_DEPTH*2-1:0] rd_kind_reg;
+  reg [`KMC_RDQ_DEPTH*`KMC_WRQ_IDX_W-1:0] rd_wait_slot_reg;
+  reg [`KMC_RDQ_DEPTH-1:0] rd_wait_reg;
+  reg [`KMC_RDQ_DEPTH-1:0] rd_fwd_reg;
+  reg [RDQ-1:0] rd_fill_wait_reg;  // waits for the pick of its check-byte fill
+  reg [RDQ*CIDX_W-1:0] rd_cidx_reg;
+  reg [RDQ*WI-1:0] rd_target_reg;
 
-  wire [                          RDQ-1:0] insert = alloc | extra;
-  wire [                          RDQ-1:0] rd_release = rd_valid_reg & (picked | fwd_done);
-  wire [                          RDQ-1:0] hit_kept;
-  wire [                          RDQ-1:0] wait_kept;
-  wire [                          RDQ-1:0] fill_wait_kept;
-  wire [                       NB*RDQ-1:0] bank_live_oh;  // bank-major
+  wire [RDQ-1:0] insert = alloc | extra;
+  wire [RDQ-1:0] rd_release = rd_valid_reg & (picked | fwd_done);
+  wire [RDQ-1:0] hit_kept;
+  wire [RDQ-1:0] wait_kept;
+  wire [RDQ-1:0] fill_wait_kept;
+  wire [NB*RDQ-1:0] bank_live_oh;  // bank-major
 
   assign rd_fwd_live = rd_fwd_reg & ~fwd_cancel;
 
@@ -183,14 +183,14 @@ module kmc_cmdq_rd_cam #(
     for (i = 0; i < RDQ; i = i + 1) begin : g_fields
       always @(posedge clk) begin
         if (insert[i]) begin
-          rd_wait_slot_reg[i*WI+:WI]    <= alloc[i] ? ins_wait_slot : extra_wait_slot;
-          rd_urgent_reg[i]              <= ins_urgent;
+          rd_wait_slot_reg[i*WI+:WI] <= alloc[i] ? ins_wait_slot : extra_wait_slot;
+          rd_urgent_reg[i] <= ins_urgent;
           rd_rank_reg[i*RANK_W+:RANK_W] <= ins_rank;
           rd_bank_reg[i*BANK_W+:BANK_W] <= ins_bank;
-          rd_row_reg[i*ROW_W+:ROW_W]    <= ins_row;
+          rd_row_reg[i*ROW_W+:ROW_W] <= ins_row;
           rd_lcol_reg[i*LCOL_W+:LCOL_W] <= alloc[i] ? ins_lcol : extra_lcol;
           rd_ctag_reg[i*CTAG_W+:CTAG_W] <= alloc[i] ? ins_ctag : {{(CTAG_W - CIDX_W) {1'b0}}, extra_cidx};
-          rd_kind_reg[i*2+:2]           <= alloc[i] ? ins_kind : KIND_FILL;
+          rd_kind_reg[i*2+:2] <= alloc[i] ? ins_kind : KIND_FILL;
           rd_cidx_reg[i*CIDX_W+:CIDX_W] <= alloc[i] ? ins_cidx : extra_cidx;
         end
         if (alloc[i]) begin

@@ -24,7 +24,7 @@ module kmc_csr_irq #(
     input wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
     input wire                                   switch_done,
     input wire                                   switch_refused,
-    input wire [       NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
+    input wire [    NUM_CHANNELS*`KMC_RANKS-1:0] ev_ref_overrun,
 
     // STATUS
     output wire                      irq,
@@ -200,13 +200,13 @@ module kmc_csr_irq #(
   end
 
   // OUTPUTS
-  assign irq          = irq_reg;
-  assign irq_status   = irq_status_reg;
-  assign irq_enable   = irq_enable_reg;
-  assign err_valid    = err_valid_reg;
-  assign err_overflow = err_overflow_reg;
-  assign err_entry    = err_entry_reg;
-  assign err_channel  = err_channel_reg;
+  assign irq              = irq_reg;
+  assign irq_status       = irq_status_reg;
+  assign irq_enable       = irq_enable_reg;
+  assign err_valid        = err_valid_reg;
+  assign err_overflow     = err_overflow_reg;
+  assign err_entry        = err_entry_reg;
+  assign err_channel      = err_channel_reg;
   assign ref_err_valid    = ref_err_valid_reg;
   assign ref_err_overflow = ref_err_overflow_reg;
   assign ref_err_rank     = ref_err_rank_reg;

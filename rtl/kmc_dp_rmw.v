@@ -15,18 +15,18 @@ module kmc_dp_rmw (
     input wire [`KMC_WRQ_IDX_W-1:0] scrub_slot,
 
     // WRITE BUFFER PORTS
-    input  wire [                                   1:0] read_busy,
-    input  wire [                                   1:0] write_busy,
-    input  wire [     `KMC_BEATS_PER_LINE*`KMC_DATA_W-1:0] ram_rd_data,
-    input  wire [  `KMC_BEATS_PER_LINE*`KMC_STRB_W-1:0] slot_mask,
-    output wire [                                   1:0] rmw_read,
-    output wire [                                   1:0] rmw_write,
-    output wire [                    `KMC_WRQ_IDX_W-1:0] rmw_slot,
-    output wire [                       `KMC_DATA_W-1:0] rmw_data,
-    output wire [                       `KMC_STRB_W-1:0] rmw_mask,
-    output wire                                          rmw_done_valid,
-    output wire [                    `KMC_WRQ_IDX_W-1:0] rmw_done_slot,
-    output wire                                          rmw_done_poison,
+    input  wire [                                1:0] read_busy,
+    input  wire [                                1:0] write_busy,
+    input  wire [`KMC_BEATS_PER_LINE*`KMC_DATA_W-1:0] ram_rd_data,
+    input  wire [`KMC_BEATS_PER_LINE*`KMC_STRB_W-1:0] slot_mask,
+    output wire [                                1:0] rmw_read,
+    output wire [                                1:0] rmw_write,
+    output wire [                 `KMC_WRQ_IDX_W-1:0] rmw_slot,
+    output wire [                    `KMC_DATA_W-1:0] rmw_data,
+    output wire [                    `KMC_STRB_W-1:0] rmw_mask,
+    output wire                                       rmw_done_valid,
+    output wire [                 `KMC_WRQ_IDX_W-1:0] rmw_done_slot,
+    output wire                                       rmw_done_poison,
 
     // OTHER WRITES TO THE BUFFER
     input wire [                                   1:0] port_write,
@@ -119,17 +119,17 @@ module kmc_dp_rmw (
       beatq_reg[beatq_wr_ptr_reg[BEATQ_PTR_W-1:0]] <= {beat_slot, beat_half, beat_data, beat_bad};
     end
     if (state_reg == STATE_MERGE) begin
-      merged_reg   <= merged;
+      merged_reg <= merged;
       kept_bad_reg <= kept_bad;
       touched_mask_reg <= touched_mask;
     end
   end
 
-  assign rmw_read = read_go ? (head_half ? 2'b10 : 2'b01) : 2'b00;
+  assign rmw_read  = read_go ? (head_half ? 2'b10 : 2'b01) : 2'b00;
   assign rmw_write = write_go ? (head_half ? 2'b10 : 2'b01) : 2'b00;
-  assign rmw_slot = head_slot;
-  assign rmw_data = merged_reg;
-  assign rmw_mask = touched_mask_reg;
+  assign rmw_slot  = head_slot;
+  assign rmw_data  = merged_reg;
+  assign rmw_mask  = touched_mask_reg;
 
   // POISON BITS
   // A word is poisoned when its read was uncorrectable and the merge kept

@@ -297,14 +297,14 @@ module kmc_dp_write #(
           .WIDTH (BEAT_W),
           .ADDR_W(SLOT_W)
       ) u_ram (
-          .clk      (clk),
-          .wr_enable(ram_wr_en[half]),
-          .wr_addr  (ram_wr_addr[half*SLOT_W+:SLOT_W]),
-          .wr_data  (ram_wr_data[half*BEAT_W+:BEAT_W]),
+          .clk           (clk),
+          .wr_enable     (ram_wr_en[half]),
+          .wr_addr       (ram_wr_addr[half*SLOT_W+:SLOT_W]),
+          .wr_data       (ram_wr_data[half*BEAT_W+:BEAT_W]),
           .wr_byte_enable({BEAT_BYTES{1'b1}}),
-          .rd_enable(ram_rd_en[half]),
-          .rd_addr  (ram_rd_addr[half*SLOT_W+:SLOT_W]),
-          .rd_data  (ram_rd_data[half*BEAT_W+:BEAT_W])
+          .rd_enable     (ram_rd_en[half]),
+          .rd_addr       (ram_rd_addr[half*SLOT_W+:SLOT_W]),
+          .rd_data       (ram_rd_data[half*BEAT_W+:BEAT_W])
       );
     end
   endgenerate

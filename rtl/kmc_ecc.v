@@ -158,7 +158,10 @@ module kmc_ecc #(
   wire [LINE_W-1:0] scrub_look_line;
   wire scrub_look = ecc_on & scrub_look_req & scrub_held_reg & ~grant_valid & ~block_reg;
   wire [LINE_W-1:0] grant_line = {
-    grant_req[`KMC_REQ_RANK], grant_req[`KMC_REQ_BANK], grant_req[`KMC_REQ_ROW], grant_req[`KMC_REQ_LCOL]
+    grant_req[`KMC_REQ_RANK],
+    grant_req[`KMC_REQ_BANK],
+    grant_req[`KMC_REQ_ROW],
+    grant_req[`KMC_REQ_LCOL]
   };
   wire req_write = grant_valid ? grant_req[`KMC_REQ_WRITE] : 1'b1;
   wire [TAG_W-1:0] grant_tag = {grant_line[LINE_W-1:`KMC_LCOL_W], grant_line[4:3]};
@@ -178,8 +181,10 @@ module kmc_ecc #(
     fill_need = 1'b0;
     for (k = 0; k < CANDIDATES; k = k + 1) begin
       if (k == SCRUB_CAND) cand_select[k] = ~grant_valid;
-      else if (k < NUM_PORTS) cand_select[k] = grant_valid & ~req_write & (grant_port == k[`KMC_PORT_W-1:0]);
-      else cand_select[k] = grant_valid & req_write & (grant_port == k[`KMC_PORT_W-1:0] - NUM_PORTS[`KMC_PORT_W-1:0]);
+      else if (k < NUM_PORTS)
+        cand_select[k] = grant_valid & ~req_write & (grant_port == k[`KMC_PORT_W-1:0]);
+      else
+        cand_select[k] = grant_valid & req_write & (grant_port == k[`KMC_PORT_W-1:0] - NUM_PORTS[`KMC_PORT_W-1:0]);
       hit = hit | (cand_select[k] & cand_hit_reg[k]);
       hit_index = hit_index | ({CIDX_W{cand_select[k]}} & cand_index_reg[k*CIDX_W+:CIDX_W]);
       wait_fill = wait_fill | (cand_select[k] & cand_wait_reg[k]);
@@ -258,43 +263,43 @@ module kmc_ecc #(
       .CIDX_W(CIDX_W),
       .LINE_W(LINE_W)
   ) u_scrub (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ecc_on          (ecc_on),
-      .scrub_enable    (scrub_enable),
-      .scrub_interval  (scrub_interval),
-      .first_row       (scrub_first_row),
-      .last_row        (scrub_last_row),
-      .look_req        (scrub_look_req),
-      .look_line       (scrub_look_line),
-      .look_taken      (scrub_look),
-      .look_index      (use_index),
-      .wb_req_valid    (scrub_wb_valid),
-      .wb_req_line     (scrub_wb_line),
-      .wb_req_index    (scrub_wb_index),
-      .wb_req_taken    (scrub_wb_push),
-      .wb_slot_valid   (intq_pop & (head_kind == KIND_SCRUB_WB)),
-      .wb_slot         (int_slot),
-      .read_req_valid  (scrub_read_valid),
-      .read_req_slot   (scrub_read_slot),
-      .read_req_index  (scrub_read_index),
-      .read_req_line   (scrub_read_line),
-      .read_req_taken  (scrub_read_valid & rmw_push),
-      .read_inserted   (intq_pop & (head_kind == KIND_RMW) & scrub_valid & (head_slot == scrub_slot)),
-      .write_ins_valid (grant_valid & grant_req[`KMC_REQ_WRITE]),
-      .write_ins_line  (grant_line),
-      .beat_valid      (scrub_beat_valid),
-      .beat_bad        (scrub_beat_bad),
-      .beat_fixed      (scrub_beat_fixed),
+      .clk(clk),
+      .rst_n(rst_n),
+      .ecc_on(ecc_on),
+      .scrub_enable(scrub_enable),
+      .scrub_interval(scrub_interval),
+      .first_row(scrub_first_row),
+      .last_row(scrub_last_row),
+      .look_req(scrub_look_req),
+      .look_line(scrub_look_line),
+      .look_taken(scrub_look),
+      .look_index(use_index),
+      .wb_req_valid(scrub_wb_valid),
+      .wb_req_line(scrub_wb_line),
+      .wb_req_index(scrub_wb_index),
+      .wb_req_taken(scrub_wb_push),
+      .wb_slot_valid(intq_pop & (head_kind == KIND_SCRUB_WB)),
+      .wb_slot(int_slot),
+      .read_req_valid(scrub_read_valid),
+      .read_req_slot(scrub_read_slot),
+      .read_req_index(scrub_read_index),
+      .read_req_line(scrub_read_line),
+      .read_req_taken(scrub_read_valid & rmw_push),
+      .read_inserted(intq_pop & (head_kind == KIND_RMW) & scrub_valid & (head_slot == scrub_slot)),
+      .write_ins_valid(grant_valid & grant_req[`KMC_REQ_WRITE]),
+      .write_ins_line(grant_line),
+      .beat_valid(scrub_beat_valid),
+      .beat_bad(scrub_beat_bad),
+      .beat_fixed(scrub_beat_fixed),
       .merge_done_valid(rmw_done_valid),
-      .merge_done_slot (rmw_done_slot),
+      .merge_done_slot(rmw_done_slot),
       .scrub_slot_valid(scrub_valid),
-      .scrub_slot      (scrub_slot),
-      .scrub_keep      (scrub_keep),
-      .unpin_valid     (scrub_unpin_valid),
-      .unpin_index     (scrub_unpin_index),
-      .ev_scrub_corr   (ev_scrub_corr),
-      .ev_scrub_drop   (ev_scrub_drop)
+      .scrub_slot(scrub_slot),
+      .scrub_keep(scrub_keep),
+      .unpin_valid(scrub_unpin_valid),
+      .unpin_index(scrub_unpin_index),
+      .ev_scrub_corr(ev_scrub_corr),
+      .ev_scrub_drop(ev_scrub_drop)
   );
 
   // WRITE-BACK LAUNCH
@@ -340,10 +345,17 @@ module kmc_ecc #(
     end else if (rmw_push) begin
       intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
     end else if (scrub_wb_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}};
+      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
+        KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}
+      };
     end else if (wb_launch) begin
       intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_WRITE_BACK, clean_tag[TAG_W-1:2], 3'b111, clean_tag[1:0], clean_cand_reg, {SLOT_W{1'b0}}
+        KIND_WRITE_BACK,
+        clean_tag[TAG_W-1:2],
+        3'b111,
+        clean_tag[1:0],
+        clean_cand_reg,
+        {SLOT_W{1'b0}}
       };
     end
   end
@@ -434,7 +446,8 @@ module kmc_ecc #(
       snap_beat_half_reg <= snap_half;
       snap_mask_reg <= dirty_reg[snap_index*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES];
     end
-    if (snap_done_reg) beat_reg[beat_wr_ptr_reg[0]] <= {snap_slot_reg, snap_beat_half_reg, snap_mask_reg, ram_out};
+    if (snap_done_reg)
+      beat_reg[beat_wr_ptr_reg[0]] <= {snap_slot_reg, snap_beat_half_reg, snap_mask_reg, ram_out};
   end
 
   assign ib_valid = beat_valid;
@@ -563,7 +576,9 @@ module kmc_ecc #(
       sub_valid_next[entry] = &valid_next[entry*8+:8];
     end
     for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
-      cand_tag = {cand_line[cand*LINE_W+`KMC_LCOL_W+:LINE_W-`KMC_LCOL_W], cand_line[cand*LINE_W+3+:2]};
+      cand_tag = {
+        cand_line[cand*LINE_W+`KMC_LCOL_W+:LINE_W-`KMC_LCOL_W], cand_line[cand*LINE_W+3+:2]
+      };
       cand_sub = cand_line[cand*LINE_W+:3];
       cand_index_next[cand*CIDX_W+:CIDX_W] = {CIDX_W{1'b0}};
       sub_ok = 1'b0;

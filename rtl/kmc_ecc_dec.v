@@ -2,21 +2,21 @@
 module kmc_ecc_dec #(
     parameter WORDS = 4
 ) (
-    input  wire                 clk,
-    input  wire [WORDS*64-1:0]  data,
-    input  wire [ WORDS*8-1:0]  check,
-    output wire [WORDS*64-1:0]  fixed_data,
-    output wire [   WORDS-1:0]  corrected,
-    output wire [   WORDS-1:0]  uncorrectable
+    input  wire                clk,
+    input  wire [WORDS*64-1:0] data,
+    input  wire [ WORDS*8-1:0] check,
+    output wire [WORDS*64-1:0] fixed_data,
+    output wire [   WORDS-1:0] corrected,
+    output wire [   WORDS-1:0] uncorrectable
 );
 
   localparam DATA_W = 64;
   localparam CHECK_W = 8;
 
   // H COLUMNS
-`include "kmc_ecc_columns.vh"
+  `include "kmc_ecc_columns.vh"
 
-  reg [WORDS*DATA_W-1:0] data_reg;
+  reg [ WORDS*DATA_W-1:0] data_reg;
   reg [WORDS*CHECK_W-1:0] syndrome_reg;
 
   genvar word;

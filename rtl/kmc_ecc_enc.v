@@ -8,7 +8,7 @@ module kmc_ecc_enc (
   localparam CHECK_W = 8;
 
   // H COLUMNS
-`include "kmc_ecc_columns.vh"
+  `include "kmc_ecc_columns.vh"
 
   // PARITY TREES
   genvar check_bit;

@@ -133,13 +133,13 @@ module kmc_ecc_scrub #(
       else if (!rate_due) wait_reg <= wait_reg + 24'd1;
 
       case (state_reg)
-        STATE_IDLE:   if (start) state_reg <= STATE_LOOK;
-        STATE_LOOK:   if (look_taken) state_reg <= STATE_ENTRY;
-        STATE_ENTRY:  if (wb_req_taken) state_reg <= STATE_SLOT;
-        STATE_SLOT:   if (wb_slot_valid) state_reg <= STATE_READ;
-        STATE_READ:   if (read_req_taken) state_reg <= STATE_MERGE;
-        STATE_MERGE:  if (our_merge) state_reg <= STATE_IDLE;
-        default:      state_reg <= STATE_IDLE;
+        STATE_IDLE:  if (start) state_reg <= STATE_LOOK;
+        STATE_LOOK:  if (look_taken) state_reg <= STATE_ENTRY;
+        STATE_ENTRY: if (wb_req_taken) state_reg <= STATE_SLOT;
+        STATE_SLOT:  if (wb_slot_valid) state_reg <= STATE_READ;
+        STATE_READ:  if (read_req_taken) state_reg <= STATE_MERGE;
+        STATE_MERGE: if (our_merge) state_reg <= STATE_IDLE;
+        default:     state_reg <= STATE_IDLE;
       endcase
 
       if (state_reg == STATE_IDLE) begin

@@ -39,16 +39,16 @@ module kmc_pwr #(
     input wire [NUM_CHANNELS*`KMC_RANKS-1:0] ref_owed,
     input wire [NUM_CHANNELS*`KMC_RANKS-1:0] ref_due,
     input wire [NUM_CHANNELS*`KMC_RANKS-1:0] poll_waiting,
-    input wire [             NUM_CHANNELS-1:0] step_ready,
-    input wire [             NUM_CHANNELS-1:0] swap_done,
+    input wire [           NUM_CHANNELS-1:0] step_ready,
+    input wire [           NUM_CHANNELS-1:0] swap_done,
 
     // CHANNEL CONTROL
-    output wire [             NUM_CHANNELS-1:0] traffic_hold,
+    output wire [           NUM_CHANNELS-1:0] traffic_hold,
     output wire [NUM_CHANNELS*`KMC_RANKS-1:0] ref_pay,
     output wire [NUM_CHANNELS*`KMC_RANKS-1:0] ref_freeze,
     output wire                               ref_step_target,
     output wire                               target_sel,
-    output wire [             NUM_CHANNELS-1:0] swap_req,
+    output wire [           NUM_CHANNELS-1:0] swap_req,
 
     // PHY
     input  wire [           NUM_CHANNELS*`KMC_SLOTS-1:0] phy_cmd_valid,
@@ -285,7 +285,7 @@ module kmc_pwr #(
   endgenerate
 
   // Traffic issued before the hold took effect is not the end of the count
-  reg resumed_reg;
+  reg  resumed_reg;
   wire resumed = switch_job_reg & (state_reg == JOB_RESUME);
   wire queues_empty = ~|rank_pending;
   wire count_end = counting_reg & ((resumed_reg & |traffic_seen) | (resumed & queues_empty));
@@ -385,19 +385,19 @@ module kmc_pwr #(
   endgenerate
 
   // OUTPUTS
-  assign ref_freeze      = rank_sr;
+  assign ref_freeze = rank_sr;
   assign ref_step_target = switch_job_reg & ((state_reg == JOB_FREQ) | (state_reg == JOB_SWAP));
-  assign target_sel      = target_sel_reg;
-  assign swap_req        = swap_req_reg;
-  assign phy_freq_req    = freq_req_reg;
-  assign run_req         = run_req_reg;
+  assign target_sel = target_sel_reg;
+  assign swap_req = swap_req_reg;
+  assign phy_freq_req = freq_req_reg;
+  assign run_req = run_req_reg;
   assign run_entry       = routine_reg == ROUTINE_PRE ? uc_entry[8+:ADDR_W] :
                            routine_reg == ROUTINE_POST ? uc_entry[16+:ADDR_W] : uc_entry[24+:ADDR_W];
-  assign run_channels    = channels_reg;
-  assign uc_point        = switch_job_reg ? target_point_reg : active_point;
-  assign switch_busy     = busy;
-  assign switch_done     = switch_done_reg;
-  assign switch_refused  = switch_refused_reg;
-  assign switch_cost     = switch_cost_reg;
+  assign run_channels = channels_reg;
+  assign uc_point = switch_job_reg ? target_point_reg : active_point;
+  assign switch_busy = busy;
+  assign switch_done = switch_done_reg;
+  assign switch_refused = switch_refused_reg;
+  assign switch_cost = switch_cost_reg;
 
 endmodule

@@ -213,8 +213,7 @@ module kmc_ref (
   reg step_ready_reg;
 
   wire step_valid_next = step_valid_reg | (div_count_reg == 1);
-  wire [INTERVAL_W-1:0] step_divisor_next = div_count_reg == 1 ? div_divisor_reg :
-        step_divisor_reg;
+  wire [INTERVAL_W-1:0] step_divisor_next = div_count_reg == 1 ? div_divisor_reg : step_divisor_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

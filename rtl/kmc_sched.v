@@ -639,14 +639,16 @@ module kmc_sched (
 
     if (maint_go) begin
       row_next_valid = 1'b1;
-      row_next_type  = maint_type;
-      row_next_rank  = maint_rank;
-      row_next_bank  = maint_bank;
-      row_next_mra   = maint_mra;
-      row_next_mrd   = maint_mrd;
+      row_next_type = maint_type;
+      row_next_rank = maint_rank;
+      row_next_bank = maint_bank;
+      row_next_mra = maint_mra;
+      row_next_mrd = maint_mrd;
       // A microcode MRR of MR4 is marked so that refresh takes its rate code
-      row_next_ctag  = {{(CTAG_W - RANK_W - 2) {1'b0}}, maint_mra == MR4_ADDR, maint_rank, OWNER_MAINT};
-      maint_take     = 1'b1;
+      row_next_ctag = {
+        {(CTAG_W - RANK_W - 2) {1'b0}}, maint_mra == MR4_ADDR, maint_rank, OWNER_MAINT
+      };
+      maint_take = 1'b1;
     end else if (mrr_urgent & mrr_go) begin
       row_next_valid = 1'b1;
       row_next_type  = `KMC_CMD_MRR;

@@ -10,15 +10,15 @@ module kmc_top_channels #(
     input wire rst_n,
 
     // GRANTS AND WRITE BEATS
-    input  wire [                      NUM_CHANNELS-1:0] grant_valid,
-    input  wire [          NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
-    input  wire [           NUM_CHANNELS*`KMC_REQ_W-1:0] grant_req,
+    input wire [NUM_CHANNELS-1:0] grant_valid,
+    input wire [NUM_CHANNELS*`KMC_PORT_W-1:0] grant_port,
+    input wire [NUM_CHANNELS*`KMC_REQ_W-1:0] grant_req,
     input  wire [NUM_CHANNELS*2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
-    output wire [   NUM_CHANNELS*(`KMC_RDQ_IDX_W+1)-1:0] rd_free,
-    output wire [   NUM_CHANNELS*(`KMC_WRQ_IDX_W+1)-1:0] wr_free,
-    input  wire [            NUM_PORTS*NUM_CHANNELS-1:0] port_wd_valid,
-    input  wire [NUM_PORTS*NUM_CHANNELS*`KMC_DATA_W-1:0] port_wd_data,
-    input  wire [NUM_PORTS*NUM_CHANNELS*`KMC_STRB_W-1:0] port_wd_strb,
+    output wire [NUM_CHANNELS*(`KMC_RDQ_IDX_W+1)-1:0] rd_free,
+    output wire [NUM_CHANNELS*(`KMC_WRQ_IDX_W+1)-1:0] wr_free,
+    input wire [NUM_PORTS*NUM_CHANNELS-1:0] port_wd_valid,
+    input wire [NUM_PORTS*NUM_CHANNELS*`KMC_DATA_W-1:0] port_wd_data,
+    input wire [NUM_PORTS*NUM_CHANNELS*`KMC_STRB_W-1:0] port_wd_strb,
 
     // CHANNEL RETURNS
     output wire [            NUM_CHANNELS-1:0] ch_ret_valid,
