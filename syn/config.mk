@@ -29,12 +29,6 @@ export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
 export CORE_UTILIZATION    = 50
-
-# kmc_bank alone brings about 2,500 pins out of a small core, and global
-# routing overflows next to them at 50%, so its core is made larger.
-ifeq ($(DESIGN_NAME),kmc_bank)
-export CORE_UTILIZATION    = 30
-endif
 export PLACE_DENSITY       = 0.60
 
 # A unit alone brings every internal bus out as pins, far more than its
