@@ -185,7 +185,8 @@
     refresh_period = longint'(u_fw.timing[0].refipb) / 2 + 1;
     u_fw.set_refresh(1'b0, 8, 8, 1'b1, int'(u_fw.ref1), 1'b0);
     u_fw.check_reg(`KMC_REG_REF0, u_fw.ref0);
-    csr_count_window(`KMC_CMD_REFPB, 500, count);
+    // Under load up to 8 intervals may be postponed, so the window spans ten
+    csr_count_window(`KMC_CMD_REFPB, int'(10 * refresh_period), count);
     if (count == 0) tb_error("refresh stopped before COMMIT of REF0.enable low");
     u_fw.commit();
     idle(20);

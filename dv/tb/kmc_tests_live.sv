@@ -24,14 +24,17 @@
   endtask
 
   // A code whose rate differs from the one the channel runs at now
+  // The new code must change the rate that the controller has read back,
+  // which can lag the last code written to the PHY model until its next poll.
   function automatic int live_new_code(int channel);
     int code;
     /* verilator unroll_disable */
     for (int i = 0; i < 8; i++) begin
       code = range(0, 3);
-      if (rate_of(8'(code)) != rate_of(8'(phy_mr4[channel]))) return code;
+      if (rate_of(8'(code)) != refresh_rate[channel][0] || rate_of(8'(code)) != refresh_rate[channel][1])
+        return code;
     end
-    return phy_mr4[channel] == 0 ? 1 : 0;
+    return refresh_rate[channel][0] == 1 ? 1 : 0;
   endfunction
 
   task automatic live_commit();
