@@ -230,22 +230,27 @@ not been laid out.
 top_gls_single, then replays the inputs on the synthesized netlist in
 Icarus with the ASAP7 cell models, once from unknown flops and three times
 with the flops that have no reset started at random values, and compares
-the outputs in every cycle. It fails today: `phy0_cmd_valid` is unknown
-from cycle 20 even with no traffic, and 13 flops that the RTL resets (bits
-of `age_reg` in kmc_ref and `wait_reg` in the read age matrix) are unknown
-after reset on gates. The classes of the flops found unknown are in
-`doc/verification.rst`.
+the outputs in every cycle. Every one of the 15,674 flops with a reset is
+known when reset is released. The replay still fails:
+`phy0_cmd_valid` is unknown from cycle 12 in every run, entering through
+the scheduler's `row_cmd_valid`, and the seeded runs do not build (see
+Known issues). The classes of the flops found unknown and their fixes are
+in `doc/verification.rst`.
 
 ### Coverage
 
-`make coverage` builds instrumented testbenches in `build/cover`, runs
-every test of `make test` and `make perf` on them, and reports line, branch
-and toggle coverage per module and build with `dv/coverage.py`, with the
-cover points of `dv/cover`. It has not run to its end. A partial report of
-the full build of an earlier tree, from the unit tests and 45 of the
-top-level tests, put every module at or above 90% of lines and branches
-with 15 cover points not hit. The instrumented single-build testbench has
-not been built.
+`make coverage` builds instrumented testbenches of both builds in
+`build/cover` (C++ at `-O0`, 665 s and 462 s to build, at most 1.4 GB a
+process), runs every test of `make test` and `make perf` on them, and
+reports line, branch and toggle coverage per module and build with
+`dv/coverage.py`, with the cover points of `dv/cover`. It has not run to
+its end, because at `-O0` the tests run about ten times slower than at
+`-Og`. From the 64 tests that had run, every module was at or above 90% of
+lines and branches except kmc_channel_queues in the full build (one of two
+branches, the scrub write-back merge, reached only by the scrub tests that
+had not yet run), with 99.4% of lines and branches and 94.7% of toggles in
+the full build and 99.5%, 99.6% and 87.9% in the single build. 20 cover
+points of the full build and 6 of the single build were not yet hit.
 
 ### CI time
 
