@@ -8,7 +8,8 @@ plan and the requirements (rows SR-1 to SR-6). Rows ER-1 and ER-2 come
 from the same kind of review of three later changes: the check-byte lookup
 taken a cycle before the grant, the swap held until every bank is closed,
 and one postponed-refresh event per rank. Rows ER-3 and ER-4 come from the
-review of the pipelined scheduler pick. The last column names the
+review of the pipelined scheduler pick, which is not in the shipped RTL,
+so both apply only if that change is taken up again. The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -168,8 +169,8 @@ does not pass yet, and the row says so.
      - No change to the design. The specification now says that a read
        inserts a fill only when none of that cache entry is queued or
        picked, and waits only for a queued one.
-     - unit_ecc_cache (back-to-back reads of one check-byte line); no
-       top-level test compares the check-byte reads on the PHY
+     - unit_ecc_cache (back-to-back reads of one check-byte line),
+       top_er1 (one check-byte read on the PHY per cold line)
    * - ER-2
      - A refresh interval and a refresh of the same rank in one cycle at
        debt 1 count as postponed, an outcome the specification did not
@@ -177,8 +178,8 @@ does not pass yet, and the row says so.
      - low
      - No change to the design. The specification now judges both by the
        debt at the start of the cycle.
-     - none yet; unit_ref checks each postponed pulse against its model
-       but does not aim a grant at the interval tick
+     - top_er2 (postponed and pull-in counts against the debt at the
+       start of each cycle), unit_ref
    * - ER-3
      - With the masks of DR-1 held for two cycles of picks, a column pick
        masks the column picks of the next two cycles, and a row hit to the

@@ -391,6 +391,13 @@ Corner cases
      - ``train_phy_req`` still high after 20,000 cycles, no periodic
        training step, ``train_req`` with a rank not awake and closed
 
+top_sr1 runs at seed 204. Since the column direction gives way when its
+queue has no ready entry, scrub reads wait less, and at the earlier seed
+195 (and at 196 and 197) no write reached a line while its scrub read was
+queued, so the test failed its own precondition. At seeds 198 and 201 to
+205 the race is reached one to four times a run, which is thin, so the
+stimulus of this test should be made to aim at it.
+
 Resets
 ------
 
@@ -673,52 +680,41 @@ bound checker is compiled once per instance. The C++ compile of that model
 is the largest single cost of ``make test``, and it decides whether a
 mutant of the channel or top level can be built within its limit.
 
-We compile the fast code of the top-level models at ``-O1`` and the
-start-up code at ``-O0`` (``TB_OPT`` in ``dv/tests.mk``). On the largest file
-of tb_full, g++ took 45 s at ``-O2``, 16 s at ``-O1`` and 5 s at ``-O0``. The
-mutant stage builds top-level testbenches at ``-O0``, because a mutant that
-changes the root model misses the object cache for every file.
+We compile the fast code of every simulation model at ``-Og`` and the
+start-up code at ``-O0`` (``SIM_OPT`` in the Makefile, ``TB_OPT`` in
+``dv/tests.mk``). On one 6 MB file group of tb_full, g++ took 69 s at ``-O1``
+and 32 s at ``-Og``, and top_perf_random ran 19% slower at ``-Og`` (125.0 s
+against 104.7 s). The mutant stage builds top-level testbenches at ``-O0``,
+because a mutant that changes the root model misses the object cache for
+every file. ``-fno-inline-functions-called-once`` gave nothing.
 
 We measured the builds pinned to two cores (``taskset -c 0,1``,
 ``JOBS=2``) without the object cache, on a machine shared with other builds
-at a load average of 14 to 21, so the wall times are long and the CPU times
-are the figures to compare:
+at a load average of 14 to 21, so the CPU times are the figures to compare:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 16 18 18 20
+   :widths: 40 30 30
 
    * - testbench
-     - C++ (MB)
-     - Verilator CPU
-     - build CPU
-     - build wall
-   * - tb_full at ``-O2``, before
-     - 158.9
-     - 120 s
-     - 44 min
-     - 25 min 13 s
-   * - tb_full at ``-O1``
-     - 145.2
-     - 138 s
-     - 19 min 28 s
-     - 20 min 1 s
-   * - tb_single at ``-O2``, before
-     - 95.1
-     - not measured
-     - not measured
-     - not measured
-   * - tb_single at ``-O1``
-     - 91.7
-     - 77 s
-     - 14 min 27 s
-     - 21 min 13 s
+     - build CPU at ``-O1``
+     - build CPU at ``-Og``
+   * - tb_full
+     - 1,168 s
+     - 651 s
+   * - tb_single
+     - 867 s
+     - 474 s
 
-The build CPU includes Verilator. The ``-O2`` build of tb_full is an
-earlier measurement, and its C++ size is from a Verilator run alone. The tb_single build moved to two other cores halfway,
-so its wall time mixes both. We have not measured how much slower the
-simulations run at ``-O1``, because no ``-O2`` model was built beside it on
-the same load.
+The 148 MB of C++ of tb_full, counted by hierarchical name, is 61 MB of
+design (the two channels 48 MB, of which the command queues take 14.5 MB,
+kmc_ecc 11.4 MB, the bank property module 6.5 MB, the datapath 4.1 MB and
+the scheduler 3.5 MB, and the four ports 11 MB), 51 MB of test program and
+4.1 MB of protocol checker. Of the test program, 36 MB are the firmware and
+APB tasks, which Verilator pastes into every place they are called. Moving
+them into a class reached through a virtual interface would compile them
+once; we have not done it. Verilator 5.052 refuses ``no_inline`` for these
+tasks, because they read module signals.
 
 The write line buffer of ``kmc_axi_port_wbuf`` holds one mask and one data
 vector per entry, written under the byte enables of the beat. As one
@@ -747,14 +743,9 @@ Continuous integration time
 ---------------------------
 
 ``make ci`` prints the wall time of each stage and the CPU time of the
-processes it ran. We started ``.ci/run`` on a clean clone with an empty
-object cache, pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the
-shared machine. Its static stage took 325 s (285 s CPU). After 35 minutes
-its test stage was still compiling tb_full and tb_single side by side, so
-the test, formal and mutant stages of this tree have no two-core figure yet.
-
-A clean-clone ``.ci/run`` of the present tree on all eight cores, with an
-empty object cache and one layout run beside it, passed in 1,665 s:
+processes it ran. A clean-clone ``.ci/run`` of the present tree on all
+eight cores (``JOBS=8``), with an empty object cache and two layout runs
+beside it, gave:
 
 .. list-table::
    :header-rows: 1
@@ -764,31 +755,26 @@ empty object cache and one layout run beside it, passed in 1,665 s:
      - wall
      - CPU
    * - static
-     - 154 s
-     - 270 s
+     - 261 s
+     - 260 s
    * - test
-     - 788 s
-     - 4,965 s
+     - 1,340 s
+     - 4,472 s
    * - formal
-     - 310 s
-     - 883 s
+     - 223 s
+     - 555 s
    * - mutants
-     - 412 s
-     - 1,703 s
+     - 856 s
+     - 4,448 s
 
-The 7,821 s of CPU time put a two-core run at 65 minutes or more, above
-its 60-minute target.
-
-All 80 top-level tests were also run on the ``-O1`` testbenches above,
-two or three at a time on the loaded machine, before top_switch_ref_postponed
-was rewritten. Every one passed except that test. The 67 tests that stay in
-``make test`` took 4,214 s of wall time together and the 13 of ``make perf``
-took 3,158 s. The longest tests left in ``make test`` are top_dr10 (470 s)
-and top_sr1 (283 s), which are the only top-level tests of DR-10 and SR-1.
-The rewritten top_switch_ref_postponed needs 8,812 cycles. The mutant rows of
-the channel and top level (62 to 64) stay out of ``dv/mutants/active.txt``,
-because a whole-testbench build has not been shown to fit the 900 s limit of
-a mutant run.
+Pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the shared
+machine, a clone of an earlier tree of this session ran its static stage in
+828 s (281 s CPU) and its test stage in 5,070 s (4,076 s CPU), and was
+stopped in the formal stage, so no two-core total is measured. From the CPU
+times, a two-core run needs about 66 minutes with mutant rows 62 to 64
+active and about 57 without them, against the 60-minute target. Each of
+those rows builds a whole single-build testbench at ``-O0`` (about 320 s of
+CPU).
 
 Tests outside make ci
 ---------------------

@@ -71,7 +71,7 @@ make ci
 
 | target | what runs | in `make ci` |
 |---|---|---|
-| `lint`, `elab` | Verilator `-Wall` and slang on both builds, Yosys with slang (no latch, loop, undriven or multiply driven net) | yes |
+| `lint`, `elab` | Verilator `-Wall` and slang on both builds, every RTL file as Verible formats it, Yosys with slang (no latch, loop, undriven or multiply driven net) | yes |
 | `test` | every unit test and the top-level tests, directed and random on fixed seeds | yes |
 | `formal` | the SymbiYosys proofs of `dv/formal` | yes |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree | yes |
@@ -122,7 +122,7 @@ ECC, check-byte transfers count as bus time.
 | random reads, all-bank refresh | 65% | 79.6% | top_perf_random_ab (`make perf`) |
 | random reads, ECC | 65% | 66.1% | top_perf_random_ecc (`make perf`) |
 | random 2:1 read/write mix | 55% | 73.1% | top_perf_mix |
-| random 2:1 read/write mix, all-bank refresh | 55% | 67.5% | top_perf_mix_ab (`make perf`) |
+| random 2:1 read/write mix, all-bank refresh | 55% | 67.3% | top_perf_mix_ab (`make perf`) |
 | random 2:1 read/write mix, ECC | 55% | 57.0% | top_perf_mix_ecc (`make perf`) |
 | frequency switch cost beyond PHY lock and tXSR | at most 600 cycles | 120 | top_switch_cost |
 | AR accept to ACT with the rank in power-down | none stated | 10 | top_latency_pd |
@@ -145,10 +145,9 @@ reach the precondition of every property.
 | kmc_pwr_channel | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, power-down and self-refresh reached within the idle time plus 11 cycles of quiet |
 
 Each proof states its depth, and a failed, undecided or timed-out task
-fails the target. Measured with `make formal`, one proof at a time on one
-core: kmc_bank 184 s, kmc_sched 268 s, kmc_ref 250 s, kmc_pwr_channel
-133 s. Harnesses, assumptions and what the proofs leave out are in
-`doc/verification.rst`.
+fails the target. Measured in the last `make ci`, four proofs side by side on eight cores: kmc_ref
+19 s, kmc_pwr_channel 155 s, kmc_bank 174 s, kmc_sched 223 s. Harnesses,
+assumptions and what the proofs leave out are in `doc/verification.rst`.
 
 ### Mutants
 
@@ -156,13 +155,12 @@ core: kmc_bank 184 s, kmc_sched 268 s, kmc_ref 250 s, kmc_pwr_channel
 `dv/mutants/mutants.tsv` (drawn with `dv/mutants/draw.sh` over every unit)
 to a copy of the tree and runs its smallest killing test, which may be a
 proof (`formal-kmc_bank` for row 66, the activate window one tick loose).
-The table has 45 rows, 28 in control and 17 in data logic. In the last `make ci` the
-42 rows of the active units gave 33 killed, 7 survivors proved
-equivalent by SymbiYosys miters (`make equiv`, rerun by `make mutants`) and 2
-waived with their reasons in the table. Rows 62 to 64 (channel and
-top-level wiring) are not active, because their smallest tests are
-top-level tests whose whole-testbench build has not been shown to fit the
-900 s limit of a mutant run.
+The table has 45 rows, 28 in control and 17 in data logic. In the last
+`make ci` all 45 gave 36 killed, 7 survivors proved equivalent by
+SymbiYosys miters (`make equiv`, rerun by `make mutants`) and 2 waived with
+their reasons in the table. Rows 62 to 64 (channel and top-level wiring)
+are killed by top_bursts_single, each on a single-build testbench of its
+own, in 541 to 634 s of the 900 s limit.
 
 ### Synthesis
 
@@ -220,9 +218,9 @@ unit by unit. Slack is on the final database with extracted parasitics.
 
 Cells include the buffers and clock tree that the flow adds and leave out
 fill and tap cells. Wall time is summed over the flow logs, on a machine
-shared with other builds. kmc_csr, kmc_bank, kmc_dp_read, kmc_dp_write,
-kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_ecc, kmc_sched and kmc_cmdq have
-not been laid out.
+shared with other builds. kmc_bank did not finish in two attempts (see
+Known issues). kmc_csr, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob,
+kmc_axi_port_wbuf, kmc_ecc, kmc_sched and kmc_cmdq have not been laid out.
 
 ### Gate-level simulation
 
@@ -254,73 +252,100 @@ points of the full build and 6 of the single build were not yet hit.
 
 ### CI time
 
-A clean-clone `.ci/run` of this tree on eight cores (`JOBS=8`), with one
-layout running beside it, took 27 min 45 s: static 154 s, test 788 s,
-formal 310 s and mutants 412 s, with 7,821 s of CPU time in all. The top-level
-testbenches compile at `-O1`. On two cores the run has not been measured to
-its end, and at that CPU time it cannot take less than about 65 minutes.
+A clean-clone `.ci/run` of this tree on eight cores (`JOBS=8`), with two
+layouts running beside it, took 44 min 40 s: static 261 s, test 1,340 s,
+formal 223 s and mutants 856 s, with 9,736 s of CPU time in all. The
+simulation models compile at `-Og`. On two cores the run has not been
+measured to its end (see Known issues).
 
 ## Known issues
 
-Every test of `make test` and `make perf` passes on the present tree.
+Every test of `make test` and `make perf` passes on the present tree except
+those named at the start of a line below.
 
-- `make gls` fails on the netlist of kmc_single: `phy0_cmd_valid` is
-  unknown on gates from cycle 20 even with no traffic, and 13 flops that
-  the RTL resets (kmc_ref `age_reg`, read age matrix `wait_reg`) are
-  unknown after reset. Neither is traced to a cell, and the full replay and
-  the three random-start replays have not been run.
-- 172 flops of the kmc_single netlist match no RTL register and are not
-  checked for reset by `make gls`.
+- `make gls` fails on the netlist of kmc_single. `phy0_cmd_valid` is
+  unknown on gates from cycle 12 in every replay, entering through the
+  scheduler's `row_cmd_valid` at the first edge after reset, and not traced
+  further. `fwd_done_slot` of kmc_dp_read has no reset and, on gates, is no
+  longer masked by its valid bit in the kmc_cmdq occupancy count.
+- The seeded gate-level replays do not build, because the patched flop
+  primitive of `syn/gls/kmc_gls_cells.py` shares its name and include guard
+  with the stock ASAP7 one, and their random start values would not survive
+  reset as written.
+- 21 flops of the kmc_single netlist, named only by number, match no RTL
+  register and are not checked for reset by `make gls`.
 - kmc_sched misses setup by about 625 ps at its own boundary at WC, and the
   single build by 243.3 ps in the scheduler pick (`make synth
   UNIT=kmc_sched`, `make synth UNIT=kmc_single`). A pick pipeline split
-  into submodules reached -302.7 ps in two attempts, but it is not in this
-  design, because its unit test issued 19% fewer commands and no top-level
-  latency or utilization test has run on it. kmc_sched.v (777 lines) stays
-  unsplit.
+  into submodules, with the bank flags looked up a cycle ahead, reached
+  -293.4 ps at WC (70,774 cells) and held every latency and utilization
+  target but one after two attempts. It is not in this design, because
+  random reads with ECC fell to 64.4% against 65%. kmc_sched.v stays
+  unsplit at about 780 lines.
 - `make synth` of the full build has no floorplan timing, and the single
   build has not been timed again since the check-byte cache moved into
   register files.
 - kmc_cmdq closes at its own boundary with only +0.6 ps at WC, measured at
-  floorplan. `pin_wr_valid` still runs from the `col_pick_index` input to
-  the output. A registered pin in the second cycle after the race was tried
-  and taken out, because it came after the cycles in which the early cache
-  lookup protects the entry (`a_pin_kept` failed in top_ecc_random, seed
-  161). kmc_cmdq.v is 970 lines, about 500 of them logic.
-- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref and kmc_init
-  have been laid out. The second layout of kmc_init (with the registered
-  store read) was stopped in detailed routing at 70% with 3,431
-  violations after 58 minutes, so its best figure is the first layout's
-  -10.0 ps at WC.
-- `.ci/run` misses its 60-minute target on two cores. It has not been
-  measured to its end there, but it uses 7,821 s of CPU time, so it needs
-  at least 65 minutes of two cores. On eight cores it took 27 min 45 s,
-  against the target of about 15 minutes.
-- `make coverage` has not run to its end, so there is no line, branch,
-  toggle or cover-point figure for the present tree, and it is not a stage
-  of `make ci`. kmc_ram_1p and the fakeram7 models are still in the file
-  lists though no unit instantiates them, so the report fails on them.
-- Mutant rows 62 to 64 (channel and top-level wiring) are not active (see
-  Mutants).
+  floorplan, and `pin_wr_valid` still runs from the `col_pick_index` input
+  to the output. A registered pin failed `a_pin_kept` with the early
+  check-byte lookup (top_ecc_random, seed 161).
+- Timing hazards found by reading and not yet measured: the early tag
+  compare and the free count of kmc_ecc, the token update of kmc_arb, the
+  release path of the read reorder buffer, the address map feeding the
+  port's take and pops in one cycle, the `wake` hint from the AXI valids
+  to kmc_pwr_channel, and R data from the RAM to the port outputs.
+- Some field positions are literals (kmc_pwr, kmc_csr_apb, kmc_dp_ecc,
+  kmc_ecc, kmc_ecc_scrub), and some payload registers have no reset
+  (pointers of the read reorder buffer and W line buffer, split state, the
+  tags of kmc_ecc) because valid bits that are reset mask them.
+- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its
+  postponed-event change) and kmc_init have been laid out. kmc_bank failed
+  twice: global routing overflowed next to its 2,513 pins at 50%
+  utilization, and at 30% clock tree synthesis hit the flow's buffer limit.
+  The second kmc_init layout was stopped in detailed routing, so its best
+  is the first layout's -10.0 ps at WC.
+- An overlapped switch misses its 600-cycle cost when a COMMIT lowers the
+  postponement limit below the refresh debt during the switch: 840 cycles
+  in top_live_changes at seed 271, spent on 15 urgent per-bank refreshes
+  before SRE, which the switch sequence of the specification requires.
+- With both age caps at 0, the first round of top_live_cap_zero takes
+  20,074 cycles to drain, and reads can wait as long as ready writes keep
+  coming. No bound is specified for that setting.
+- A decode error is counted in CNT_DECERR in the third cycle after its line
+  fails, which meets the two-cycle rule of the counters only when counted
+  from the R or B response.
+- `a_store_before_routine` of the microcode checker has not been shown to
+  fire, because no test raises a routine start in the cycle a store write
+  lands.
+- sched_unit at seed 4 (not a seed of the suite) fails: a capped write
+  waits more than 3,000 cycles in the MR4 write-stream phase.
+- `.ci/run` misses its 60-minute target on two cores. Its test stage
+  alone took 5,070 s of wall time on two cores of the shared machine, and
+  the whole run needs about 7,900 s of CPU time. On eight cores it took
+  44 min 40 s against the target of about 15 minutes.
+- Mutant rows 62 to 64 build a whole single-build testbench each, about
+  320 s of CPU, and on a loaded machine exceed the 900 s limit of a mutant
+  run, which counts them as not killed.
+- `make coverage` has not run to its end, so there is no final line,
+  branch, toggle or cover-point figure. On the single build nothing yet
+  reaches the training time-out, a full or closed read queue, or timing set
+  1 with all-bank and per-2-bank refresh.
 - Hierarchical Verilation cannot shrink the testbench with Verilator 5.052:
   parameterized blocks are inlined again, binds are applied twice, and the
   testbench reads kmc_ref debt and the write count by hierarchical name.
-- The early check-byte lookup (the request FIFO heads looked up a cycle
-  before the grant) changes the timing between kmc_top_ports, the channel
-  and kmc_ecc, and has not had the plan review that later architecture
-  changes get.
+- The early check-byte lookup was reviewed with no fault beyond ER-1, but
+  the margin of the internal request queue was not recomputed, because no
+  document gives its depth.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown
   equal only by identical unit-test logs on their seeds. A Yosys
   equivalence run left 1,846 cells unproven.
-- Review rows ER-1 (one fill for two reads of a cold check-byte line) and
-  ER-2 (an interval and a refresh in one cycle) have no test that aims at
-  them, beyond the back-to-back reads of unit_ecc_cache.
+- top_sr1 reaches the race of SR-1 only one to four times a run since the
+  column direction gives way to a queue with ready entries, and not at all
+  at seeds 195 to 197, so it now runs at seed 204. Its stimulus does not aim
+  at the race.
 - top_sr6 checks the scrub bound at two scrub intervals, and the 48-cycle
   interval does not hold the scrubber back under its load, so the interval
   term of the bound is not exercised. The bound is not proved.
-- At the top level the two ranks of a channel never passed a postponed
-  refresh interval in the same cycle, so that case is covered by unit_ref
-  alone.
 - The ECC rules are stricter than the ordering models in two places:
   partial-word writes never merge and an entry with a read-modify-write is
   never forwarded from, and new check bytes wait for every read issued
