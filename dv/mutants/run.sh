@@ -61,6 +61,8 @@ run_one() {
     else
         echo "$id $(head -n 1 "$result" | tr 'A-Z' 'a-z')" > "$work/$id.status"
     fi
+    # A top-level testbench build takes over a gigabyte; the log stays.
+    rm -rf "$copy/build" "$copy/rtl" "$copy/dv"
 }
 export -f run_one
 proved=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^equivalent: proved by make equiv/ {print $1}')
@@ -84,6 +86,7 @@ failed=0
 waived=$(grep -P '^[0-9]+\t' "$table" | awk -F'\t' '$9 ~ /^waived/ {print $1}')
 for status in "$work"/*.status; do
     read -r id outcome < "$status"
+    [ -n "$id" ] || { echo "mutant $(basename "$status" .status): status not written (disk full?)"; failed=$((failed + 1)); continue; }
     echo "mutant $id: $outcome"
     if [ "$outcome" = killed ]; then
         killed=$((killed + 1))
