@@ -524,11 +524,11 @@ Flow
      - stage of ``make ci``, four units
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 45 rows of which 42 active, 2 waived, 7 proved
-       equivalent
+     - stage of ``make ci``, 45 rows of which 36 killed, 7 proved
+       equivalent and 2 waived
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
-     - partial. The instrumented tb_single has not been built, and the
+     - partial. Not run to its end (64 tests on both builds), and the
        target is not a stage
    * - Murphi ordering models
      - ``make model``
@@ -538,7 +538,7 @@ Flow
      - outside ``make ci``. Only kmc_arb, kmc_ref, kmc_init, kmc_pwr and
        kmc_axi_port_split are laid out, and
        ``make gls`` fails, because ``phy0_cmd_valid`` is unknown on gates
-       from cycle 20 and 13 flops with a reset are unknown after reset
+       from cycle 12
 
 Gate-level simulation
 ---------------------
@@ -744,8 +744,9 @@ Continuous integration time
 
 ``make ci`` prints the wall time of each stage and the CPU time of the
 processes it ran. A clean-clone ``.ci/run`` of the present tree on all
-eight cores (``JOBS=8``), with an empty object cache and two layout runs
-beside it, gave:
+eight cores (``JOBS=8``) took 44 min 40 s and 9,736 s of CPU time. It ran
+with an empty object cache and two layout runs beside it, and the
+simulation models were compiled at ``-Og``.
 
 .. list-table::
    :header-rows: 1
@@ -767,14 +768,43 @@ beside it, gave:
      - 856 s
      - 4,448 s
 
-Pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the shared
-machine, a clone of an earlier tree of this session ran its static stage in
-828 s (281 s CPU) and its test stage in 5,070 s (4,076 s CPU), and was
-stopped in the formal stage, so no two-core total is measured. From the CPU
-times, a two-core run needs about 66 minutes with mutant rows 62 to 64
-active and about 57 without them, against the 60-minute target. Each of
+In that run the four proofs of ``make formal`` ran side by side, and
+mutant rows 62 to 64 took 541 to 634 s each of their 900 s limit. Each of
 those rows builds a whole single-build testbench at ``-O0`` (about 320 s of
 CPU).
+
+Pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the shared
+machine, a clone of an earlier tree ran its static stage in 828 s (281 s
+CPU) and its test stage in 5,070 s (4,076 s CPU). It was stopped in the
+formal stage, so no two-core total is measured. From the CPU times, a
+two-core run needs about 66 minutes with mutant rows 62 to 64 active and
+about 57 without them, against the 60-minute target.
+
+Run conditions
+--------------
+
+Every figure of the README was measured on one eight-core machine that
+was shared with other builds and with up to two layout runs. Wall times
+therefore vary from run to run, and the CPU times are the figures to
+compare.
+
+* Layout wall time is summed over the flow logs. kmc_bank was tried twice.
+  At 50% utilization global routing overflowed next to its 2,513 pins, and
+  at 30% clock tree synthesis hit the buffer limit of the flow. The second
+  layout of kmc_init, with the registered store read, was stopped in
+  detailed routing, so the README gives the first layout.
+* A pick pipeline of kmc_sched split into submodules, with the bank flags
+  looked up a cycle ahead, was synthesized in two attempts. It reached
+  -293.4 ps at WC with 70,774 cells and held every latency and utilization
+  target except random reads with ECC, which fell to 64.4%. kmc_sched.v
+  stays unsplit at about 780 lines.
+* A registered ``pin_wr_valid`` in kmc_cmdq was tried and taken out,
+  because ``a_pin_kept`` failed with the early check-byte lookup in
+  top_ecc_random at seed 161.
+* ``make coverage`` builds its instrumented testbenches in ``build/cover``
+  with the C++ at ``-O0``. The full build took 665 s and the single build
+  462 s to build, with at most 1.4 GB per process, and the tests run about
+  ten times slower than at ``-Og``.
 
 Tests outside make ci
 ---------------------
@@ -917,10 +947,9 @@ Design review rows
 Without a passing test
 ----------------------
 
-* Coverage has a partial figure for the full build only, because the
-  instrumented tb_single has not been built, so ``make coverage`` has not
-  been run to its end.
-* Timing of the whole design at 575 MHz has no run, only kmc_arb, kmc_ref,
-  kmc_init, kmc_pwr and kmc_axi_port_split have been through ``make pnr``,
-  and ``make gls`` fails on the netlist of kmc_single.
+* Coverage has only partial figures, from the first 64 tests on both
+  builds, because ``make coverage`` has not run to its end.
+* Timing of the whole design at 575 MHz has no run. Only kmc_arb,
+  kmc_ref, kmc_init, kmc_pwr and kmc_axi_port_split have been through
+  ``make pnr``, and ``make gls`` fails on the netlist of kmc_single.
 
