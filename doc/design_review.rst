@@ -239,9 +239,13 @@ fault beyond ER-1:
   consecutive grants take two entries.
 * A cache full of dirty lines. The takeable count falls by at most one a
   cycle, and ``ecc_block`` is registered, so at most two grants are in
-  flight when it rises and two of the four entries are left. The documents
-  do not give the depth of the internal request queue, so we could not
-  recompute its half-full margin.
+  flight when it rises and two of the four entries are left.
+* The internal request queue in the same case. It holds 8 requests, and
+  ``ecc_block`` rises in the cycle after it holds more than 4. Fills of
+  granted reads are the only requests that enter without a check for room,
+  one a cycle, and at most two of them follow the cycle in which the count
+  passes 4. Every other request waits for room, so the queue cannot
+  overflow.
 * A frequency switch or self-refresh entry between the lookup and the
   grant. The cache and the arbiter keep running during the hold, and the
   lookup does not depend on rank state.

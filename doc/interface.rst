@@ -458,8 +458,8 @@ Interrupts
 
 IRQ_STATUS bits are set by the events below and cleared by writing 1. An
 event wins over a W1C of the same bit in the same cycle. ``irq`` is the OR
-of IRQ_STATUS and IRQ_ENABLE, registered, so it follows both one cycle
-later. A bit that is set while its enable is low raises ``irq`` one cycle
+of the IRQ_STATUS bits whose IRQ_ENABLE bit is set, registered, so it
+follows both registers one cycle later. A bit that is set while its enable is low raises ``irq`` one cycle
 after the enable is written.
 
 ===  ================  ==============================================
@@ -941,10 +941,12 @@ and a dirty bit per check byte.
 * An entry is taken for another line only when it is clean, its last
   write-back has read its check bytes, and no queued, issued or deferred
   request uses it. Clean entries that nothing uses are the only ones
-  taken, and dirty ones wait for their write-back. While fewer than 4 entries
-  can be taken, or the internal request queue is more than half full,
-  ``rd_free`` and ``wr_free`` read zero and the arbiter grants nothing on
-  that channel.
+  taken, and dirty ones wait for their write-back. ``rd_free`` and
+  ``wr_free`` read zero, and the arbiter grants nothing on that channel,
+  while fewer than 4 entries can be taken, while the internal request
+  queue of fills and write-backs holds more than 4 of its 8 requests, or
+  while 2 or more of the 4 places of the read-modify-write queue are
+  taken. The two queue conditions act one cycle late.
 
 The decode adds two cycles to the read return: PHY read data reaches the R
 beat in 6 cycles instead of 4. The write-back of check bytes and the

@@ -191,9 +191,10 @@ tiles the word across the shallowest one-read one-write register file that
 holds the depth (fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to
 64 and fakeregfile_128x64 up to 128). Every tile sees the same addresses,
 so the wrapper keeps the one-cycle registered read of the flop version, and
-a deeper array stops elaboration. The builds instantiate fakeregfile_32x46
-and fakeregfile_64x64 only, so the file lists and the synthesis macro list
-name those two. fakeregfile_128x64 is kept for the unit test of the wrapper.
+a deeper array stops elaboration. The single-channel build instantiates
+fakeregfile_32x46 and fakeregfile_64x64 only, and its file list names those
+two. The full build also uses fakeregfile_128x64 for the ECC side fields of
+reads, so its file list and the synthesis macro list name all three.
 
 kmc_ram_1r1w has one write enable per byte (``wr_byte_enable``, byte ``b``
 covering bits ``8b`` to ``8b + 7``). Inside the wrapper each byte enable
@@ -493,7 +494,8 @@ module             contents
 =================  =====================================================
 kmc_csr_apb        APB capture, decode, read mux, access check, strobes
 kmc_csr_shadow     address map, timing sets, shadows and committed copies
-kmc_csr_irq        interrupt status and enable, ECC error log
+kmc_csr_irq        interrupt status and enable, ECC and refresh error
+                   logs
 kmc_csr_counters   event counters
 =================  =====================================================
 

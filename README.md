@@ -274,7 +274,6 @@ those named at the start of a line below.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - `make coverage` has not run to its end, so there is no final coverage figure, and on the single build nothing yet reaches the training time-out, a full or closed read queue, or timing set 1 with all-bank and per-2-bank refresh.
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
-- The margin of the internal request queue behind the early check-byte lookup was not recomputed in its review (no fault beyond ER-1), because no document gives its depth.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race.
 - top_sr6 does not exercise the interval term of the scrub bound, because its 48-cycle interval does not hold the scrubber back under its load, and the bound is not proved.
