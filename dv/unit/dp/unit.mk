@@ -14,13 +14,13 @@ UNIT_TESTS += unit_dp_rl_bound
 DP_RL_BOUND_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
                        rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
                        rtl/fakeregfile_128x64.v dv/checkers/kmc_dp_chk.sv \
-                       dv/unit/dp/tb_kmc_dp_rl_bound.sv
+                       dv/unit/dp/tb_kmc_dp_rl.sv
 
 .PHONY: unit_dp_rl_bound
 
 $(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound: $(DP_RL_BOUND_SOURCES)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_rl_bound -Mdir $(@D) \
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_rl -Mdir $(@D) \
 	  -o tb_kmc_dp_rl_bound $(DP_RL_BOUND_SOURCES)
 
 unit_dp_rl_bound: $(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound

@@ -1,13 +1,21 @@
 `include "kmc_defs.vh"
 
-module tb_kmc_dp_long_rl;
+module tb_kmc_dp_rl #(
+    parameter int READS = 600,
+    parameter int READ_LATENCY = 255,
+    parameter int LATENCY_SPREAD = 6,
+    parameter int MIN_IN_FLIGHT = 128,
+    parameter int PATTERN_BYTE = 8'hC3  // top byte of every data word
+);
 
-  // RL is an 8-bit cycle count, and the PHY may return read data at any
-  // latency. At 150 cycles and one RD every two cycles, 70 reads are in
-  // flight before the first beat returns.
-  localparam READS = 70;
-  localparam READ_LATENCY = 150;
+  // At RL 255 and one RD every two cycles, 128 reads are in flight, and
+  // every further RD meets the second beat of the oldest one. The PHY
+  // returns the first half of the reads at exactly RL and the second half
+  // at random latencies up to RL, in command order. unit_dp_long_rl sets a
+  // fixed 150 cycles for 70 reads instead, so every read is in flight
+  // before the first beat returns.
   localparam RD_SPACING = 2;
+  localparam TAGS = 1 << `KMC_CTAG_W;
   localparam TIMEOUT = 2000;
 
   logic clk = 1'b0;
@@ -114,17 +122,18 @@ module tb_kmc_dp_long_rl;
   function automatic logic [`KMC_DATA_W-1:0] beat_pattern(int read, int beat);
     logic [`KMC_DATA_W-1:0] value;
     for (int word = 0; word < `KMC_DATA_W / 32; word++) begin
-      value[word*32+:32] = 32'h5A00_0000 ^ (read << 12) ^ (beat << 8) ^ word;
+      value[word*32+:32] = {8'(PATTERN_BYTE), 24'h0} ^ (read << 12) ^ (beat << 8) ^ word;
     end
     return value;
   endfunction
 
   // ISSUE AND PHY RETURN
-  // The PHY returns each read's two beats READ_LATENCY cycles after its RD,
-  // in command order, as a fixed read latency does.
+  // A first beat comes no earlier than one cycle after the second beat of
+  // the read before, and no later than READ_LATENCY cycles after its RD.
   longint cycle = 0;
   int issued = 0;
   longint return_cycle[READS];
+  longint last_beat_cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -133,9 +142,13 @@ module tb_kmc_dp_long_rl;
       rd_issue_valid <= 1'b0;
       rd_issue_ctag  <= '0;
     end else if (issued < READS && cycle % RD_SPACING == 0) begin
+      automatic int spread = issued < READS / 2 ? 0 : LATENCY_SPREAD;
+      automatic longint due = cycle + 1 + READ_LATENCY - $urandom_range(spread);
+      if (due <= last_beat_cycle) due = last_beat_cycle + 1;
       rd_issue_valid <= 1'b1;
-      rd_issue_ctag  <= `KMC_CTAG_W'(issued);
-      return_cycle[issued] = cycle + 1 + READ_LATENCY;
+      rd_issue_ctag  <= `KMC_CTAG_W'(issued % TAGS);
+      return_cycle[issued] = due;
+      last_beat_cycle = due + 1;
       issued++;
     end else begin
       rd_issue_valid <= 1'b0;
@@ -161,21 +174,22 @@ module tb_kmc_dp_long_rl;
   end
 
   // RETURN CHECK
-  // Every read must come back with both beats, its own data and OKAY.
-  bit beat_seen[READS][2];
+  // Reads return in command order, each with both beats, its own tag and
+  // its own data.
   int returned_beats = 0;
   int errors = 0;
 
   always @(posedge clk) begin
     if (rst_n && ret_valid) begin
-      automatic int read = {ret_port, ret_tag};
-      automatic int beat = ret_beat;
+      automatic int read = returned_beats / 2;
+      automatic int beat = returned_beats % 2;
       if (read >= READS) begin
-        $display("ERROR: return for unknown tag %0d beat %0d", read, beat);
+        $display("ERROR: return beyond the last read");
         errors++;
       end else begin
-        if (beat_seen[read][beat]) begin
-          $display("ERROR: read %0d beat %0d returned twice", read, beat);
+        if (int'({ret_port, ret_tag}) != read % TAGS || int'(ret_beat) != beat) begin
+          $display("ERROR: read %0d beat %0d returned as tag %0d beat %0d", read, beat,
+                   {ret_port, ret_tag}, ret_beat);
           errors++;
         end
         if (ret_data !== beat_pattern(read, beat)) begin
@@ -186,9 +200,19 @@ module tb_kmc_dp_long_rl;
           $display("ERROR: read %0d beat %0d returned response %0d", read, beat, ret_resp);
           errors++;
         end
-        beat_seen[read][beat] = 1'b1;
       end
       returned_beats++;
+    end
+  end
+
+  // Reads in flight as the testbench counts them
+  int in_flight = 0;
+  int most_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      in_flight = issued - phy_read;
+      if (in_flight > most_in_flight) most_in_flight = in_flight;
     end
   end
 
@@ -197,16 +221,10 @@ module tb_kmc_dp_long_rl;
     rst_n = 1'b1;
     wait (cycle >= TIMEOUT);
 
-    for (int read = 0; read < READS; read++) begin
-      for (int beat = 0; beat < 2; beat++) begin
-        if (!beat_seen[read][beat]) begin
-          $display("ERROR: read %0d beat %0d never returned", read, beat);
-          errors++;
-        end
-      end
-    end
-    $display("%0d reads issued, %0d beats returned, %0d errors", issued, returned_beats, errors);
-    if (issued == READS && returned_beats == 2 * READS && errors == 0) begin
+    $display("%0d reads issued, %0d beats returned, at most %0d reads in flight, %0d errors",
+             issued, returned_beats, most_in_flight, errors);
+    if (issued == READS && returned_beats == 2 * READS && most_in_flight >= MIN_IN_FLIGHT &&
+        errors == 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
