@@ -398,9 +398,11 @@ Address map
 
 The map works on the 40-bit byte address. Each of channel, rank, bank group
 bit 0 and 1, and bank bit 0 and 1 is one address bit selected by a 6-bit
-position (6 to 39), XORed with the parity of the address bits 39:8 selected
-by its hash mask. The row is ``row_bits`` consecutive address bits from its
-position, the line column five consecutive bits from its position. Fields
+position (6 to 39). The channel, bank group and bank bits are then XORed
+with the parity of the address bits 39:8 selected by their hash masks (mask
+bit ``i`` selects address bit ``8 + i``). The rank bit has no hash mask. The
+row is ``row_bits`` consecutive address bits from its position (at most 18),
+the line column five consecutive bits from its position. Fields
 not used by a build (channel in the single-channel build) are ignored. The
 map must be programmed so that no two used addresses collide.
 
