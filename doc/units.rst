@@ -336,10 +336,12 @@ behind the state it shows:
 
 ``pay`` per rank makes a request with debt above zero urgent, so it is
 served under ``traffic_hold``. ``freeze`` stops the refresh clock, debt and
-ages in the cycle it is high. ``ev_postponed`` (one bit per rank) and
-``ev_pullin`` are registered pulses. The register file adds both bits of
-``ev_postponed`` of every channel to CNT_REF_POSTPONED, so intervals of both
-ranks that pass in one cycle count twice.
+ages in the cycle it is high. ``ev_postponed`` and ``ev_overrun`` (one bit
+per rank each) and ``ev_pullin`` are registered pulses. The register file
+adds both bits of ``ev_postponed`` of every channel to CNT_REF_POSTPONED,
+and likewise ``ev_overrun`` to CNT_REF_OVERRUN, so intervals of both ranks
+that pass in one cycle count twice. ``ev_overrun`` also feeds the refresh
+error log and IRQ_STATUS.ref_overrun.
 
 Timing set swap
 ---------------
