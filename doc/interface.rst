@@ -284,8 +284,10 @@ The refresh clock advances at the tick rate scaled by the MR4 rate code
 (bits 1:0 of the MR4 value returned by MRR): 0 for 1x, 1 for 2x, 2 and 3
 for 4x. Each rank keeps its own code. The controller polls MR4 (mode
 register 4) by MRR when REF0.mr4_enable is set: first in the cycle the bit
-is set, then once every REF1 cycles, alternating between the ranks. A poll
-that falls due while the previous one is still waiting to issue is skipped.
+is set, then once every REF1 cycles (0 acts as 1), alternating between the
+ranks. A poll that falls due while the previous one is still waiting to
+issue is skipped. A poll that falls due while its rank is in self-refresh
+is skipped too, and the next one goes to the other rank.
 A new code applies from the cycle its MRR data returns, and the past is not
 rescaled. Every MRR of MR4 sets the code of its rank, a microcode MRR as well
 as a poll, so a rank that is hot at boot runs at its rate from the init
