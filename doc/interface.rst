@@ -463,8 +463,8 @@ Interrupts
 IRQ_STATUS bits are set by the events below and cleared by writing 1. An
 event wins over a W1C of the same bit in the same cycle. ``irq`` is the OR
 of the IRQ_STATUS bits whose IRQ_ENABLE bit is set, registered, so it
-follows both registers one cycle later. A bit that is set while its enable is low raises ``irq`` one cycle
-after the enable is written.
+follows both registers one cycle later. A bit that is set while its enable
+is low raises ``irq`` one cycle after the enable is written.
 
 ===  ================  ==============================================
 bit  name              set by
