@@ -205,8 +205,9 @@ leave out fill and tap cells.
 | kmc_arb | 8,232 | 968 | 60% | +21.3 / 0 ps | +10.9 / 0 ps | +384.7 / 0 ps | +43.2 / 0 ps | 0 | 39 min |
 | kmc_ref (before the per-rank postponed events) | 11,348 | 1,341 | 50% | +117.4 / 0 ps | +23.2 / 0 ps | +724.1 / 0 ps | +44.4 / 0 ps | 0 | 101 min |
 | kmc_init (before its store read was registered) | 20,204 | 2,970 | 51% | -10.0 / -14.5 ps | +29.5 / 0 ps | +340.6 / 0 ps | +38.1 / 0 ps | 0 | 80 min |
+| kmc_csr (before decode errors were counted two a cycle) | 20,622 | 2,717 | 53% | +387.4 / 0 ps | +37.6 / 0 ps | +538.8 / 0 ps | +45.5 / 0 ps | 0 | 236 min |
 
-kmc_bank, kmc_csr, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob,
+kmc_bank, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob,
 kmc_axi_port_wbuf, kmc_ecc, kmc_sched and kmc_cmdq have no layout.
 
 ### Gate-level simulation
@@ -262,7 +263,7 @@ those named at the start of a line below.
 - kmc_cmdq closes at its own boundary with only +0.6 ps at WC (floorplan), because `pin_wr_valid` still runs from the `col_pick_index` input to the output and a registered pin failed `a_pin_kept` with the early check-byte lookup (top_ecc_random, seed 161).
 - Timing hazards found by reading are not yet measured: the early tag compare and the free count of kmc_ecc, the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
 - Some field positions are literals (kmc_pwr, kmc_csr_apb, kmc_dp_ecc, kmc_ecc, kmc_ecc_scrub), and some payload registers have no reset (pointers of the read reorder buffer and W line buffer, split state, the tags of kmc_ecc) because reset valid bits mask them.
-- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its postponed-event change) and kmc_init have been laid out, because neither build fits the memory of our machine as one layout and the other units have not been run.
+- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its postponed-event change), kmc_init and kmc_csr have been laid out, because neither build fits the memory of our machine as one layout and the other units have not been run.
 - kmc_init misses setup after layout by -10.0 ps at WC, a figure of the layout before its store read was registered, because the second layout was stopped in detailed routing.
 - kmc_bank has no layout, because global routing overflowed next to its 2,513 pins at 50% utilization and clock tree synthesis hit the buffer limit of the flow at 30%.
 - An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
