@@ -101,14 +101,7 @@ module kmc_csr #(
   // time out every training step in its first cycle.
   localparam [TIMEOUT_W-1:0] TRAIN_TIMEOUT_RESET = {TIMEOUT_W{1'b1}};
 
-  function [WORD_W-1:0] merge_word;
-    input [WORD_W-1:0] old_value;
-    input [WORD_W-1:0] new_value;
-    input [WORD_W-1:0] mask;
-    begin
-      merge_word = (old_value & ~mask) | (new_value & mask);
-    end
-  endfunction
+  `include "kmc_csr_merge.vh"
 
   // REGISTER STATE
   reg ecc_enable_reg;

@@ -72,14 +72,7 @@ module kmc_csr_shadow #(
     {5{32'hFFFF_FFFF}}
   };
 
-  function [WORD_W-1:0] merge_word;
-    input [WORD_W-1:0] old_value;
-    input [WORD_W-1:0] new_value;
-    input [WORD_W-1:0] mask;
-    begin
-      merge_word = (old_value & ~mask) | (new_value & mask);
-    end
-  endfunction
+  `include "kmc_csr_merge.vh"
 
   // REGISTER STATE
   reg [`KMC_MAPCFG_W-1:0] map_reg;
