@@ -367,7 +367,7 @@ UNIT_TESTS += csr_store_race
 .PHONY: csr_store_race
 
 CSR_STORE_RACE_SOURCES := rtl/kmc_csr_counters.v rtl/kmc_csr_apb.v rtl/kmc_csr_shadow.v \
-                          rtl/kmc_csr_irq.v rtl/kmc_csr.v rtl/kmc_init.v \
+                          rtl/kmc_csr_log.v rtl/kmc_csr_irq.v rtl/kmc_csr.v rtl/kmc_init.v \
                           dv/unit/csr/tb_kmc_csr_store_race.sv
 
 $(BUILD)/csr_store_race/tb_kmc_csr_store_race: $(CSR_STORE_RACE_SOURCES) rtl/kmc_defs.vh

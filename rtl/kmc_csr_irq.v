@@ -61,16 +61,6 @@ module kmc_csr_irq #(
   reg irq_reg;
   reg init_done_seen_reg;
 
-  reg err_valid_reg;
-  reg err_overflow_reg;
-  reg [`KMC_ECC_LOG_W-1:0] err_entry_reg;
-  reg [CHANNEL_W-1:0] err_channel_reg;
-
-  reg ref_err_valid_reg;
-  reg ref_err_overflow_reg;
-  reg ref_err_rank_reg;
-  reg [CHANNEL_W-1:0] ref_err_channel_reg;
-
   // INTERRUPTS
   // A new event wins over a W1C of the same bit in the same cycle.
   wire [IRQ_W-1:0] irq_set;
@@ -103,113 +93,83 @@ module kmc_csr_irq #(
   end
 
   // ECC ERROR LOG
-  // The first entry is held until software clears ERR_INFO.valid, and the
-  // lowest channel wins when several log in one cycle. Every entry that is
-  // not kept sets ERR_INFO.overflow. A new entry wins over a clear.
-  reg [CHANNEL_W-1:0] log_channel;
-  reg [`KMC_ECC_LOG_W-1:0] log_entry;
-  reg log_any;
-  reg log_several;
-  integer c;
+  // The lowest channel is kept when several log in one cycle. An entry
+  // whose beat held further uncorrectable words sets overflow even when it
+  // is kept.
+  localparam ECC_ENTRY_W = CHANNEL_W + `KMC_ECC_LOG_W;
 
-  always @(*) begin
-    log_channel = {CHANNEL_W{1'b0}};
-    log_entry   = {`KMC_ECC_LOG_W{1'b0}};
-    log_any     = 1'b0;
-    log_several = 1'b0;
-    for (c = 0; c < NC; c = c + 1) begin
-      if (ecc_log_valid[c]) begin
-        if (log_any) begin
-          log_several = 1'b1;
-        end else begin
-          log_channel = c[CHANNEL_W-1:0];
-          log_entry   = ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W];
-        end
-        log_any = 1'b1;
-      end
+  wire [NC*ECC_ENTRY_W-1:0] ecc_entries;
+  wire [NC-1:0] ecc_more;
+  wire [ECC_ENTRY_W-1:0] ecc_held;
+
+  genvar c;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_ecc_source
+      localparam [CHANNEL_W-1:0] CHANNEL = c;
+      wire [`KMC_ECC_LOG_W-1:0] entry = ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W];
+      assign ecc_entries[c*ECC_ENTRY_W+:ECC_ENTRY_W] = {CHANNEL, entry};
+      assign ecc_more[c] = entry[`KMC_ECC_LOG_MORE];
     end
-  end
+  endgenerate
 
-  wire clear_valid = write_err_info & wdata[ERR_INFO_VALID];
-  wire clear_overflow = write_err_info & wdata[ERR_INFO_OVERFLOW];
-  wire log_free = ~err_valid_reg | clear_valid;
+  kmc_csr_log #(
+      .SOURCES(NC),
+      .ENTRY_W(ECC_ENTRY_W)
+  ) u_ecc_log (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .log_valid     (ecc_log_valid),
+      .log_entry     (ecc_entries),
+      .log_lost      (ecc_more),
+      .clear_valid   (write_err_info & wdata[ERR_INFO_VALID]),
+      .clear_overflow(write_err_info & wdata[ERR_INFO_OVERFLOW]),
+      .held_valid    (err_valid),
+      .held_overflow (err_overflow),
+      .held_entry    (ecc_held)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg    <= 1'b0;
-      err_overflow_reg <= 1'b0;
-      err_entry_reg    <= {`KMC_ECC_LOG_W{1'b0}};
-      err_channel_reg  <= {CHANNEL_W{1'b0}};
-    end else begin
-      err_valid_reg <= (err_valid_reg & ~clear_valid) | log_any;
-      err_overflow_reg <= (err_overflow_reg & ~clear_overflow) |
-          (log_any & (~log_free | log_several));
-      if (log_any & log_free) begin
-        err_entry_reg   <= log_entry;
-        err_channel_reg <= log_channel;
-      end
-    end
-  end
+  assign err_entry   = ecc_held[`KMC_ECC_LOG_W-1:0];
+  assign err_channel = ecc_held[ECC_ENTRY_W-1-:CHANNEL_W];
 
   // REFRESH OVERRUN LOG
-  // Same rules as the ECC log, with the lowest rank of the lowest channel
-  // kept when several ranks overrun in one cycle.
-  reg [CHANNEL_W-1:0] overrun_channel;
-  reg overrun_rank;
-  reg overrun_any;
-  reg overrun_several;
-  integer slot;
+  // Overrun slots are numbered rank first, so the lowest slot is the lowest
+  // rank of the lowest channel and its number is the logged entry.
+  localparam SLOTS = NC * `KMC_RANKS;
+  localparam REF_ENTRY_W = CHANNEL_W + `KMC_RANK_W;
 
-  always @(*) begin
-    overrun_channel = {CHANNEL_W{1'b0}};
-    overrun_rank    = 1'b0;
-    overrun_any     = 1'b0;
-    overrun_several = 1'b0;
-    for (slot = 0; slot < NC * `KMC_RANKS; slot = slot + 1) begin
-      if (ev_ref_overrun[slot]) begin
-        if (overrun_any) begin
-          overrun_several = 1'b1;
-        end else begin
-          overrun_channel = slot[CHANNEL_W:1];
-          overrun_rank    = slot[0];
-        end
-        overrun_any = 1'b1;
-      end
+  wire [SLOTS*REF_ENTRY_W-1:0] overrun_entries;
+  wire [REF_ENTRY_W-1:0] overrun_held;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_overrun_source
+      localparam [REF_ENTRY_W-1:0] SLOT = slot;
+      assign overrun_entries[slot*REF_ENTRY_W+:REF_ENTRY_W] = SLOT;
     end
-  end
+  endgenerate
 
-  wire ref_clear_valid = write_ref_err & wdata[ERR_INFO_VALID];
-  wire ref_clear_overflow = write_ref_err & wdata[ERR_INFO_OVERFLOW];
-  wire ref_log_free = ~ref_err_valid_reg | ref_clear_valid;
+  kmc_csr_log #(
+      .SOURCES(SLOTS),
+      .ENTRY_W(REF_ENTRY_W)
+  ) u_ref_log (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .log_valid     (ev_ref_overrun),
+      .log_entry     (overrun_entries),
+      .log_lost      ({SLOTS{1'b0}}),
+      .clear_valid   (write_ref_err & wdata[ERR_INFO_VALID]),
+      .clear_overflow(write_ref_err & wdata[ERR_INFO_OVERFLOW]),
+      .held_valid    (ref_err_valid),
+      .held_overflow (ref_err_overflow),
+      .held_entry    (overrun_held)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ref_err_valid_reg    <= 1'b0;
-      ref_err_overflow_reg <= 1'b0;
-      ref_err_rank_reg     <= 1'b0;
-      ref_err_channel_reg  <= {CHANNEL_W{1'b0}};
-    end else begin
-      ref_err_valid_reg <= (ref_err_valid_reg & ~ref_clear_valid) | overrun_any;
-      ref_err_overflow_reg <= (ref_err_overflow_reg & ~ref_clear_overflow) |
-          (overrun_any & (~ref_log_free | overrun_several));
-      if (overrun_any & ref_log_free) begin
-        ref_err_rank_reg    <= overrun_rank;
-        ref_err_channel_reg <= overrun_channel;
-      end
-    end
-  end
+  assign ref_err_channel = overrun_held[REF_ENTRY_W-1-:CHANNEL_W];
+  assign ref_err_rank    = overrun_held[`KMC_RANK_W-1:0];
 
   // OUTPUTS
-  assign irq              = irq_reg;
-  assign irq_status       = irq_status_reg;
-  assign irq_enable       = irq_enable_reg;
-  assign err_valid        = err_valid_reg;
-  assign err_overflow     = err_overflow_reg;
-  assign err_entry        = err_entry_reg;
-  assign err_channel      = err_channel_reg;
-  assign ref_err_valid    = ref_err_valid_reg;
-  assign ref_err_overflow = ref_err_overflow_reg;
-  assign ref_err_rank     = ref_err_rank_reg;
-  assign ref_err_channel  = ref_err_channel_reg;
+  assign irq             = irq_reg;
+  assign irq_status      = irq_status_reg;
+  assign irq_enable      = irq_enable_reg;
 
 endmodule

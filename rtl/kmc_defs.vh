@@ -192,14 +192,16 @@
 `define KMC_ECC_ROW_FIRST 49:32
 `define KMC_ECC_ROW_LAST  81:64
 
-// ECC error log entry: DRAM coordinates of the line, word and source
-`define KMC_ECC_LOG_W     33
+// ECC error log entry: DRAM coordinates of the line, word and source, and a
+// flag for further uncorrectable words of the beat that are not logged
+`define KMC_ECC_LOG_W     34
 `define KMC_ECC_LOG_LCOL  4:0
 `define KMC_ECC_LOG_ROW   22:5
 `define KMC_ECC_LOG_BANK  26:23
 `define KMC_ECC_LOG_RANK  27
 `define KMC_ECC_LOG_WORD  30:28
 `define KMC_ECC_LOG_KIND  32:31
+`define KMC_ECC_LOG_MORE  33
 `define KMC_ECC_KIND_READ  2'd0
 `define KMC_ECC_KIND_RMW   2'd1
 `define KMC_ECC_KIND_SCRUB 2'd2

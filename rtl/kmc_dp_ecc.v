@@ -290,6 +290,7 @@ module kmc_dp_ecc #(
     log_entry_reg[`KMC_ECC_LOG_WORD] <= {s3_second_reg, first_bad};
     log_entry_reg[`KMC_ECC_LOG_KIND] <= s3_scrub ? `KMC_ECC_KIND_SCRUB :
         s3_rmw_reg ? `KMC_ECC_KIND_RMW : `KMC_ECC_KIND_READ;
+    log_entry_reg[`KMC_ECC_LOG_MORE] <= uncorr_count > 3'd1;
   end
 
   assign ev_corr   = ev_corr_reg;

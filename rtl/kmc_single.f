@@ -35,6 +35,7 @@ rtl/kmc_pwr.v
 rtl/kmc_csr_counters.v
 rtl/kmc_csr_apb.v
 rtl/kmc_csr_shadow.v
+rtl/kmc_csr_log.v
 rtl/kmc_csr_irq.v
 rtl/kmc_csr.v
 rtl/kmc_top_ports.v

@@ -219,10 +219,10 @@ bind kmc_csr kmc_csr_chk #(
     .ecc_scrub1_shadow_reg(ecc_scrub1_shadow),
     .err_valid_reg        (err_valid),
     .err_entry_reg        (err_entry),
-    .log_free             (u_irq.log_free),
+    .log_free             (u_irq.u_ecc_log.log_free),
     .ref_err_valid_reg    (ref_err_valid),
     .ref_err_rank_reg     (ref_err_rank),
     .ref_err_channel_reg  (ref_err_channel),
-    .ref_log_free         (u_irq.ref_log_free),
+    .ref_log_free         (u_irq.u_ref_log.log_free),
     .*
 );

@@ -529,9 +529,10 @@ module tb_kmc_csr #(
     return $urandom_range(99) < percent;
   endfunction
 
-  function automatic logic [`KMC_ECC_LOG_W-1:0] random_log_entry();
+  function automatic logic [`KMC_ECC_LOG_W-1:0] random_log_entry(input bit more = 1'b0);
     logic [`KMC_ECC_LOG_W-1:0] entry = {$urandom, $urandom};
     entry[`KMC_ECC_LOG_KIND] = 2'($urandom_range(2));
+    entry[`KMC_ECC_LOG_MORE] = more;
     return entry;
   endfunction
 
@@ -575,6 +576,8 @@ module tb_kmc_csr #(
         m_cnt[(grant_write[c] ? C_PORT_WR : C_PORT_RD)+2*port]++;
       end
       if (ecc_log_valid[c]) begin
+        // Further words of the same beat are never kept
+        if (ecc_log[c*`KMC_ECC_LOG_W+`KMC_ECC_LOG_MORE]) m_err_overflow = 1'b1;
         if (m_err_valid || logged > 0) begin
           m_err_overflow = 1'b1;
         end else begin
@@ -668,7 +671,7 @@ module tb_kmc_csr #(
         if (roll(irq_event_percent)) ev_ecc_corr[c*3+:3] = 3'($urandom_range(4, 1));
         if (roll(irq_event_percent)) ev_ecc_uncorr[c*3+:3] = 3'($urandom_range(4, 1));
         ecc_log_valid[c] = roll(irq_event_percent);
-        ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = random_log_entry();
+        ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = random_log_entry(roll(25));
         for (int r = 0; r < 2; r++) ev_ref_overrun[2*c+r] = roll(irq_event_percent);
       end
       ev_train_timeout = roll(irq_event_percent);
@@ -1142,6 +1145,76 @@ module tb_kmc_csr #(
     reg_check(A_IRQ_STATUS);
   endtask
 
+  // A beat with several uncorrectable words logs the first and sets overflow
+  // for the others, whether or not its own entry is kept
+  task automatic test_error_log_more();
+    logic [`KMC_ECC_LOG_W-1:0] entry;
+    logic [31:0] info;
+    reg_write(A_ECC_ERR_INFO, 32'hC000_0000);
+    reg_check(A_ECC_ERR_INFO);
+
+    // Into an empty log, on the highest channel alone
+    entry = random_log_entry(1'b1);
+    inject_log_valid[NC-1] = 1'b1;
+    inject_log[(NC-1)*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W] = entry;
+    inject();
+    tick();
+    reg_check(A_ECC_ERR_ADDR);
+    reg_read(A_ECC_ERR_INFO, info);
+    check_equal("ERR_INFO after a beat with two words", info, {
+                2'b11, 20'h0, entry[`KMC_ECC_LOG_KIND], 1'b0, entry[`KMC_ECC_LOG_WORD], 2'h0, 2'(NC - 1)
+                });
+    reg_check(A_ECC_ERR_INFO);
+
+    // Clearing valid leaves overflow, and one word after the clears leaves it clear
+    reg_write(A_ECC_ERR_INFO, 32'h8000_0000);
+    reg_check(A_ECC_ERR_INFO);
+    check_equal("overflow kept by a clear of valid", m_err_overflow, 1'b1);
+    reg_write(A_ECC_ERR_INFO, 32'h4000_0000);
+    inject_log_valid[0] = 1'b1;
+    inject_log[0+:`KMC_ECC_LOG_W] = random_log_entry(1'b0);
+    inject();
+    tick();
+    reg_check(A_ECC_ERR_ADDR);
+    reg_check(A_ECC_ERR_INFO);
+    check_equal("overflow after a beat with one word", m_err_overflow, 1'b0);
+
+    // A flag on a source that does not log is ignored
+    inject_log[0+:`KMC_ECC_LOG_W] = random_log_entry(1'b1);
+    inject_switch_done = 1'b1;
+    inject();
+    tick();
+    reg_check(A_ECC_ERR_INFO);
+    check_equal("overflow after a flag without an entry", m_err_overflow, 1'b0);
+
+    // Into a held log
+    inject_log_valid[0] = 1'b1;
+    inject_log[0+:`KMC_ECC_LOG_W] = random_log_entry(1'b1);
+    inject();
+    tick();
+    reg_check(A_ECC_ERR_ADDR);
+    reg_check(A_ECC_ERR_INFO);
+    check_equal("overflow after two words into a held log", m_err_overflow, 1'b1);
+
+    // In the cycle that clears both bits, the entry is kept and overflow stays set
+    entry = random_log_entry(1'b1);
+    inject_log_valid[0] = 1'b1;
+    inject_log[0+:`KMC_ECC_LOG_W] = entry;
+    inject_at_access = 1;
+    inject_pending = 1;
+    reg_write(A_ECC_ERR_INFO, 32'hC000_0000);
+    clear_injection();
+    reg_check(A_ECC_ERR_ADDR);
+    reg_check(A_ECC_ERR_INFO);
+    check_equal("valid after a beat in the clear cycle", m_err_valid, 1'b1);
+    check_equal("overflow after a beat in the clear cycle", m_err_overflow, 1'b1);
+    check_equal("entry logged in the clear cycle", m_err_entry, entry);
+    reg_write(A_ECC_ERR_INFO, 32'hC000_0000);
+    reg_check(A_ECC_ERR_INFO);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_check(A_IRQ_STATUS);
+  endtask
+
   // REF_ERR keeps the first overrun, the lowest rank of the lowest channel
   // in one cycle, sets overflow for every overrun not kept, and an overrun
   // wins over a W1C in its cycle
@@ -1432,6 +1505,7 @@ module tb_kmc_csr #(
     test_interrupts();
     test_irq_sources();
     test_error_log();
+    test_error_log_more();
     test_refresh_log();
     test_switch();
     test_counter_timing();
