@@ -25,3 +25,21 @@ $(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound: $(DP_RL_BOUND_SOURCES)
 
 unit_dp_rl_bound: $(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound
 	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+33)
+
+UNIT_TESTS += unit_dp_ecc_log
+
+DP_ECC_LOG_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
+                      rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
+                      rtl/fakeregfile_128x64.v dv/checkers/kmc_dp_chk.sv \
+                      dv/unit/dp/tb_kmc_dp_ecc_log.sv
+
+.PHONY: unit_dp_ecc_log
+
+$(BUILD)/dp_ecc_log/tb_kmc_dp_ecc_log: $(DP_ECC_LOG_SOURCES) rtl/kmc_defs.vh dv/model/kmc_secded.c \
+                                       dv/model/kmc_secded.h
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_ecc_log -Mdir $(@D) \
+	  -o tb_kmc_dp_ecc_log $(DP_ECC_LOG_SOURCES) $(CURDIR)/dv/model/kmc_secded.c
+
+unit_dp_ecc_log: $(BUILD)/dp_ecc_log/tb_kmc_dp_ecc_log
+	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+34 +seed=34)
