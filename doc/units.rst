@@ -498,11 +498,25 @@ kmc_csr_apb        APB capture, decode, read mux, access check, strobes
 kmc_csr_shadow     address map, timing sets, shadows and committed copies
 kmc_csr_irq        interrupt status and enable, ECC and refresh error
                    logs
+kmc_csr_log        one error log, instanced for the ECC log and for the
+                   refresh overrun log
 kmc_csr_counters   event counters
 =================  =====================================================
 
 kmc_csr itself holds CTRL, UC_ENTRY, TRAIN_TIMEOUT, the store write and the
-switch control and status.
+switch control and status. The byte-masked register write ``merge_word`` is
+one function in ``kmc_csr_merge.vh``, which kmc_csr and kmc_csr_shadow
+include.
+
+An error log takes one entry and one valid bit per source, lowest source
+first. Each entry carries the fields that the register shows, so the ECC
+log entry holds its channel beside the log entry of kmc_dp_ecc, and the
+refresh entry is the overrun slot number (channel and rank). The log keeps
+the lowest source that is valid, and sets overflow for every other valid
+source, for an entry that arrives while the log holds one, and for a valid
+source whose ``log_lost`` bit is set. The ECC log sets ``log_lost`` from
+the flag of further uncorrectable words of the beat (``KMC_ECC_LOG_MORE``),
+because kmc_dp_ecc sends one entry per beat, the first uncorrectable word.
 
 Command queue (kmc_cmdq):
 
