@@ -509,14 +509,15 @@ one function in ``kmc_csr_merge.vh``, which kmc_csr and kmc_csr_shadow
 include.
 
 An error log takes one entry and one valid bit per source, lowest source
-first. Each entry carries the fields that the register shows, so the ECC
-log entry holds its channel beside the log entry of kmc_dp_ecc, and the
-refresh entry is the overrun slot number (channel and rank). The log keeps
-the lowest source that is valid, and sets overflow for every other valid
-source, for an entry that arrives while the log holds one, and for a valid
-source whose ``log_lost`` bit is set. The ECC log sets ``log_lost`` from
-the flag of further uncorrectable words of the beat (``KMC_ECC_LOG_MORE``),
-because kmc_dp_ecc sends one entry per beat, the first uncorrectable word.
+first. Each entry carries the fields that the register shows. An ECC entry
+is the channel beside the low ``KMC_ECC_ERR_W`` bits of the kmc_dp_ecc
+entry, and a refresh entry is the overrun slot number (channel and rank).
+The log keeps the lowest source that is valid. It sets overflow for every
+other valid source, for an entry that arrives while the log holds one, and
+for a valid source whose ``log_lost`` bit is set. The ECC log drives
+``log_lost`` from the flag of further uncorrectable words in the beat
+(``KMC_ECC_LOG_MORE``), because kmc_dp_ecc sends one entry per beat, for
+its first uncorrectable word.
 
 Command queue (kmc_cmdq):
 

@@ -160,7 +160,7 @@ module kmc_csr #(
   wire [IRQ_W-1:0] irq_enable;
   wire err_valid;
   wire err_overflow;
-  wire [`KMC_ECC_LOG_W-1:0] err_entry;
+  wire [`KMC_ECC_ERR_W-1:0] err_entry;
   wire [CHANNEL_W-1:0] err_channel;
   wire ref_err_valid;
   wire ref_err_overflow;

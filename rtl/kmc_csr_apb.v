@@ -84,10 +84,7 @@ module kmc_csr_apb #(
     input  wire [                       31:0] ecc_scrub1_shadow,
     input  wire                               err_valid,
     input  wire                               err_overflow,
-    // The flag of further words in the beat has no register field
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [         `KMC_ECC_LOG_W-1:0] err_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [         `KMC_ECC_ERR_W-1:0] err_entry,
     input  wire [                        1:0] err_channel,
     input  wire                               ref_err_valid,
     input  wire                               ref_err_overflow,

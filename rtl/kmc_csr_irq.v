@@ -32,7 +32,7 @@ module kmc_csr_irq #(
     output wire [               6:0] irq_enable,
     output wire                      err_valid,
     output wire                      err_overflow,
-    output wire [`KMC_ECC_LOG_W-1:0] err_entry,
+    output wire [`KMC_ECC_ERR_W-1:0] err_entry,
     output wire [               1:0] err_channel,
     output wire                      ref_err_valid,
     output wire                      ref_err_overflow,
@@ -96,7 +96,7 @@ module kmc_csr_irq #(
   // The lowest channel is kept when several log in one cycle. An entry
   // whose beat held further uncorrectable words sets overflow even when it
   // is kept.
-  localparam ECC_ENTRY_W = CHANNEL_W + `KMC_ECC_LOG_W;
+  localparam ECC_ENTRY_W = CHANNEL_W + `KMC_ECC_ERR_W;
 
   wire [NC*ECC_ENTRY_W-1:0] ecc_entries;
   wire [NC-1:0] ecc_more;
@@ -107,7 +107,7 @@ module kmc_csr_irq #(
     for (c = 0; c < NC; c = c + 1) begin : g_ecc_source
       localparam [CHANNEL_W-1:0] CHANNEL = c;
       wire [`KMC_ECC_LOG_W-1:0] entry = ecc_log[c*`KMC_ECC_LOG_W+:`KMC_ECC_LOG_W];
-      assign ecc_entries[c*ECC_ENTRY_W+:ECC_ENTRY_W] = {CHANNEL, entry};
+      assign ecc_entries[c*ECC_ENTRY_W+:ECC_ENTRY_W] = {CHANNEL, entry[`KMC_ECC_ERR_W-1:0]};
       assign ecc_more[c] = entry[`KMC_ECC_LOG_MORE];
     end
   endgenerate
@@ -128,7 +128,7 @@ module kmc_csr_irq #(
       .held_entry    (ecc_held)
   );
 
-  assign err_entry   = ecc_held[`KMC_ECC_LOG_W-1:0];
+  assign err_entry   = ecc_held[`KMC_ECC_ERR_W-1:0];
   assign err_channel = ecc_held[ECC_ENTRY_W-1-:CHANNEL_W];
 
   // REFRESH OVERRUN LOG

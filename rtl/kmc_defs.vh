@@ -202,6 +202,8 @@
 `define KMC_ECC_LOG_WORD  30:28
 `define KMC_ECC_LOG_KIND  32:31
 `define KMC_ECC_LOG_MORE  33
+// Entry bits that ECC_ERR_ADDR and ECC_ERR_INFO show, all but the flag
+`define KMC_ECC_ERR_W     33
 `define KMC_ECC_KIND_READ  2'd0
 `define KMC_ECC_KIND_RMW   2'd1
 `define KMC_ECC_KIND_SCRUB 2'd2

@@ -39,7 +39,7 @@ module kmc_csr_chk #(
     input wire [          `KMC_ECCCFG_W-1:0] ecc_cfg,
     input wire                               switch_start,
     input wire                               err_valid_reg,
-    input wire [         `KMC_ECC_LOG_W-1:0] err_entry_reg,
+    input wire [         `KMC_ECC_ERR_W-1:0] err_entry_reg,
     input wire                               log_free,
     input wire                               ref_err_valid_reg,
     input wire                               ref_err_rank_reg,
@@ -136,7 +136,7 @@ module kmc_csr_chk #(
   reg [NUM_PORTS*`KMC_QOSCFG_W-1:0] past_qos;
   reg past_switch_start;
   reg past_log_held;
-  reg [`KMC_ECC_LOG_W-1:0] past_err_entry;
+  reg [`KMC_ECC_ERR_W-1:0] past_err_entry;
   reg past_ref_log_held;
   reg [2:0] past_ref_entry;
   reg [SHADOW_W-1:0] past_shadows;

@@ -40,7 +40,7 @@ module mutant15 #(
     input wire [31:0] ecc_scrub1_shadow,
     input wire err_valid,
     input wire err_overflow,
-    input wire [`KMC_ECC_LOG_W-1:0] err_entry,
+    input wire [`KMC_ECC_ERR_W-1:0] err_entry,
     input wire [1:0] err_channel,
     input wire ref_err_valid,
     input wire ref_err_overflow,
