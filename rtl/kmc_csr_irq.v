@@ -132,8 +132,8 @@ module kmc_csr_irq #(
   assign err_channel = ecc_held[ECC_ENTRY_W-1-:CHANNEL_W];
 
   // REFRESH OVERRUN LOG
-  // Overrun slots are numbered rank first, so the lowest slot is the lowest
-  // rank of the lowest channel and its number is the logged entry.
+  // An overrun slot number is {channel, rank}, so the lowest slot is the
+  // lowest rank of the lowest channel, and the number is the logged entry.
   localparam SLOTS = NC * `KMC_RANKS;
   localparam REF_ENTRY_W = CHANNEL_W + `KMC_RANK_W;
 
