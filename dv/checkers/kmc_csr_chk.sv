@@ -6,45 +6,48 @@ module kmc_csr_chk #(
     parameter NUM_CHANNELS = 2,
     parameter ECC_PRESENT  = 1
 ) (
-    input wire                               clk,
-    input wire                               rst_n,
-    input wire                               apb_psel,
-    input wire                               apb_penable,
-    input wire                               apb_pwrite,
-    input wire [        `KMC_APB_ADDR_W-1:0] apb_paddr,
-    input wire [                       31:0] apb_pwdata,
-    input wire [                        3:0] apb_pstrb,
-    input wire                               apb_pready,
-    input wire                               apb_pslverr,
-    input wire                               irq,
-    input wire                               init_start,
-    input wire                               init_busy,
-    input wire                               init_done,
-    input wire                               store_wr_valid,
-    input wire                               ecc_enable,
-    input wire [                        6:0] irq_status_reg,
-    input wire [                        6:0] irq_enable_reg,
-    input wire                               commit,
-    input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_shadow_reg,
-    input wire [NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_cfg,
-    input wire [        `KMC_SCHEDCFG_W-1:0] sched_shadow_reg,
-    input wire [        `KMC_SCHEDCFG_W-1:0] sched_cfg,
-    input wire [          `KMC_REFCFG_W-1:0] ref_shadow_reg,
-    input wire [          `KMC_REFCFG_W-1:0] ref_cfg,
-    input wire [                       63:0] pwr_shadow_reg,
-    input wire [          `KMC_PWRCFG_W-1:0] pwr_cfg,
-    input wire [                       31:0] ecc_ctrl_shadow_reg,
-    input wire [                       31:0] ecc_scrub0_shadow_reg,
-    input wire [                       31:0] ecc_scrub1_shadow_reg,
-    input wire [          `KMC_ECCCFG_W-1:0] ecc_cfg,
-    input wire                               switch_start,
-    input wire                               err_valid_reg,
-    input wire [         `KMC_ECC_ERR_W-1:0] err_entry_reg,
-    input wire                               log_free,
-    input wire                               ref_err_valid_reg,
-    input wire                               ref_err_rank_reg,
-    input wire [                        1:0] ref_err_channel_reg,
-    input wire                               ref_log_free
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire                                   apb_psel,
+    input wire                                   apb_penable,
+    input wire                                   apb_pwrite,
+    input wire [            `KMC_APB_ADDR_W-1:0] apb_paddr,
+    input wire [                           31:0] apb_pwdata,
+    input wire [                            3:0] apb_pstrb,
+    input wire                                   apb_pready,
+    input wire                                   apb_pslverr,
+    input wire                                   irq,
+    input wire                                   init_start,
+    input wire                                   init_busy,
+    input wire                                   init_done,
+    input wire                                   store_wr_valid,
+    input wire                                   ecc_enable,
+    input wire [                            6:0] irq_status_reg,
+    input wire [                            6:0] irq_enable_reg,
+    input wire                                   commit,
+    input wire [    NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_shadow_reg,
+    input wire [    NUM_PORTS*`KMC_QOSCFG_W-1:0] qos_cfg,
+    input wire [            `KMC_SCHEDCFG_W-1:0] sched_shadow_reg,
+    input wire [            `KMC_SCHEDCFG_W-1:0] sched_cfg,
+    input wire [              `KMC_REFCFG_W-1:0] ref_shadow_reg,
+    input wire [              `KMC_REFCFG_W-1:0] ref_cfg,
+    input wire [                           63:0] pwr_shadow_reg,
+    input wire [              `KMC_PWRCFG_W-1:0] pwr_cfg,
+    input wire [                           31:0] ecc_ctrl_shadow_reg,
+    input wire [                           31:0] ecc_scrub0_shadow_reg,
+    input wire [                           31:0] ecc_scrub1_shadow_reg,
+    input wire [              `KMC_ECCCFG_W-1:0] ecc_cfg,
+    input wire                                   switch_start,
+    input wire [               NUM_CHANNELS-1:0] ecc_log_valid,
+    input wire [NUM_CHANNELS*`KMC_ECC_LOG_W-1:0] ecc_log,
+    input wire                                   err_valid_reg,
+    input wire                                   err_overflow,
+    input wire [             `KMC_ECC_ERR_W-1:0] err_entry_reg,
+    input wire                                   log_free,
+    input wire                                   ref_err_valid_reg,
+    input wire                                   ref_err_rank_reg,
+    input wire [                            1:0] ref_err_channel_reg,
+    input wire                                   ref_log_free
 );
 
   localparam SHADOW_W = `KMC_SCHEDCFG_W + `KMC_REFCFG_W + `KMC_PWRCFG_W + `KMC_ECCCFG_W;
@@ -52,6 +55,15 @@ module kmc_csr_chk #(
   wire setup = apb_psel & ~apb_penable;
   wire access = apb_psel & apb_penable;
   wire [6:0] irq_pending = irq_status_reg & irq_enable_reg;
+
+  // Entries whose beat held further uncorrectable words
+  wire [NUM_CHANNELS-1:0] log_more;
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin : g_log_more
+      assign log_more[c] = ecc_log_valid[c] & ecc_log[c*`KMC_ECC_LOG_W+`KMC_ECC_LOG_MORE];
+    end
+  endgenerate
 
   // CONCURRENT FORM
   // Master side
@@ -119,6 +131,8 @@ module kmc_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !log_free |=> err_valid_reg && $stable(
       err_entry_reg
   ));
+  a_lost_word_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) |log_more |=> err_overflow);
   a_refresh_log_held :
   assert property (@(posedge clk) disable iff (!rst_n) !ref_log_free |=> ref_err_valid_reg && $stable(
       {ref_err_rank_reg, ref_err_channel_reg}
@@ -138,6 +152,7 @@ module kmc_csr_chk #(
   reg past_log_held;
   reg [`KMC_ECC_ERR_W-1:0] past_err_entry;
   reg past_ref_log_held;
+  reg past_log_more;
   reg [2:0] past_ref_entry;
   reg [SHADOW_W-1:0] past_shadows;
   reg [SHADOW_W-1:0] past_actives;
@@ -173,6 +188,7 @@ module kmc_csr_chk #(
     past_log_held    <= ~log_free;
     past_err_entry   <= err_entry_reg;
     past_ref_log_held <= ~ref_log_free;
+    past_log_more    <= |log_more;
     past_ref_entry   <= {ref_err_rank_reg, ref_err_channel_reg};
   end
 
@@ -195,6 +211,7 @@ module kmc_csr_chk #(
         assert (actives == (past_commit ? past_shadows : past_actives));
         assert (!past_switch_start || !switch_start);
         assert (!past_log_held || (err_valid_reg && err_entry_reg == past_err_entry));
+        assert (!past_log_more || err_overflow);
         assert (!past_ref_log_held ||
                 (ref_err_valid_reg && {ref_err_rank_reg, ref_err_channel_reg} == past_ref_entry));
       end
