@@ -885,6 +885,42 @@ module tb_kmc_init #(
     end
   endtask
 
+  // Routine start in the cycle a store write lands
+  // run_req rises with the write of the routine's first word and stays up.
+  // The engine must hold the start for that cycle, and the routine must
+  // then run the new word.
+  task automatic test_run_meets_store();
+    channels_on = 1;
+    for (int round = 0; round < 16; round++) begin
+      int land_cycle;
+      int entry = $urandom_range(63);
+      logic [7:0] address = $urandom;
+      logic [31:0] old_word = i_mrwimm(2'b01, address, 8'hA3);
+      logic [31:0] new_word = i_mrwimm(2'($urandom_range(3, 1)), address, 8'h5C);
+      store_write(0, entry, old_word);
+      store_write(0, (entry + 1) % 64, i_end());
+      tick($urandom_range(3));
+
+      store_wr_valid = 1'b1;
+      store_wr_table = 1'b0;
+      store_index    = 7'(entry);
+      store_wr_data  = new_word;
+      m_ucode[entry] = new_word;
+      run_req        = 1'b1;
+      run_entry      = 6'(entry);
+      run_channels   = '1;
+      land_cycle     = cycle;
+      tick();
+      store_wr_valid = 1'b0;
+      store_wr_data  = $urandom;
+
+      // The busy flag is read back from the log after the routine, so that
+      // the bound checker sees a wrong start first
+      run_routine(entry, 0);
+      check(!at(land_cycle + 1).busy, "routine started in the cycle a store write landed");
+    end
+  endtask
+
   task automatic test_reset_first_cycle_start();
     do_reset(2);
     channels_on = 1;
@@ -911,6 +947,7 @@ module tb_kmc_init #(
     load_table_random(70);
     test_random(1000);
     test_reset_mid_routine();
+    test_run_meets_store();
 
     if (checks == 0 || commands_checked == 0 || timeouts_seen == 0) fail("nothing was checked");
     $display("cycles: %0d, checks: %0d, routines: %0d, commands: %0d, timeouts: %0d", cycle,
