@@ -351,7 +351,8 @@ UNIT_TESTS += axi_port_decerr_count
 
 AXI_PORT_DECERR_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_axi_port_fifo.v \
                            rtl/kmc_axi_port_split.v rtl/kmc_axi_port_rob.v rtl/kmc_axi_port_wbuf.v \
-                           rtl/kmc_axi_port.v dv/unit/axi_port/tb_axi_port_decerr_count.sv
+                           rtl/kmc_axi_port.v rtl/kmc_csr_counters.v \
+                           dv/unit/axi_port/tb_axi_port_decerr_count.sv
 
 $(BUILD)/axi_port_decerr/tb_axi_port_decerr_count: $(AXI_PORT_DECERR_SOURCES)
 	@mkdir -p $(@D)

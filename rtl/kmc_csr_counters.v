@@ -144,6 +144,8 @@ module kmc_csr_counters #(
   // COUNTERS
   // The increments are registered before the add so that the sums stay out
   // of the carry path. A counter therefore shows an event two cycles late.
+  // The ports register their decode-error events a cycle after the line
+  // fails, so CNT_DECERR adds its small sum without that stage.
   function counter_present;
     input integer index;
     begin
@@ -162,16 +164,30 @@ module kmc_csr_counters #(
   generate
     for (n = 0; n < COUNTERS; n = n + 1) begin : g_counter
       if (counter_present(n)) begin : g_present
-        reg [ INC_W-1:0] increment_reg;
-        reg [WORD_W-1:0] count_reg;
+        wire [ INC_W-1:0] count_step;
+        reg  [WORD_W-1:0] count_reg;
+
+        if (n == CNT_DECERR) begin : g_direct
+          assign count_step = increment[n*INC_W+:INC_W];
+        end else begin : g_staged
+          reg [INC_W-1:0] increment_reg;
+
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              increment_reg <= {INC_W{1'b0}};
+            end else begin
+              increment_reg <= increment[n*INC_W+:INC_W];
+            end
+          end
+
+          assign count_step = increment_reg;
+        end
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            increment_reg <= {INC_W{1'b0}};
-            count_reg     <= {WORD_W{1'b0}};
+            count_reg <= {WORD_W{1'b0}};
           end else begin
-            increment_reg <= increment[n*INC_W+:INC_W];
-            count_reg     <= count_reg + {{(WORD_W - INC_W) {1'b0}}, increment_reg};
+            count_reg <= count_reg + {{(WORD_W - INC_W) {1'b0}}, count_step};
           end
         end
 
