@@ -250,8 +250,13 @@ bound checker of kmc_ecc asserts. The answers in G are:
   column pick. A read inserted in the cycle of that pick does not wait.
 * ``ecc_block`` is registered. While it is high ``rd_free`` and ``wr_free``
   read zero.
-* ``pin_wr_*`` reports a new write entry in G + 1. A read entry is unpinned
-  by the lookup of its check bytes or by ``fwd_done``.
+* ``pin_wr_*`` is registered and pins the check-byte line of every granted
+  port write in G + 1, a merging write included. When the merge is
+  confirmed in G + 1, ``pin_drop_*`` gives that spare pin back in G + 2. A
+  write that loses its merge keeps the pin of G + 1 for its own entry. The
+  entry looked up in G is neither evicted nor written back in G + 1, so
+  every pin finds its entry in place. A read entry is unpinned by the
+  lookup of its check bytes or by ``fwd_done``.
 * ``rmw_req_*`` is registered in G + 1 for a write with a partly written
   word. kmc_ecc inserts a fill first if the check bytes are missing, then
   the read-modify-write read with ``int_target`` naming the write slot.

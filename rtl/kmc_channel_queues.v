@@ -174,6 +174,8 @@ module kmc_channel_queues #(
   wire [        CIDX_W-1:0] pin_wr_index;
   wire                      unpin_fwd_valid;
   wire [        CIDX_W-1:0] unpin_fwd_index;
+  wire                      pin_drop_valid;
+  wire [        CIDX_W-1:0] pin_drop_index;
   wire [               1:0] rd_issue_kind;
   wire [        CIDX_W-1:0] rd_issue_index;
   wire [   `KMC_RANK_W-1:0] rd_issue_rank;
@@ -303,6 +305,8 @@ module kmc_channel_queues #(
       .pin_wr_index    (pin_wr_index),
       .unpin_fwd_valid (unpin_fwd_valid),
       .unpin_fwd_index (unpin_fwd_index),
+      .pin_drop_valid  (pin_drop_valid),
+      .pin_drop_index  (pin_drop_index),
       .rd_issue_kind   (rd_issue_kind),
       .rd_issue_index  (rd_issue_index),
       .rd_issue_rank   (rd_issue_rank),
@@ -436,6 +440,8 @@ module kmc_channel_queues #(
           .pin_wr_index    (pin_wr_index),
           .unpin_fwd_valid (unpin_fwd_valid),
           .unpin_fwd_index (unpin_fwd_index),
+          .pin_drop_valid  (pin_drop_valid),
+          .pin_drop_index  (pin_drop_index),
           .fill_pick_valid (fill_pick_valid),
           .fill_pick_index (fill_pick_index),
           .int_valid       (int_valid),

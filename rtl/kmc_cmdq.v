@@ -110,6 +110,8 @@ module kmc_cmdq #(
     output wire [        CIDX_W-1:0] fill_pick_index,
     output wire                      pin_wr_valid,
     output wire [        CIDX_W-1:0] pin_wr_index,
+    output wire                      pin_drop_valid,
+    output wire [        CIDX_W-1:0] pin_drop_index,
     output wire                      unpin_fwd_valid,
     output wire [        CIDX_W-1:0] unpin_fwd_index,
     output wire [               1:0] rd_issue_kind,
@@ -271,6 +273,8 @@ module kmc_cmdq #(
   reg wr_cap_enable_reg;
   reg pin_wr_valid_reg;
   reg [CIDX_W-1:0] pin_wr_index_reg;
+  reg pin_drop_valid_reg;
+  reg [CIDX_W-1:0] pin_drop_index_reg;
   reg [1:0] iss_rd_kind_reg;
   reg [CIDX_W-1:0] iss_rd_index_reg;
   reg [RANK_W-1:0] iss_rd_rank_reg;
@@ -793,11 +797,13 @@ module kmc_cmdq #(
       wr_wait_rd_reg      <= 1'b0;
       bank_busy_reg       <= {NB{1'b0}};
       pin_wr_valid_reg    <= 1'b0;
+      pin_drop_valid_reg  <= 1'b0;
       rmw_req_valid_reg   <= 1'b0;
       iss_rd_kind_reg     <= KIND_PLAIN;
       iss_wr_ecc_reg      <= 1'b0;
     end else begin
-      pin_wr_valid_reg <= ecc_on & wr_ins_alloc & ~ins_internal;
+      pin_wr_valid_reg <= ecc_on & ins_port_write;
+      pin_drop_valid_reg <= pin_wr_valid_reg & pm_commit;
       iss_rd_kind_reg <= pick_read ? rd_pick_kind : KIND_PLAIN;
       iss_wr_ecc_reg <= pick_write & wr_pick_ecc;
       pm_valid_reg <= ins_write & wr_do_merge;
@@ -838,6 +844,7 @@ module kmc_cmdq #(
     fwd_entry_reg       <= rd_alloc_index;
     fwd_ctag_reg        <= ins_ctag;
     pin_wr_index_reg    <= ecc_index;
+    pin_drop_index_reg  <= pin_wr_index_reg;
     iss_rd_index_reg    <= rd_pick_cidx;
     iss_rd_rank_reg     <= rd_pick_rank;
     iss_rd_bank_reg     <= rd_pick_bank;
@@ -941,12 +948,15 @@ module kmc_cmdq #(
   assign ecc_fill_taken = fill_companion;
   assign fill_pick_valid = fill_pick_now;
   assign fill_pick_index = rd_pick_cidx;
-  // A write that lost its merge in G takes its entry in G + 1 and is pinned
-  // in that cycle like a new write, never later, so the check bytes of its
-  // line cannot be written back before its own update. The merging write
-  // pinned nothing in G + 1, so the two never meet.
-  assign pin_wr_valid = pin_wr_valid_reg | (ecc_on & race_lost);
-  assign pin_wr_index = race_lost ? pm_cidx_reg : pin_wr_index_reg;
+  // Every port write pins its check-byte line in G + 1, a merging one too,
+  // because the merge may still lose the race and need its own entry. The
+  // spare pin of a merge that commits is given back in G + 2. The pins then
+  // come from registers only, and a write that lost its merge holds its line
+  // from the same cycle as any other write.
+  assign pin_wr_valid = pin_wr_valid_reg;
+  assign pin_wr_index = pin_wr_index_reg;
+  assign pin_drop_valid = pin_drop_valid_reg;
+  assign pin_drop_index = pin_drop_index_reg;
   assign unpin_fwd_valid = rd_fwd_free & (fwd_done_kind == KIND_DATA);
   assign unpin_fwd_index = fwd_done_cidx;
   assign rd_issue_kind = iss_rd_kind_reg;

@@ -40,6 +40,8 @@ module kmc_ecc #(
     input wire [CIDX_W-1:0] pin_wr_index,
     input wire              unpin_fwd_valid,
     input wire [CIDX_W-1:0] unpin_fwd_index,
+    input wire              pin_drop_valid,
+    input wire [CIDX_W-1:0] pin_drop_index,
     input wire              fill_pick_valid,
     input wire [CIDX_W-1:0] fill_pick_index,
 
@@ -320,8 +322,10 @@ module kmc_ecc #(
   wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
   assign scrub_wb_push = scrub_wb_valid & ~fill_push & ~rmw_fill_push & ~rmw_push & intq_room;
   wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
+  // The candidate was chosen before the last cycle's lookup, so an entry a
+  // grant used then is skipped. A write pins its entry only from G + 1.
   wire wb_launch = ecc_on & clean_cand_valid_reg & (wb_count_reg < WBQ_DEPTH[WBQ_PTR_W:0]) &
-        ~fill_push & ~rmw_fill_push & ~rmw_push & ~scrub_wb_push & intq_room;
+        ~touched_reg[clean_cand_reg] & ~fill_push & ~rmw_fill_push & ~rmw_push & ~scrub_wb_push & intq_room;
   wire [ENTRIES-1:0] wb_launch_vec = wb_launch ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_cand_reg) : {ENTRIES{1'b0}};
   wire [TAG_W-1:0] clean_tag = tag_reg[clean_cand_reg*TAG_W+:TAG_W];
 
@@ -535,6 +539,7 @@ module kmc_ecc #(
           {{(PIN_W - 1) {1'b0}}, pin_wr_valid && pin_wr_index == k[CIDX_W-1:0]} -
           {{(PIN_W - 1) {1'b0}}, look_valid && look_index == k[CIDX_W-1:0]} -
           {{(PIN_W - 1) {1'b0}}, unpin_fwd_valid && unpin_fwd_index == k[CIDX_W-1:0]} -
+          {{(PIN_W - 1) {1'b0}}, pin_drop_valid && pin_drop_index == k[CIDX_W-1:0]} -
           {{(PIN_W - 1) {1'b0}}, upd_vec[k]} -
           {{(PIN_W - 1) {1'b0}}, scrub_unpin_valid && scrub_unpin_index == k[CIDX_W-1:0]};
 

@@ -33,7 +33,10 @@ module kmc_ecc_chk #(
     input logic [(1<<CIDX_W)-1:0] wb_pending_reg,
     input logic snap_read,
     input logic snap_half,
-    input logic [CIDX_W-1:0] snap_index
+    input logic [CIDX_W-1:0] snap_index,
+    input logic pin_wr_valid,
+    input logic [CIDX_W-1:0] pin_wr_index,
+    input logic [(1<<CIDX_W)-1:0] wb_launch_vec
 );
 
   localparam ENTRIES = 1 << CIDX_W;
@@ -82,6 +85,10 @@ module kmc_ecc_chk #(
   wire fill_expected = !fill_valid || fill_flight_reg[fill_index];
   wire fill_pick_expected = !fill_pick_valid || fill_queued_reg[fill_pick_index];
   wire look_pinned = !look_valid || pin_reg[look_index*PIN_W+:PIN_W] != '0;
+  // The entry of a write pin that is still on its way is neither taken nor
+  // written back, since pin_reg counts it only from the next cycle
+  wire pin_kept = !pin_wr_valid ||
+        (!(alloc && victim_reg == pin_wr_index) && !wb_launch_vec[pin_wr_index]);
   wire look_filled = !look_valid || (&valid_reg[look_index*64+look_sub*8+:8]) || fill_flight_reg[look_index];
 
   a_unique_tags : assert property (@(posedge clk) disable iff (!rst_n) unique_tags);
@@ -95,6 +102,7 @@ module kmc_ecc_chk #(
   a_look_filled : assert property (@(posedge clk) disable iff (!rst_n) (look_filled));
   a_snap_pending : assert property (@(posedge clk) disable iff (!rst_n) snap_pending);
   a_grant_from_head : assert property (@(posedge clk) disable iff (!rst_n) grant_from_head);
+  a_pin_kept : assert property (@(posedge clk) disable iff (!rst_n) pin_kept);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -109,6 +117,7 @@ module kmc_ecc_chk #(
       f_look_filled : assert (look_filled);
       f_snap_pending : assert (snap_pending);
       f_grant_from_head : assert (grant_from_head);
+      f_pin_kept : assert (pin_kept);
     end
   end
 

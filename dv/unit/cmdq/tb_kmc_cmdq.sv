@@ -105,6 +105,8 @@ module tb_kmc_cmdq #(
   logic [4:0] pin_wr_index;
   logic unpin_fwd_valid;
   logic [4:0] unpin_fwd_index;
+  logic pin_drop_valid;
+  logic [4:0] pin_drop_index;
   logic [1:0] rd_issue_kind;
   logic [4:0] rd_issue_index;
   logic [`KMC_RANK_W-1:0] rd_issue_rank;
@@ -233,6 +235,9 @@ module tb_kmc_cmdq #(
   } insert_t;
 
   insert_t ins_now, ins_last, ins_prev;
+  bit pin_pending = 0;
+  bit drop_due = 0;
+  int drop_line = 0;
 
   // Entry records
   typedef struct {
@@ -489,6 +494,8 @@ module tb_kmc_cmdq #(
     ins_now  = '{default: 0};
     ins_last = '{default: 0};
     ins_prev = '{default: 0};
+    pin_pending = 0;
+    drop_due = 0;
     grant_valid <= 1'b0;
     int_valid <= 1'b0;
     col_pick_valid <= 1'b0;
@@ -632,6 +639,14 @@ module tb_kmc_cmdq #(
       if (ecc_mode) `CHECK(wr_issue_index == 5'(cache_index_of(wr_issue_line)), "wr_issue_index")
     end
     wr_issue_due = 0;
+
+    // CHECK-BYTE PINS
+    // Every port write pins its line in G + 1, and a merge that committed
+    // gives its spare pin back in G + 2
+    `CHECK(pin_drop_valid == drop_due && (!drop_due || pin_drop_index == 5'(cache_index_of(drop_line))),
+           $sformatf("pin_drop %0d index %0d, expected %0d for line %0d", pin_drop_valid, pin_drop_index,
+                     drop_due, drop_line))
+    drop_due = 0;
 
     // INSERT OF THIS CYCLE
     ins_prev = ins_last;
@@ -903,10 +918,12 @@ module tb_kmc_cmdq #(
           `CHECK(rmw_req_slot == wbuf_slot && rmw_req_index == 5'(cache_index_of(ins_last.line)) &&
                  line_of_fields(rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol) == ins_last.line,
                  "rmw_req slot, index and line")
-        if (!wbuf_merge)
-          `CHECK(pin_wr_valid && pin_wr_index == 5'(cache_index_of(ins_last.line)), $sformatf(
-                 "pin_wr %0d index %0d for a new write of line %0d in slot %0d (mask %h)", pin_wr_valid,
-                 pin_wr_index, ins_last.line, wbuf_slot, ins_last.mask))
+        `CHECK(pin_wr_valid && pin_wr_index == 5'(cache_index_of(ins_last.line)), $sformatf(
+               "pin_wr %0d index %0d for a port write of line %0d in slot %0d (mask %h)", pin_wr_valid,
+               pin_wr_index, ins_last.line, wbuf_slot, ins_last.mask))
+        pin_pending = 1;
+        drop_due = wbuf_merge;
+        drop_line = ins_last.line;
         if (partial && !wbuf_merge) int_queue.push_back('{0, RD_RMW, ins_last.line, '0, int'(wbuf_slot)});
       end
       last_wr_slot = s;
@@ -939,6 +956,9 @@ module tb_kmc_cmdq #(
     end else begin
       `CHECK(!wbuf_valid, "wbuf without a write");
     end
+    `CHECK(pin_wr_valid == pin_pending, $sformatf("pin_wr %0d with %0d port writes granted last cycle",
+                                                  pin_wr_valid, pin_pending))
+    pin_pending = 0;
 
     new_count = 0;
     for (s = 0; s < WRQ; s++) begin

@@ -50,6 +50,8 @@ module tb_kmc_ecc_scrub;
   logic [CIDX_W-1:0] pin_wr_index = '0;
   logic unpin_fwd_valid = 1'b0;
   logic [CIDX_W-1:0] unpin_fwd_index = '0;
+  logic pin_drop_valid = 1'b0;
+  logic [CIDX_W-1:0] pin_drop_index = '0;
   logic fill_pick_valid = 1'b0;
   logic [CIDX_W-1:0] fill_pick_index = '0;
   logic int_valid;
