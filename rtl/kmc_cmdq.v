@@ -459,8 +459,12 @@ module kmc_cmdq #(
   // WRITE DECISION
   wire wr_do_merge = ~ins_internal & ~ins_rmw & cand_merge;
   wire wr_do_waw = cand_any & ~wr_do_merge;
-  wire [WRQ-1:0] wr_hold_add = wr_cand & {WRQ{ins_read & rd_do_fwd}};
-  wire [WRQ-1:0] wr_merge_add = wr_cand & {WRQ{ins_write & wr_do_merge}};
+  // Each entry finds its own hold or merge from its own flags, because at
+  // most one entry is a candidate. This keeps the OR across the CAM out of
+  // the ready bits.
+  wire [WRQ-1:0] wr_hold_add = wr_cand & wr_fwd_source &
+      {WRQ{ins_read & ~pm_line_match & ~(ins_internal & ecc_on)}};
+  wire [WRQ-1:0] wr_merge_add = wr_cand & wr_merge_target & {WRQ{ins_write & ~ins_internal & ~ins_rmw}};
   wire [RDQ-1:0] war_new = rd_valid_reg & rd_match & ~rd_fwd_live & ~rd_picked;
 
   // FREE ENTRY SELECT

@@ -52,6 +52,7 @@ module kmc_cmdq_chk #(
     input logic rd_do_fwd,
     input logic wr_do_merge,
     input logic cand_full,
+    input logic [`KMC_WRQ_DEPTH-1:0] wr_cand,
     input logic [`KMC_RDQ_IDX_W-1:0] rd_alloc_index,
     input logic [`KMC_WRQ_DEPTH-1:0] wr_alloc,
     input logic [`KMC_WRQ_DEPTH-1:0] wr_claim,
@@ -264,6 +265,11 @@ module kmc_cmdq_chk #(
   a_int_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !int_ready);
 
+  // Holds and merges are found per entry, which needs a single candidate
+  wire one_candidate = $onehot0(wr_cand);
+  a_one_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) one_candidate);
+
   // IMMEDIATE FORM FOR SBY
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -288,6 +294,7 @@ module kmc_cmdq_chk #(
       f_retire_unissued : assert (retire_unissued);
       f_claim_free : assert (claim_free);
       f_no_hold_when_written : assert (no_hold_when_written);
+      f_one_candidate : assert (one_candidate);
     end else begin
       f_int_ready_reset : assert (!int_ready);
     end
