@@ -248,8 +248,8 @@ pnr:
 # The single build runs top_gls_single in RTL with its ports recorded,
 # then Icarus replays the recorded inputs on the synthesized netlist and
 # compares the outputs. The first replay starts every flop unknown. The
-# seeded replays start the flops without a reset at random values, through
-# a copy of the flop models that is patched in the build folder.
+# seeded replays start every flop at a random value, through a copy of the
+# flop models that is patched in the build folder.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST := $(BUILD)/syn/kmc_single/results/asap7/kmc_single/base/1_2_yosys.v
 GLS_TRACER  := $(GLS_DIR)/tb_trace/Vtb_top

@@ -10,6 +10,9 @@ START_ROWS = [
     "\t\t? ? ? ? (0?) : ? : -;\n",
     "\t\t? ? ? ? (1?) : ? : -;\n",
 ]
+# The other cell files define and guard the stock primitive too, so the
+# patched one takes a name and guard of its own.
+PATCHED_UDP = "kmc_gls_dff"
 UDP_HEADER = "primitive altos_dff (q, v, clk, d, xcr);"
 UDP_INPUTS = "input v, clk, d, xcr;"
 UDP_INSTANCE = re.compile(r"^(\s*altos_dff \([^)]*)\);\s*$")
@@ -32,10 +35,13 @@ def main():
         stripped = line.strip()
 
         # FLOP PRIMITIVE
+        if stripped in ("`ifdef _udp_def_altos_dff_", "`define _udp_def_altos_dff_"):
+            out.append(line.replace("_udp_def_altos_dff_", "_udp_def_" + PATCHED_UDP + "_"))
+            continue
         if stripped == UDP_HEADER:
             in_udp = True
             patched_udps += 1
-            out.append(line.replace("xcr);", "xcr, start);"))
+            out.append(line.replace("altos_dff", PATCHED_UDP).replace("xcr);", "xcr, start);"))
             continue
         if in_udp and stripped == UDP_INPUTS:
             out.append(line.replace("xcr;", "xcr, start;"))
@@ -66,7 +72,7 @@ def main():
             if module is None:
                 sys.exit("cells: flop primitive outside a module")
             out.append("\treg start_value;\n")
-            out.append(match.group(1) + ", start_value);\n")
+            out.append(match.group(1).replace("altos_dff", PATCHED_UDP) + ", start_value);\n")
             patched_cells.append(module)
             continue
         if stripped.startswith("altos_dff ") or stripped.startswith("altos_dff("):

@@ -203,13 +203,16 @@ def main():
     print("  end")
     print("endtask")
 
+    # Every flop starts at a random value, as in silicon, and reset then
+    # sets those that have one. A start value given to the flops without a
+    # reset alone is lost at the first edge, where their load enables still
+    # come from unknown control state.
     print("`ifdef KMC_GLS_RANDOM")
     print("task start_flops;")
     print("  begin")
-    for pin, rtl_name, reset, _, _ in classes:
-        if not reset:
-            cell = pin.rsplit(".", 1)[0]
-            print("    %s.start_value = $random(start_seed) >>> 16;" % cell)
+    for pin in [entry[0] for entry in classes] + [entry[0] for entry in unmatched]:
+        cell = pin.rsplit(".", 1)[0]
+        print("    %s.start_value = $random(start_seed) >>> 16;" % cell)
     print("  end")
     print("endtask")
     print("`endif")

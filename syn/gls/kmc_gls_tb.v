@@ -184,7 +184,8 @@ module kmc_gls_tb;
 
   // START STATE
   // The flop models of the random build load start_value once, before the
-  // first clock edge. Flops with a reset are left unknown.
+  // first clock edge. Every flop takes a random value and reset then sets
+  // those with one, so a missing reset is found only by the unknown build.
   initial begin
     show_other = $test$plusargs("show_other");
 `ifdef KMC_GLS_RANDOM
@@ -192,8 +193,8 @@ module kmc_gls_tb;
       $display("GLS FAILED: no +start_seed=<n> for the random build");
       $finish;
     end
+    $display("every flop starts at a random value, seed %0d", start_seed);
     start_flops;
-    $display("flops without a reset start at random values, seed %0d", start_seed);
 `else
     if ($test$plusargs("start_seed")) begin
       $display("GLS FAILED: +start_seed needs the random build");
