@@ -251,12 +251,22 @@ module kmc_dp_read #(
       ret_valid_reg      <= 1'b0;
       ret_fwd_last_reg   <= 1'b0;
       fwd_done_valid_reg <= 1'b0;
+      fwd_done_slot_reg  <= {SLOT_W{1'b0}};
+      fwd_done_entry_reg <= {ENTRY_W{1'b0}};
       mrr_valid_reg      <= 1'b0;
     end else begin
       ret_valid_reg      <= phy_takes_ret | ret_from_hold | ret_from_flight;
       ret_fwd_last_reg   <= (ret_from_hold | ret_from_flight) & ret_fwd_second;
       fwd_done_valid_reg <= ret_fwd_last_reg;
       mrr_valid_reg      <= phy_beat_valid_reg & phy_beat_mrr_reg & ~phy_beat_second_reg;
+
+      // The done slot and entry are known and held while no forward is
+      // done, because the netlist of the occupancy count can read them
+      // ahead of fwd_done_valid.
+      if (ret_fwd_last_reg) begin
+        fwd_done_slot_reg  <= ret_fwd_slot_reg;
+        fwd_done_entry_reg <= ret_fwd_entry_reg;
+      end
     end
     if (phy_takes_ret) begin
       ret_beat_reg <= ret_phy_second;
@@ -269,12 +279,10 @@ module kmc_dp_read #(
       ret_ctag_reg <= ret_fwd_info[CTAG_W-1:0];
       ret_data_reg <= fwd_hold_valid_reg ? fwd_hold_data_reg : fwd_flight_data;
     end
-    ret_fwd_slot_reg   <= ret_fwd_info[FWDQ_W-1-:SLOT_W];
-    ret_fwd_entry_reg  <= ret_fwd_info[CTAG_W+:ENTRY_W];
-    fwd_done_slot_reg  <= ret_fwd_slot_reg;
-    fwd_done_entry_reg <= ret_fwd_entry_reg;
-    mrr_ctag_reg       <= phy_beat_ctag_reg;
-    mrr_data_reg       <= phy_beat_data_reg[`KMC_MRD_W-1:0];
+    ret_fwd_slot_reg  <= ret_fwd_info[FWDQ_W-1-:SLOT_W];
+    ret_fwd_entry_reg <= ret_fwd_info[CTAG_W+:ENTRY_W];
+    mrr_ctag_reg      <= phy_beat_ctag_reg;
+    mrr_data_reg      <= phy_beat_data_reg[`KMC_MRD_W-1:0];
   end
 
   assign ret_valid = ret_valid_reg;
