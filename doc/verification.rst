@@ -555,10 +555,22 @@ write data byte only where its mask bit is clear.
 The netlist is replayed four times:
 
 * once with every flop unknown, which is how the cell models start,
-* three times (seeds 1, 2 and 3) with the flops that have no reset started
-  at random values. The build folder holds a copy of the ASAP7 flop models
-  in which the flop primitive loads a start value before the first clock
-  edge. Flops with a reset still start unknown.
+* three times (seeds 1, 2 and 3) with every flop started at a random
+  value, as in silicon, after which reset sets the flops that have one.
+
+The first replay checks reset, because a flop with a reset that reset
+misses stays unknown there. The seeded replays check function, because in
+them no flop is unknown before traffic writes it. A missing reset cannot
+be seen in a seeded replay.
+
+For the seeded replays the build folder holds a copy of the ASAP7 flop
+models (``syn/gls/kmc_gls_cells.py``) in which the flop primitive loads a
+start value before the first clock edge. The patched primitive has a name
+and include guard of its own, because the other cell files of the library
+define the stock one too. A start value given only to the flops without a
+reset does not survive reset. Their load enables come from control state
+that is still unknown at the first clock edge, so they load an unknown
+value there and keep it.
 
 Flop classes
 ~~~~~~~~~~~~
@@ -582,13 +594,48 @@ A flop that is still unmatched is counted apart and is never taken as
 having a reset. When reset is released every flop with a reset must be
 known, and the testbench names the register of any that is not.
 
+The netlist of the RTL before the ``fwd_done`` fix below has these flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - class
+     - flops
+     - what they hold and how the replays treat them
+   * - with a reset
+     - 15,674
+     - Control state. Every one must be known at reset release in the
+       first replay, and every one is.
+   * - without a reset
+     - 27,646
+     - Payload, queue entry fields and register arrays. In the first
+       replay 25,927 of them are still unknown at reset release, and in
+       the seeded replays 768 (seed 1) and 512 (seed 2). Those of seed 1
+       are data registers that load in every cycle from sources unknown
+       during reset (``ret_data`` of kmc_dp_read, ``phy_wr_data`` of
+       kmc_dp_write and the head of the R FIFO of kmc_axi_port_rob).
+   * - unmatched
+     - 21
+     - Flops named by number (4 in kmc_top, 6 in kmc_dp_read, 6 in
+       kmc_axi_port_wbuf, 4 in kmc_axi_port and 1 in its read FIFO). Ten
+       more such flops of kmc_dp_write take the class of
+       ``wo_wait_slot_reg``, which has no reset. Three of the 21 are
+       unknown at release in the first replay.
+
 Unknown values and their causes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We traced every unknown value of the first replay back through the netlist,
-from a dump of the nets of every module over the first 40 cycles, to the
-first flop or cell whose value became unknown. The classes below were found
-on the netlist of the RTL before the fixes in the table.
+We traced the unknown values of the first replay back through the netlist
+to the first flop that went unknown after reset and to the unknown flops in
+the cone of its D input at that edge. The dump held the nets of every
+module over the first 45 cycles. After reset is released at cycle 10,
+three groups of flops with a reset go unknown at the edge of cycle 11. The
+bank state, the arbiter, the queues, the power control and the event
+counters follow from them between cycles 12 and 20. A few flops of
+kmc_axi_port_wbuf, kmc_dp_write and the age-cap counters that go unknown
+from cycle 21 on read payload without a reset. We did not trace those
+further, because by then the replay had long diverged.
 
 .. list-table::
    :header-rows: 1
@@ -615,60 +662,82 @@ on the netlist of the RTL before the fixes in the table.
        single build leaves unused, among them ``rd_issue_*`` of kmc_cmdq,
        ``ecc_*_active_reg`` of kmc_csr_shadow and the IDs of
        kmc_axi_port_split. The other 31 flops lost their register name in
-       synthesis. Fixed in the flop list as described above. On the
-       netlist of the present RTL, 15,674 flops have a reset, 27,646 have
-       none and 21 are unmatched, all of them named by number (4 in
-       kmc_top, 6 in kmc_dp_read, 6 in kmc_axi_port_wbuf, 4 in
-       kmc_axi_port and 1 in its read FIFO). Ten more such flops of
-       kmc_dp_write take the class of ``wo_wait_slot_reg``, which has no
-       reset.
-   * - ``phy0_cmd_valid`` unknown from cycle 20
-     - 0
-     - ``wr_count_reg`` of the kmc_cmdq occupancy count becomes unknown at
-       the first clock edge after reset. The unknown comes from
-       ``fwd_done_slot`` of kmc_dp_read, a payload without a reset, which
-       the RTL reads only under ``fwd_done_valid``. Synthesis merged that
-       qualifier into the decode of the slot and the count update, and the
-       low ``fwd_done_valid`` no longer masks the slot in a four-state
-       simulation. The unknown count then reaches ``wr_free_reg``, the
-       arbiter grant, the read queue valid bits and the command slot.
-       Not fixed.
+       synthesis. Fixed in the flop list as described above.
+   * - ``fwd_done_slot`` and ``fwd_done_entry`` of kmc_dp_read
+     - 11
+     - Payload without a reset, loaded from the forward pipeline in every
+       cycle. The RTL of kmc_cmdq reads them only under
+       ``fwd_done_valid``, but synthesis merged that qualifier into the
+       slot decode of the occupancy count, so ``wr_count_reg`` and
+       ``wr_free_reg`` went unknown at cycle 11. From there the unknown
+       reached the arbiter grant at cycle 17 and the bank busy flags, the
+       read queue and the power control at cycles 18 and 19. Fixed in the
+       RTL: both registers are reset and load only when a forward is done,
+       so they are known and held while ``fwd_done_valid`` is low.
+   * - bank, rank, hit and urgent bits of empty queue entries, read by
+       kmc_sched
+     - 672
+     - ``row_cmd_valid`` and the other row pick registers of kmc_sched went
+       unknown at cycle 11, and ``phy0_cmd_valid`` followed at cycle 12.
+       The only unknown in the cone of ``row_cmd_valid`` was
+       ``wr_bank_reg[71]`` of kmc_cmdq (bank bit 3 of write entry 17),
+       which is empty. The bit reaches two NAND3 cells of opposite polarity
+       that meet again in an OAI22 whose other inputs make it 1 for either
+       value of the bit. The real value is known, and the cell models are
+       correct. The valid of the empty entry is on none of the cells of
+       this path, so the netlist decodes the bank bits ahead of the valid
+       mask that the RTL applies to the per-bank summaries and candidates.
+       Not fixed here. The fix belongs in kmc_sched, which should mask the
+       index of every entry with its valid before the decode.
+   * - ``slot_ready_reg`` of kmc_axi_port_rob
+     - 32
+     - A flop with a reset that reloads in every cycle from the descriptor
+       fields of its slot (``desc_decerr_reg``, ``desc_offset_reg``), which
+       have no reset. A free slot therefore holds an unknown value from
+       cycle 11 on, in a four-state simulation of the RTL as well. It is
+       read only for the head of a
+       queue that is not empty, and it is set when the slot is allocated.
+       We saw no output reach an unknown value through it and left it as
+       it is.
 
-The first two classes fail the check at reset release, and the third kept
-flops out of that check. The last class fails the comparison from cycle 20
-on. Silicon is not affected,
-because ``fwd_done_valid`` is reset, but the replay with every flop unknown
-cannot pass while it stays. We see two ways out and leave the choice open:
+The fixes leave the last two classes as they are. Neither affects
+silicon, but the first replay cannot pass while the kmc_sched class stays.
 
-* reset ``fwd_done_slot`` and any further payload that the trace then
-  finds, which costs one synthesis and replay per step,
-* check in the first replay only what reset must set (every flop with a
-  reset and every control output known at reset release), and leave the
-  comparison in every cycle to the seeded replays, in which no flop without
-  a reset starts unknown.
+Results
+~~~~~~~
 
-The replays run so far are listed below.
+Each replay covers the 3,167 cycles of top_gls_single. Unless noted, wall
+times are from a machine at a load average of about 21, where a replay
+took about 11 min of CPU time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 52
+   :widths: 30 16 54
 
    * - netlist and replay
      - result
      - remarks
-   * - earlier netlist, every flop unknown
+   * - RTL before the ``fwd_done`` fix, every flop unknown
      - fails
-     - 13 flops with a reset unknown at release, 3,147 of 3,167 cycles
-       differ. 33 min wall time and 6.7 min CPU time on a loaded machine
-   * - netlist of the fixed RTL, every flop unknown
-     - not finished
-     - the replay had not ended when these notes were last updated
-   * - netlist of the fixed RTL, seeds 1, 2 and 3
-     - not finished
-     - as above
+     - Every flop with a reset is known at release. ``phy0_cmd_valid`` is
+       unknown from cycle 12, and 3,155 cycles differ. 7 min 47 s.
+   * - RTL before the ``fwd_done`` fix, seeds 1, 2 and 3
+     - pass (1 and 2)
+     - All 3,167 cycles match. 53 min each, run side by side with synthesis
+       and two testbench builds. Seed 3 had not finished when these notes
+       were written.
+   * - fixed RTL, every flop unknown
+     - not run
+     - The netlist of the fixed RTL was still being synthesized when these
+       notes were written.
+   * - fixed RTL, seeds 1, 2 and 3
+     - not run
+     - As above.
 
-Synthesis of kmc_single took 90 minutes on the same machine, of which the
-mapping of kmc_sched alone took more than 30 minutes.
+The recording of the fixed RTL is the same, bit for bit, as that of the RTL
+before the fix. Synthesis of kmc_single for the replay takes about 90
+minutes on the loaded machine, of which the mapping of kmc_sched alone
+takes more than 30 minutes.
 
 Testbench build
 ---------------
