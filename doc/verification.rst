@@ -695,10 +695,9 @@ further, because by then the replay had long diverged.
        fields of its slot (``desc_decerr_reg``, ``desc_offset_reg``), which
        have no reset. A free slot therefore holds an unknown value from
        cycle 11 on, in a four-state simulation of the RTL as well. It is
-       read only for the head of a
-       queue that is not empty, and it is set when the slot is allocated.
-       We saw no output reach an unknown value through it and left it as
-       it is.
+       read only for the head of a queue that is not empty, and it is set
+       when the slot is allocated. We saw no output reach an unknown value
+       through it and left it as it is.
 
 The fixes leave the last two classes as they are. Neither affects
 silicon, but the first replay cannot pass while the kmc_sched class stays.
@@ -720,12 +719,13 @@ took about 11 min of CPU time.
    * - RTL before the ``fwd_done`` fix, every flop unknown
      - fails
      - Every flop with a reset is known at release. ``phy0_cmd_valid`` is
-       unknown from cycle 12, and 3,155 cycles differ. 7 min 47 s.
+       unknown from cycle 12, and 3,155 cycles differ. 7 min 47 s, at a
+       lighter load.
    * - RTL before the ``fwd_done`` fix, seeds 1, 2 and 3
-     - pass (1 and 2)
-     - All 3,167 cycles match. 53 min each, run side by side with synthesis
-       and two testbench builds. Seed 3 had not finished when these notes
-       were written.
+     - pass
+     - All 3,167 cycles match in each. Seeds 1 and 2 took 53 min each,
+       side by side with synthesis and two testbench builds, and seed 3
+       took 18 min.
    * - fixed RTL, every flop unknown
      - not run
      - The netlist of the fixed RTL was still being synthesized when these
