@@ -594,7 +594,7 @@ A flop that is still unmatched is counted apart and is never taken as
 having a reset. When reset is released every flop with a reset must be
 known, and the testbench names the register of any that is not.
 
-The netlist of the RTL before the ``fwd_done`` fix below has these flops:
+The netlist of the present RTL has these flops:
 
 .. list-table::
    :header-rows: 1
@@ -604,17 +604,17 @@ The netlist of the RTL before the ``fwd_done`` fix below has these flops:
      - flops
      - what they hold and how the replays treat them
    * - with a reset
-     - 15,674
+     - 15,681
      - Control state. Every one must be known at reset release in the
        first replay, and every one is.
    * - without a reset
-     - 27,646
+     - 28,147
      - Payload, queue entry fields and register arrays. In the first
-       replay 25,927 of them are still unknown at reset release, and in
-       the seeded replays 768 (seed 1) and 512 (seed 2). Those of seed 1
-       are data registers that load in every cycle from sources unknown
-       during reset (``ret_data`` of kmc_dp_read, ``phy_wr_data`` of
-       kmc_dp_write and the head of the R FIFO of kmc_axi_port_rob).
+       replay 26,428 of them are still unknown at reset release, and in
+       the seeded replays 512 (seeds 1 and 2) and 1,024 (seed 3). On the earlier netlist those
+       of seed 1 were data registers that load in every cycle from sources
+       unknown during reset (``ret_data`` of kmc_dp_read, ``phy_wr_data``
+       of kmc_dp_write and the head of the R FIFO of kmc_axi_port_rob).
    * - unmatched
      - 21
      - Flops named by number (4 in kmc_top, 6 in kmc_dp_read, 6 in
@@ -623,16 +623,21 @@ The netlist of the RTL before the ``fwd_done`` fix below has these flops:
        ``wo_wait_slot_reg``, which has no reset. Three of the 21 are
        unknown at release in the first replay.
 
+The earlier netlist, of the RTL before the ``fwd_done`` fix below and
+before the last change of kmc_sched, had 15,674 flops with a reset,
+27,646 without and the same 21 unmatched.
+
 Unknown values and their causes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We traced the unknown values of the first replay back through the netlist
 to the first flop that went unknown after reset and to the unknown flops in
 the cone of its D input at that edge. The dump held the nets of every
-module over the first 45 cycles. After reset is released at cycle 10,
-three groups of flops with a reset go unknown at the edge of cycle 11. The
-bank state, the arbiter, the queues, the power control and the event
-counters follow from them between cycles 12 and 20. A few flops of
+module over the first 45 cycles. On the earlier netlist, after reset is
+released at cycle 10, three groups of flops with a reset go unknown at the
+edge of cycle 11. The bank state, the arbiter, the queues, the power
+control and the event counters follow from them between cycles 12 and
+20. A few flops of
 kmc_axi_port_wbuf, kmc_dp_write and the age-cap counters that go unknown
 from cycle 21 on read payload without a reset. We did not trace those
 further, because by then the replay had long diverged.
@@ -687,8 +692,12 @@ further, because by then the replay had long diverged.
        correct. The valid of the empty entry is on none of the cells of
        this path, so the netlist decodes the bank bits ahead of the valid
        mask that the RTL applies to the per-bank summaries and candidates.
-       Not fixed here. The fix belongs in kmc_sched, which should mask the
-       index of every entry with its valid before the decode.
+       The netlist of the present RTL, which also holds a change of the
+       direction logic of kmc_sched, maps the module differently, and
+       ``row_cmd_valid`` stays known there. The RTL is not changed for
+       this class yet. The pessimism can come back with any new mapping,
+       so kmc_sched should mask the index of every entry with its valid
+       before the decode.
    * - ``slot_ready_reg`` of kmc_axi_port_rob
      - 32
      - A flop with a reset that reloads in every cycle from the descriptor
@@ -699,8 +708,8 @@ further, because by then the replay had long diverged.
        when the slot is allocated. We saw no output reach an unknown value
        through it and left it as it is.
 
-The fixes leave the last two classes as they are. Neither affects
-silicon, but the first replay cannot pass while the kmc_sched class stays.
+On the netlist of the present RTL, the 32 ``slot_ready_reg`` bits are the
+only flops with a reset that go unknown in the first 42 cycles.
 
 Results
 ~~~~~~~
@@ -726,16 +735,16 @@ took about 11 min of CPU time.
      - All 3,167 cycles match in each. Seeds 1 and 2 took 53 min each,
        side by side with synthesis and two testbench builds, and seed 3
        took 18 min.
-   * - fixed RTL, every flop unknown
-     - not run
-     - The netlist of the fixed RTL was still being synthesized when these
-       notes were written.
-   * - fixed RTL, seeds 1, 2 and 3
-     - not run
+   * - present RTL, every flop unknown
+     - running
+     - No output differs in the first 1,000 cycles. The replay had not
+       ended when these notes were written.
+   * - present RTL, seeds 1, 2 and 3
+     - running
      - As above.
 
-The recording of the fixed RTL is the same, bit for bit, as that of the RTL
-before the fix. Synthesis of kmc_single for the replay takes about 90
+The recording of the present RTL is the same, bit for bit, as that of the
+RTL before the fix. Synthesis of kmc_single for the replay takes about 90
 minutes on the loaded machine, of which the mapping of kmc_sched alone
 takes more than 30 minutes.
 
