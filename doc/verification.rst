@@ -560,8 +560,8 @@ The netlist is replayed four times:
 
 The first replay checks reset, because a flop with a reset that reset
 misses stays unknown there. The seeded replays check function, because in
-them no flop is unknown before traffic writes it. A missing reset cannot
-be seen in a seeded replay.
+them no flop starts unknown. A missing reset cannot be seen in a seeded
+replay.
 
 For the seeded replays the build folder holds a copy of the ASAP7 flop
 models (``syn/gls/kmc_gls_cells.py``) in which the flop primitive loads a
@@ -611,10 +611,11 @@ The netlist of the present RTL has these flops:
      - 28,147
      - Payload, queue entry fields and register arrays. In the first
        replay 26,428 of them are still unknown at reset release, and in
-       the seeded replays 512 (seeds 1 and 2) and 1,024 (seed 3). On the earlier netlist those
-       of seed 1 were data registers that load in every cycle from sources
-       unknown during reset (``ret_data`` of kmc_dp_read, ``phy_wr_data``
-       of kmc_dp_write and the head of the R FIFO of kmc_axi_port_rob).
+       the seeded replays 512 (seeds 1 and 2) and 1,024 (seed 3). On the
+       earlier netlist those of seed 1 were data registers that load in
+       every cycle from sources unknown during reset (``ret_data`` of
+       kmc_dp_read, ``phy_wr_data`` of kmc_dp_write and the head of the R
+       FIFO of kmc_axi_port_rob).
    * - unmatched
      - 21
      - Flops named by number (4 in kmc_top, 6 in kmc_dp_read, 6 in
@@ -637,10 +638,10 @@ module over the first 45 cycles. On the earlier netlist, after reset is
 released at cycle 10, three groups of flops with a reset go unknown at the
 edge of cycle 11. The bank state, the arbiter, the queues, the power
 control and the event counters follow from them between cycles 12 and
-20. A few flops of
-kmc_axi_port_wbuf, kmc_dp_write and the age-cap counters that go unknown
-from cycle 21 on read payload without a reset. We did not trace those
-further, because by then the replay had long diverged.
+20. A few flops of kmc_axi_port_wbuf, kmc_dp_write and the age-cap
+counters that go unknown from cycle 21 on read payload without a reset.
+We did not trace those further, because by then the replay had long
+diverged.
 
 .. list-table::
    :header-rows: 1
@@ -744,9 +745,9 @@ took about 11 min of CPU time.
      - As above.
 
 The recording of the present RTL is the same, bit for bit, as that of the
-RTL before the fix. Synthesis of kmc_single for the replay takes about 90
-minutes on the loaded machine, of which the mapping of kmc_sched alone
-takes more than 30 minutes.
+RTL before the fix. Synthesis of kmc_single for the replay took 85 min on
+the loaded machine, of which the mapping of kmc_sched alone takes more
+than 30 min.
 
 Testbench build
 ---------------
