@@ -717,7 +717,9 @@ Results
 
 Each replay covers the 3,167 cycles of top_gls_single. Unless noted, wall
 times are from a machine at a load average of about 21, where a replay
-took about 11 min of CPU time.
+took about 11 min of CPU time. On the present RTL, one ``make -j4 gls``
+ran the four replays side by side and took 38 min 35 s, including the
+flop list and the two Icarus builds.
 
 .. list-table::
    :header-rows: 1
@@ -737,12 +739,12 @@ took about 11 min of CPU time.
        side by side with synthesis and two testbench builds, and seed 3
        took 18 min.
    * - present RTL, every flop unknown
-     - running
-     - No output differs in the first 1,000 cycles. The replay had not
-       ended when these notes were written.
+     - pass
+     - Every flop with a reset is known at release, and all 3,167 cycles
+       match. 36 min.
    * - present RTL, seeds 1, 2 and 3
-     - running
-     - As above.
+     - pass
+     - All 3,167 cycles match in each. 36 min each.
 
 The recording of the present RTL is the same, bit for bit, as that of the
 RTL before the fix. Synthesis of kmc_single for the replay took 85 min on
