@@ -535,10 +535,9 @@ Flow
      - outside ``make ci``, as required
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. Only kmc_arb, kmc_ref, kmc_init, kmc_pwr and
-       kmc_axi_port_split are laid out, and
-       ``make gls`` fails, because ``phy0_cmd_valid`` is unknown on gates
-       from cycle 12
+     - outside ``make ci``. Only kmc_arb, kmc_ref, kmc_init, kmc_pwr,
+       kmc_axi_port_split and kmc_csr are laid out. ``make gls`` passes
+       with all four replays on a netlist of an earlier tree (see below)
 
 Gate-level simulation
 ---------------------

@@ -169,7 +169,7 @@ placement. `make synth UNIT=kmc_single` runs the whole single build and
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
 | kmc_csr | 19,793 | 2,585 | 0 | +531.4 ps | +88.2 ps | +964.7 ps | +48.2 ps |
 | kmc_bank (before its split and the closed-bank swap) | 27,075 | 3,704 | 0 | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
-| kmc_cmdq | 98,997 | 14,822 | 0 | +0.6 ps | +69.6 ps | +410.4 ps | +46.8 ps |
+| kmc_cmdq | 98,965 | 14,853 | 0 | -10.8 ps | +69.6 ps | +405.6 ps | +37.6 ps |
 | kmc_ecc | 57,445 | 8,614 | 4 | +123.7 ps | +69.6 ps | +450.3 ps | +49.5 ps |
 | kmc_sched | not rerun | | | about -625 ps | | | |
 
@@ -216,9 +216,13 @@ kmc_axi_port_wbuf, kmc_ecc, kmc_sched and kmc_cmdq have no layout.
 top_gls_single and replays the inputs on the synthesized netlist in Icarus
 with the ASAP7 cell models, once from unknown flops and with seeds 1, 2
 and 3 for the start values of the flops that have no reset. The outputs are
-compared in every cycle. Every one of the 15,674 flops with a reset is
-known when reset is released, but the replay fails (see Known issues). The
-flops found unknown and their fixes are listed in `doc/verification.rst`.
+compared in every cycle. On the netlist of the tree before the pinned
+merge writes, the ECC log flag and the scheduler pick pipeline, all four
+replays match the RTL recording in all 3,167 cycles and end in
+`GLS PASSED` (38 min 35 s for the four, `make gls`; re-synthesis 85 min,
+`make gls-synth UNIT=kmc_single`). Every one of the 15,681 flops with a
+reset is known at reset release in every replay. The flop classes and the
+unknowns traced are in `doc/verification.rst`.
 
 ### Coverage
 
@@ -255,12 +259,14 @@ and 9,736 s of CPU time in all.
 Every test of `make test` and `make perf` passes on the present tree except
 those named at the start of a line below.
 
-- `make gls` fails on kmc_single, because `phy0_cmd_valid` is unknown on gates from cycle 12 in every replay through the scheduler's `row_cmd_valid` (not traced further), and `fwd_done_slot` of kmc_dp_read has no reset and is no longer masked by its valid bit in the kmc_cmdq occupancy count on gates.
-- The seeded gate-level replays do not build, because the patched flop primitive of `syn/gls/kmc_gls_cells.py` shares its name and include guard with the stock ASAP7 one (and their random start values would not survive reset as written).
+- kmc_sched can turn the unknown fields of empty queue entries into an unknown `row_cmd_valid` on gates, seen on an earlier netlist and absent from the present one, because synthesis may fold the valid mask into the index decode (masking each entry's index with its valid would prevent it).
+- `slot_ready_reg` of kmc_axi_port_rob is unknown for free slots in four-state simulation, because the descriptor fields it reloads from have no reset; it is read only for a non-empty queue and no output is affected.
+- `make gls` has not been run on the present tree, only on the netlist before the pinned merge writes, the ECC log flag and the scheduler pick pipeline, because a re-synthesis and the four replays take about two hours here.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - kmc_sched misses setup at WC by about 625 ps at its own boundary and the single build by 243.3 ps in the scheduler pick (`make synth UNIT=kmc_sched`, `make synth UNIT=kmc_single`), because a split pick pipeline that reached -293.4 ps (70,774 cells) lowered random reads with ECC to 64.4% against 65% and was not taken.
 - `make synth` of the full build has no floorplan timing, and the single build has not been timed since the check-byte cache moved into register files.
-- kmc_cmdq closes at its own boundary with only +0.6 ps at WC (floorplan), because `pin_wr_valid` still runs from the `col_pick_index` input to the output and a registered pin failed `a_pin_kept` with the early check-byte lookup (top_ecc_random, seed 161).
+- kmc_cmdq misses setup at its own boundary by 10.8 ps at WC (`make synth UNIT=kmc_cmdq`, floorplan), on the path from `grant_valid` through the write CAM line compare and the candidate OR to the ready bit of a newly claimed write entry (-107.4 ps before its last change).
+- `wbuf_slot` and `wbuf_merge` of kmc_cmdq still run from `col_pick_index` through `race_lost` to the outputs (+230.9 ps at the unit boundary), and `fwd_valid` and `fill_pick_*` likewise (+93.5 ps), because registering them needs kmc_dp_write to take a late correction of the first write beat.
 - Timing hazards found by reading are not yet measured: the early tag compare and the free count of kmc_ecc, the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
 - Some field positions are literals (kmc_pwr, kmc_csr_apb, kmc_dp_ecc, kmc_ecc, kmc_ecc_scrub), and some payload registers have no reset (pointers of the read reorder buffer and W line buffer, split state, the tags of kmc_ecc) because reset valid bits mask them.
 - Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its postponed-event change), kmc_init and kmc_csr have been laid out, because neither build fits the memory of our machine as one layout and the other units have not been run.
@@ -268,8 +274,6 @@ those named at the start of a line below.
 - kmc_bank has no layout, because global routing overflowed next to its 2,513 pins at 50% utilization and clock tree synthesis hit the buffer limit of the flow at 30%.
 - An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
 - With both age caps at 0, reads can wait as long as ready writes keep coming (the first round of top_live_cap_zero takes 20,074 cycles to drain), because no bound is specified for that setting.
-- A decode error is counted in CNT_DECERR in the third cycle after its line fails, which meets the two-cycle rule of the counters only when counted from the R or B response.
-- `a_store_before_routine` of the microcode checker has not been shown to fire, because no test raises a routine start in the cycle a store write lands.
 - sched_unit fails at seed 4 (not a seed of the suite), where a capped write waits more than 3,000 cycles in the MR4 write-stream phase.
 - `.ci/run` misses its 60-minute target on two cores and its target of about 15 minutes on eight (44 min 40 s), because it needs about 7,900 s of CPU time.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
