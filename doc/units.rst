@@ -152,13 +152,80 @@ kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
 
 Row pick priority is maintenance, an urgent MR4 poll, urgent refresh,
-capped entries, ACT, PRE, refresh requests that are not urgent, MRR for MR4
-polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
+capped entries, ACT, the idle bank bypass, PRE, refresh requests that are
+not urgent, MRR for MR4 polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
 for 32 cycles, counted from its first cycle and restarted by every cycle
 with ``ref_mrr_grant`` high. While a poll is urgent there is no column pick,
 and no row pick to its rank but the MRR, maintenance and urgent refresh. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
 cycle the row pick register holds that command. The column tag of an MRR is
 ``{rank, owner}`` in its two low bits, owner 1 for kmc_ref.
+
+Scheduler pick pipeline
+-----------------------
+
+The pick takes two cycles. In cycle t - 1 every queue entry looks up, for
+its own rank and bank, the flags that kmc_bank will show in cycle t and the
+cap block of the bank, and registers the result. kmc_bank gives these flags
+before its flag registers:
+
+=================  =========  ================================================
+port               direction  meaning
+=================  =========  ================================================
+``act_ok_next``    bank out   value ``act_ok`` takes at the next edge, per bank
+``pre_ok_next``    bank out   value ``pre_ok`` takes at the next edge, per bank
+``rd_ok_next``     bank out   value ``rd_ok`` takes at the next edge, per bank
+``wr_ok_next``     bank out   value ``wr_ok`` takes at the next edge, per bank
+=================  =========  ================================================
+
+In cycle t the registered lookups are combined with the entry's valid,
+ready, hit and capped bits of cycle t, the direction, the masks of the pick
+in the register and the blocks of cycle t (urgent refresh, maintenance, an
+urgent MR4 poll, traffic hold). Each of these is found by comparing the
+entry's rank and bank with the one request behind it, so no per-bank vector
+is indexed by entry in the pick cycle. The class filter and age pick
+follow, then the winner fields and the select of the row sources.
+Maintenance, refresh, the MR4 poll, miss and idle precharges and the bypass
+below use the registered flags of cycle t directly. Every pick is therefore
+checked against the flags of its own pick cycle, and the masks of the
+section above cover the one pick in the register, as before.
+
+Two rules differ from a pick made from the queue of cycle t alone:
+
+* An entry is a candidate only when the previous cycle presented it valid
+  with the same rank and bank. A new entry waits one cycle, except through
+  the bypass below.
+* The cap block of a bank (a ready capped miss and no ready capped hit) is
+  the one of the previous cycle.
+
+An ACT for a new entry in an idle bank is taken in its first cycle by a
+bypass, so that AR accept to ACT stays at 6 cycles in an idle controller.
+It applies when every new entry of its queue in that cycle names the same
+bank and row (a read and its check-byte fill do), that bank held no entry
+in the previous cycle, no column pick is made, and the ACT is allowed by
+the flags and masks of cycle t. A read is taken
+before a write, and the bypass ranks below every entry row pick.
+
+The bound checker asserts that every column pick and every ACT was allowed
+by the ready flags of its pick cycle, and that a bypass ACT serves a live
+entry with its row in a bank that held no entry in the cycle before.
+
+The scheduler is split into these modules:
+
+=====================  ==================================================
+module                 contents
+=====================  ==================================================
+``kmc_sched``          pick registers, masks, maintenance, MR4 poll,
+                       direction, column and row selects
+``kmc_sched_queue``    candidates, age picks and winner fields of a queue
+``kmc_sched_entry``    per-entry lookup registers and candidate bits
+``kmc_sched_pick``     class filter and age order of one pick
+``kmc_sched_select``   fields of a one-hot winner
+``kmc_sched_summary``  hits, busy banks and cap blocks per bank
+``kmc_sched_refresh``  refresh targets and the refresh step per rank
+``kmc_sched_close``    miss precharge and idle close
+``kmc_sched_bypass``   ACT for a new entry in an idle bank
+``kmc_sched_row``      priority of the row sources
+=====================  ==================================================
 
 Issued column commands and data
 -------------------------------

@@ -43,6 +43,10 @@ module kmc_bank (
     output wire [                      `KMC_RANKS-1:0] pdx_ok,
     output wire [                      `KMC_RANKS-1:0] sre_ok,
     output wire [                      `KMC_RANKS-1:0] srx_ok,
+    output wire [           `KMC_RANKS*`KMC_BANKS-1:0] act_ok_next,
+    output wire [           `KMC_RANKS*`KMC_BANKS-1:0] pre_ok_next,
+    output wire [           `KMC_RANKS*`KMC_BANKS-1:0] rd_ok_next,
+    output wire [           `KMC_RANKS*`KMC_BANKS-1:0] wr_ok_next,
     output wire [           `KMC_RANKS*`KMC_BANKS-1:0] bank_open,
     output wire [`KMC_RANKS*`KMC_BANKS*`KMC_ROW_W-1:0] bank_row,
     output wire [                      `KMC_RANKS-1:0] rank_pd,
@@ -396,10 +400,8 @@ module kmc_bank (
   endgenerate
 
   // READY FLAGS FOR THE PLACEMENT AFTER NEXT
-  wire [NB-1:0] act_ok_next;
-  wire [NB-1:0] pre_ok_next;
-  wire [NB-1:0] rd_ok_next;
-  wire [NB-1:0] wr_ok_next;
+  // The bank flags also leave before their registers, because kmc_sched
+  // registers its per-entry lookups of them one cycle ahead of the pick.
   wire [NB-1:0] refpb_ok_next;
 
   generate

@@ -166,6 +166,10 @@ module kmc_channel #(
   wire [             NR-1:0] sre_ok;
   wire [             NR-1:0] srx_ok;
   wire [             NB-1:0] bank_open;
+  wire [             NB-1:0] act_ok_next;
+  wire [             NB-1:0] pre_ok_next;
+  wire [             NB-1:0] rd_ok_next;
+  wire [             NB-1:0] wr_ok_next;
   wire [  NB*`KMC_ROW_W-1:0] bank_row;
 
   // ISSUED COLUMN COMMANDS TO DATAPATH
@@ -324,6 +328,10 @@ module kmc_channel #(
       .sre_ok       (sre_ok),
       .srx_ok       (srx_ok),
       .bank_open    (bank_open),
+      .act_ok_next  (act_ok_next),
+      .pre_ok_next  (pre_ok_next),
+      .rd_ok_next   (rd_ok_next),
+      .wr_ok_next   (wr_ok_next),
       .ref_req      (ref_req),
       .ref_urgent   (ref_urgent),
       .ref_type     (ref_type),
@@ -392,6 +400,10 @@ module kmc_channel #(
       .pdx_ok        (pdx_ok),
       .sre_ok        (sre_ok),
       .srx_ok        (srx_ok),
+      .act_ok_next   (act_ok_next),
+      .pre_ok_next   (pre_ok_next),
+      .rd_ok_next    (rd_ok_next),
+      .wr_ok_next    (wr_ok_next),
       .bank_open     (bank_open),
       .bank_row      (bank_row),
       .rank_pd       (rank_pd),

@@ -46,8 +46,12 @@ module kmc_sched (
     // READY FLAGS
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] act_ok,
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] pre_ok,
+    // The column flags of this cycle are read only by the bound checker,
+    // because the picks use the lookups made one cycle ahead.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok,
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] refpb_ok,
     input wire [           `KMC_RANKS-1:0] prea_ok,
     input wire [           `KMC_RANKS-1:0] refab_ok,
@@ -58,6 +62,12 @@ module kmc_sched (
     input wire [           `KMC_RANKS-1:0] sre_ok,
     input wire [           `KMC_RANKS-1:0] srx_ok,
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] bank_open,
+
+    // READY FLAGS FOR THE NEXT CYCLE
+    input wire [`KMC_RANKS*`KMC_BANKS-1:0] act_ok_next,
+    input wire [`KMC_RANKS*`KMC_BANKS-1:0] pre_ok_next,
+    input wire [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok_next,
+    input wire [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok_next,
 
     // REFRESH REQUESTS
     input  wire [            `KMC_RANKS-1:0] ref_req,
@@ -112,14 +122,10 @@ module kmc_sched (
   localparam CMD_W = `KMC_CMD_W;
   localparam MRA_W = `KMC_MRA_W;
   localparam MRD_W = `KMC_MRD_W;
-  localparam IDLE_W = 16;
   localparam PAIR_W = BANK_W - 1;
   localparam MRR_WAIT_W = 6;
   localparam [MRR_WAIT_W-1:0] MRR_URGENT_WAIT = 6'd32;
 
-  localparam [MRA_W-1:0] MR4_ADDR = 8'd4;
-  localparam OWNER_MAINT = 1'b0;
-  localparam OWNER_REF = 1'b1;
 
   // PICK REGISTERS
   reg row_valid_reg;
@@ -142,7 +148,6 @@ module kmc_sched (
   reg ref_mrr_grant_reg;
   reg dir_write_reg;
   reg cap_turn_reg;  // queue preferred when both have capped row picks
-  reg [NB*IDLE_W-1:0] idle_count_reg;
   reg [MRR_WAIT_W-1:0] mrr_wait_reg;  // cycles the MR4 poll has waited
 
   // MASKS FOR THE PICK BEING PLACED
@@ -161,7 +166,7 @@ module kmc_sched (
   wire [NR-1:0] rank_mask;
   wire [NR-1:0] actref_mask;
 
-  genvar b, r, i;
+  genvar b, r;
   generate
     for (b = 0; b < NB; b = b + 1) begin : g_bank_mask
       localparam [INDEX_W-1:0] INDEX = b;
@@ -180,84 +185,38 @@ module kmc_sched (
   endgenerate
 
   // QUEUE SUMMARY PER BANK
-  wire [RDQ*INDEX_W-1:0] rd_index;
-  wire [WRQ*INDEX_W-1:0] wr_index;
-  reg  [         NB-1:0] rd_hits;
-  reg  [         NB-1:0] wr_hits;
-  reg  [         NB-1:0] capped_miss;
-  reg  [         NB-1:0] capped_hit;
-  reg  [         NB-1:0] rd_busy;
-  reg  [         NB-1:0] wr_busy;
+  wire [NB-1:0] rd_hits;
+  wire [NB-1:0] wr_hits;
+  wire [NB-1:0] capped_hit;
+  wire [NB-1:0] rd_busy;
+  wire [NB-1:0] wr_busy;
+  wire [NB-1:0] cap_block;
 
-  generate
-    for (i = 0; i < RDQ; i = i + 1) begin : g_rd_index
-      assign rd_index[i*INDEX_W+:INDEX_W] = {
-        rdq_rank[i*RANK_W+:RANK_W], rdq_bank[i*BANK_W+:BANK_W]
-      };
-    end
-    for (i = 0; i < WRQ; i = i + 1) begin : g_wr_index
-      assign wr_index[i*INDEX_W+:INDEX_W] = {
-        wrq_rank[i*RANK_W+:RANK_W], wrq_bank[i*BANK_W+:BANK_W]
-      };
-    end
-  endgenerate
-
-  integer bank_loop;
-  integer entry_loop;
-  localparam [NB-1:0] ONE_BANK = 1;
-
-  always @* begin
-    rd_hits = {NB{1'b0}};
-    wr_hits = {NB{1'b0}};
-    capped_miss = {NB{1'b0}};
-    capped_hit = {NB{1'b0}};
-    rd_busy = {NB{1'b0}};
-    wr_busy = {NB{1'b0}};
-    for (entry_loop = 0; entry_loop < RDQ; entry_loop = entry_loop + 1) begin
-      rd_busy = rd_busy | ({NB{rdq_valid[entry_loop]}} & (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
-      rd_hits = rd_hits | ({NB{rdq_valid[entry_loop] & rdq_hit[entry_loop]}} &
-                (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
-      capped_miss = capped_miss | ({NB{rdq_valid[entry_loop] & rdq_ready[entry_loop] &
-                rdq_capped[entry_loop] & ~rdq_hit[entry_loop]}} & (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
-      capped_hit = capped_hit | ({NB{rdq_valid[entry_loop] & rdq_ready[entry_loop] &
-                rdq_capped[entry_loop] & rdq_hit[entry_loop]}} & (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
-    end
-    for (entry_loop = 0; entry_loop < WRQ; entry_loop = entry_loop + 1) begin
-      wr_busy = wr_busy | ({NB{wrq_valid[entry_loop]}} & (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
-      wr_hits = wr_hits | ({NB{wrq_valid[entry_loop] & wrq_hit[entry_loop]}} &
-                (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
-      capped_miss = capped_miss | ({NB{wrq_valid[entry_loop] & wrq_ready[entry_loop] &
-                wrq_capped[entry_loop] & ~wrq_hit[entry_loop]}} & (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
-      capped_hit = capped_hit | ({NB{wrq_valid[entry_loop] & wrq_ready[entry_loop] &
-                wrq_capped[entry_loop] & wrq_hit[entry_loop]}} & (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
-    end
-  end
-
-  // A capped entry that needs another row stops row hits to its bank, once
-  // no capped row hit is left there.
-  wire [NB-1:0] cap_block = capped_miss & ~capped_hit;
+  kmc_sched_summary u_summary (
+      .rdq_valid (rdq_valid),
+      .rdq_ready (rdq_ready),
+      .rdq_rank  (rdq_rank),
+      .rdq_bank  (rdq_bank),
+      .rdq_hit   (rdq_hit),
+      .rdq_capped(rdq_capped),
+      .wrq_valid (wrq_valid),
+      .wrq_ready (wrq_ready),
+      .wrq_rank  (wrq_rank),
+      .wrq_bank  (wrq_bank),
+      .wrq_hit   (wrq_hit),
+      .wrq_capped(wrq_capped),
+      .rd_hits   (rd_hits),
+      .wr_hits   (wr_hits),
+      .capped_hit(capped_hit),
+      .rd_busy   (rd_busy),
+      .wr_busy   (wr_busy),
+      .cap_block (cap_block)
+  );
 
   // Only hits that can be picked in the current direction keep a page open.
   // Hits of the other direction would otherwise hold a page against misses
   // of this one while the watermarks keep the direction.
   wire [NB-1:0] hit_pending = (dir_write_reg ? wr_hits : rd_hits) | capped_hit;
-
-  // REFRESH TARGETS
-  wire [NB-1:0] ref_target;
-  wire [NB-1:0] urgent_block;
-
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_ref_target
-      localparam integer RANK = b >> BANK_W;
-      localparam [INDEX_W-1:0] INDEX = b;
-      localparam [BANK_W-1:0] BANK = INDEX[BANK_W-1:0];
-      wire [ CMD_W-1:0] rtype = ref_type[RANK*CMD_W+:CMD_W];
-      wire [BANK_W-1:0] rbank = ref_bank[RANK*BANK_W+:BANK_W];
-      assign ref_target[b] = (rtype == `KMC_CMD_REFAB) | ((rtype == `KMC_CMD_REFPB) & (rbank == BANK)) |
-                ((rtype == `KMC_CMD_REFP2B) & (rbank[PAIR_W-1:0] == BANK[PAIR_W-1:0]));
-      assign urgent_block[b] = ref_req[RANK] & ref_urgent[RANK] & ref_target[b];
-    end
-  endgenerate
 
   // MAINTENANCE
   wire maint_rankwide = (maint_type == `KMC_CMD_PREA) | (maint_type == `KMC_CMD_REFAB) |
@@ -322,254 +281,34 @@ module kmc_sched (
     end
   endgenerate
 
-  // PER-BANK GO VECTORS
-  wire col_free = ~col_mask & ~traffic_hold & ~mrr_go & ~mrr_urgent & ~maint_mrr_block;
-  wire [NB-1:0] col_block = bank_mask | urgent_block | cap_block | maint_block;
-  wire [NB-1:0] act_go;
-  wire [NB-1:0] rd_go = rd_ok & ~col_block & {NB{col_free}};
-  wire [NB-1:0] wr_go = wr_ok & ~col_block & {NB{col_free}};
-  wire [NB-1:0] pre_cap_go = pre_ok & ~bank_mask & cap_block & ~mrr_block & {NB{~traffic_hold}};
-
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_act_go
-      localparam integer RANK = b >> BANK_W;
-      assign act_go[b] = act_ok[b] & ~bank_mask[b] & ~actref_mask[RANK] & ~urgent_block[b] &
-                ~maint_block[b] & ~mrr_block[b] & ~traffic_hold;
-    end
-  endgenerate
-
-  // ENTRY CANDIDATES
-  wire [RDQ-1:0] rd_col_cand;
-  wire [RDQ-1:0] rd_act_cand;
-  wire [RDQ-1:0] rd_row_cand;
-  wire [WRQ-1:0] wr_col_cand;
-  wire [WRQ-1:0] wr_act_cand;
-  wire [WRQ-1:0] wr_row_cand;
-
-  generate
-    for (i = 0; i < RDQ; i = i + 1) begin : g_rd_cand
-      wire [INDEX_W-1:0] index = rd_index[i*INDEX_W+:INDEX_W];
-      wire live = rdq_valid[i] & rdq_ready[i];
-      assign rd_col_cand[i] = live & rdq_hit[i] & rd_go[index] & (~dir_write_reg | rdq_capped[i]);
-      assign rd_act_cand[i] = live & act_go[index] & (~cap_block[index] | rdq_capped[i]);
-      assign rd_row_cand[i] = rd_act_cand[i] | (live & rdq_capped[i] & ~rdq_hit[i] & pre_cap_go[index]);
-    end
-    for (i = 0; i < WRQ; i = i + 1) begin : g_wr_cand
-      wire [INDEX_W-1:0] index = wr_index[i*INDEX_W+:INDEX_W];
-      wire live = wrq_valid[i] & wrq_ready[i];
-      assign wr_col_cand[i] = live & wrq_hit[i] & wr_go[index] & (dir_write_reg | wrq_capped[i]);
-      assign wr_act_cand[i] = live & act_go[index] & (~cap_block[index] | wrq_capped[i]);
-      assign wr_row_cand[i] = wr_act_cand[i] | (live & wrq_capped[i] & ~wrq_hit[i] & pre_cap_go[index]);
-    end
-  endgenerate
-
-  // AGE ORDER
-  // Entry j beats entry i when it ranks higher as {capped, urgent}, or
-  // ranks the same and is older. This order is fixed within a cycle.
-  wire [RDQ-1:0] rd_col_win;
-  wire [RDQ-1:0] rd_row_win;
-  wire [WRQ-1:0] wr_col_win;
-  wire [WRQ-1:0] wr_row_win;
-
-  kmc_sched_pick #(
-      .DEPTH(RDQ)
-  ) u_rd_col_pick (
-      .candidate(rd_col_cand),
-      .capped   (rdq_capped),
-      .urgent   (rdq_urgent),
-      .older    (rdq_older),
-      .winner   (rd_col_win)
-  );
-
-  kmc_sched_pick #(
-      .DEPTH(RDQ)
-  ) u_rd_row_pick (
-      .candidate(rd_row_cand),
-      .capped   (rdq_capped),
-      .urgent   (rdq_urgent),
-      .older    (rdq_older),
-      .winner   (rd_row_win)
-  );
-
-  kmc_sched_pick #(
-      .DEPTH(WRQ)
-  ) u_wr_col_pick (
-      .candidate(wr_col_cand),
-      .capped   (wrq_capped),
-      .urgent   (wrq_urgent),
-      .older    (wrq_older),
-      .winner   (wr_col_win)
-  );
-
-  kmc_sched_pick #(
-      .DEPTH(WRQ)
-  ) u_wr_row_pick (
-      .candidate(wr_row_cand),
-      .capped   (wrq_capped),
-      .urgent   (wrq_urgent),
-      .older    (wrq_older),
-      .winner   (wr_row_win)
-  );
-
-  // WINNER FIELDS
-  reg [    RI-1:0] rd_col_index;
-  reg [RANK_W-1:0] rd_col_rank;
-  reg [BANK_W-1:0] rd_col_bank;
-  reg [LCOL_W-1:0] rd_col_lcol;
-  reg [CTAG_W-1:0] rd_col_ctag;
-  reg [    WI-1:0] wr_col_index;
-  reg [RANK_W-1:0] wr_col_rank;
-  reg [BANK_W-1:0] wr_col_bank;
-  reg [LCOL_W-1:0] wr_col_lcol;
-  reg [RANK_W-1:0] rd_row_rank;
-  reg [BANK_W-1:0] rd_row_bank;
-  reg [ ROW_W-1:0] rd_row_row;
-  reg [RANK_W-1:0] wr_row_rank;
-  reg [BANK_W-1:0] wr_row_bank;
-  reg [ ROW_W-1:0] wr_row_row;
-
-  always @* begin
-    rd_col_index = {RI{1'b0}};
-    rd_col_rank  = {RANK_W{1'b0}};
-    rd_col_bank  = {BANK_W{1'b0}};
-    rd_col_lcol  = {LCOL_W{1'b0}};
-    rd_col_ctag  = {CTAG_W{1'b0}};
-    rd_row_rank  = {RANK_W{1'b0}};
-    rd_row_bank  = {BANK_W{1'b0}};
-    rd_row_row   = {ROW_W{1'b0}};
-    for (entry_loop = 0; entry_loop < RDQ; entry_loop = entry_loop + 1) begin
-      rd_col_index = rd_col_index | ({RI{rd_col_win[entry_loop]}} & entry_loop[RI-1:0]);
-      rd_col_rank = rd_col_rank | ({RANK_W{rd_col_win[entry_loop]}} & rdq_rank[entry_loop*RANK_W+:RANK_W]);
-      rd_col_bank = rd_col_bank | ({BANK_W{rd_col_win[entry_loop]}} & rdq_bank[entry_loop*BANK_W+:BANK_W]);
-      rd_col_lcol = rd_col_lcol | ({LCOL_W{rd_col_win[entry_loop]}} & rdq_lcol[entry_loop*LCOL_W+:LCOL_W]);
-      rd_col_ctag = rd_col_ctag | ({CTAG_W{rd_col_win[entry_loop]}} & rdq_ctag[entry_loop*CTAG_W+:CTAG_W]);
-      rd_row_rank = rd_row_rank | ({RANK_W{rd_row_win[entry_loop]}} & rdq_rank[entry_loop*RANK_W+:RANK_W]);
-      rd_row_bank = rd_row_bank | ({BANK_W{rd_row_win[entry_loop]}} & rdq_bank[entry_loop*BANK_W+:BANK_W]);
-      rd_row_row = rd_row_row | ({ROW_W{rd_row_win[entry_loop]}} & rdq_row[entry_loop*ROW_W+:ROW_W]);
-    end
-  end
-
-  always @* begin
-    wr_col_index = {WI{1'b0}};
-    wr_col_rank  = {RANK_W{1'b0}};
-    wr_col_bank  = {BANK_W{1'b0}};
-    wr_col_lcol  = {LCOL_W{1'b0}};
-    wr_row_rank  = {RANK_W{1'b0}};
-    wr_row_bank  = {BANK_W{1'b0}};
-    wr_row_row   = {ROW_W{1'b0}};
-    for (entry_loop = 0; entry_loop < WRQ; entry_loop = entry_loop + 1) begin
-      wr_col_index = wr_col_index | ({WI{wr_col_win[entry_loop]}} & entry_loop[WI-1:0]);
-      wr_col_rank = wr_col_rank | ({RANK_W{wr_col_win[entry_loop]}} & wrq_rank[entry_loop*RANK_W+:RANK_W]);
-      wr_col_bank = wr_col_bank | ({BANK_W{wr_col_win[entry_loop]}} & wrq_bank[entry_loop*BANK_W+:BANK_W]);
-      wr_col_lcol = wr_col_lcol | ({LCOL_W{wr_col_win[entry_loop]}} & wrq_lcol[entry_loop*LCOL_W+:LCOL_W]);
-      wr_row_rank = wr_row_rank | ({RANK_W{wr_row_win[entry_loop]}} & wrq_rank[entry_loop*RANK_W+:RANK_W]);
-      wr_row_bank = wr_row_bank | ({BANK_W{wr_row_win[entry_loop]}} & wrq_bank[entry_loop*BANK_W+:BANK_W]);
-      wr_row_row = wr_row_row | ({ROW_W{wr_row_win[entry_loop]}} & wrq_row[entry_loop*ROW_W+:ROW_W]);
-    end
-  end
-
-  // COLUMN PICK
-  wire rd_col_any = |rd_col_cand;
-  wire wr_col_any = |wr_col_cand;
-  wire rd_col_capped = |(rd_col_cand & rdq_capped);
-  wire wr_col_capped = |(wr_col_cand & wrq_capped);
-  wire col_next_valid = rd_col_any | wr_col_any;
-  wire col_next_write = wr_col_any & (~rd_col_any |
-        ((wr_col_capped == rd_col_capped) ? dir_write_reg : wr_col_capped));
-
-  // ENTRY ROW PICK
-  wire rd_row_any = |rd_row_cand;
-  wire wr_row_any = |wr_row_cand;
-  wire rd_row_capped = |(rd_row_cand & rdq_capped);
-  wire wr_row_capped = |(wr_row_cand & wrq_capped);
-  wire both_capped = rd_row_capped & wr_row_capped;
-  wire entry_from_write = wr_row_any & (~rd_row_any | ((wr_row_capped == rd_row_capped) ?
-        (both_capped ? cap_turn_reg : dir_write_reg) : wr_row_capped));
-  wire entry_is_act = entry_from_write ? |(wr_row_win & wr_act_cand) : |(rd_row_win & rd_act_cand);
-  wire [RANK_W-1:0] entry_rank = entry_from_write ? wr_row_rank : rd_row_rank;
-  wire [BANK_W-1:0] entry_bank = entry_from_write ? wr_row_bank : rd_row_bank;
-  wire [ROW_W-1:0] entry_row = entry_from_write ? wr_row_row : rd_row_row;
-
-  // An ACT fills both slots, so it gives way to a column pick. The column
-  // mask leaves the next cycle free for it.
-  wire entry_go = (rd_row_any | wr_row_any) & ~(entry_is_act & col_next_valid);
-
-  // PRECHARGE FOR ROW MISSES AND IDLE CLOSE
-  wire [NB-1:0] miss_pre = bank_open & bank_busy & ~hit_pending & pre_ok & ~bank_mask & ~mrr_block &
-        {NB{~traffic_hold}};
-  wire [NB-1:0] idle_expired;
-  wire [NB-1:0] idle_pre = idle_expired & pre_ok & ~bank_mask & ~mrr_block & {NB{~traffic_hold}};
-  wire [IDLE_W-1:0] idle_count_next[0:NB-1];
-
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_idle
-      wire idle_now = bank_open[b] & ~bank_busy[b];
-      wire [IDLE_W-1:0] count = idle_count_reg[b*IDLE_W+:IDLE_W];
-      assign idle_count_next[b] = ~idle_now ? idle_close :
-                (count == {IDLE_W{1'b0}}) ? count : count - 1'b1;
-      assign idle_expired[b] = idle_now & (count == {IDLE_W{1'b0}}) & (idle_close != {IDLE_W{1'b0}});
-    end
-  endgenerate
-
-  // Misses of the current direction are closed first. Banks opened by ACTs
-  // of the other direction would otherwise take every PRE slot by their
-  // lower index.
-  wire [NB-1:0] miss_pre_dir = miss_pre & (dir_write_reg ? wr_busy : rd_busy);
-  wire [NB-1:0] miss_pick = (|miss_pre_dir) ? miss_pre_dir : miss_pre;
-  reg [INDEX_W-1:0] miss_index;
-  reg [INDEX_W-1:0] idle_index;
-
-  always @* begin
-    miss_index = {INDEX_W{1'b0}};
-    idle_index = {INDEX_W{1'b0}};
-    for (bank_loop = NB - 1; bank_loop >= 0; bank_loop = bank_loop - 1) begin
-      if (miss_pick[bank_loop]) miss_index = bank_loop[INDEX_W-1:0];
-      if (idle_pre[bank_loop]) idle_index = bank_loop[INDEX_W-1:0];
-    end
-  end
-
-  // REFRESH ACTIONS PER RANK
+  // REFRESH STEPS
+  wire [NB-1:0] urgent_block;
   wire [NR-1:0] ref_do_prea;
   wire [NR-1:0] ref_do_pre;
   wire [NR-1:0] ref_do_ref;
   wire [NR*BANK_W-1:0] ref_pre_bank;
 
-  generate
-    for (r = 0; r < NR; r = r + 1) begin : g_ref
-      localparam [RANK_W-1:0] RANK = r;
-      wire [CMD_W-1:0] rtype = ref_type[r*CMD_W+:CMD_W];
-      wire [BANK_W-1:0] rbank = ref_bank[r*BANK_W+:BANK_W];
-      wire [INDEX_W-1:0] single = {RANK, rbank};
-      wire [INDEX_W-1:0] pair_low = {RANK, 1'b0, rbank[PAIR_W-1:0]};
-      wire [INDEX_W-1:0] pair_high = {RANK, 1'b1, rbank[PAIR_W-1:0]};
-      wire [NBR-1:0] open_target = bank_open[r*NBR+:NBR] & ref_target[r*NBR+:NBR];
-      wire [NBR-1:0] pre_target = open_target & pre_ok[r*NBR+:NBR] & ~bank_mask[r*NBR+:NBR];
-      wire has_open = |open_target;
-      wire hits = |(open_target & hit_pending[r*NBR+:NBR]);
-      wire allowed = ref_req[r] & (ref_urgent[r] | ~traffic_hold);
-      wire pre_allowed = allowed & has_open & (ref_urgent[r] | ~hits);
-      wire is_ab = (rtype == `KMC_CMD_REFAB);
-      wire is_p2b = (rtype == `KMC_CMD_REFP2B);
-      wire ref_flag = is_ab ? (refab_ok[r] & ~rank_mask[r]) :
-                is_p2b ? (refpb_ok[pair_low] & refpb_ok[pair_high] & ~bank_mask[pair_low] &
-                          ~bank_mask[pair_high] & ~actref_mask[r]) :
-                (refpb_ok[single] & ~bank_mask[single] & ~actref_mask[r]);
-      reg [BANK_W-1:0] first_open;
-      integer k;
-
-      always @* begin
-        first_open = {BANK_W{1'b0}};
-        for (k = NBR - 1; k >= 0; k = k - 1) begin
-          if (pre_target[k]) first_open = k[BANK_W-1:0];
-        end
-      end
-
-      assign ref_do_prea[r] = pre_allowed & is_ab & prea_ok[r] & ~rank_mask[r];
-      assign ref_do_pre[r] = pre_allowed & ~is_ab & (|pre_target);
-      assign ref_do_ref[r] = allowed & ~has_open & ref_flag;
-      assign ref_pre_bank[r*BANK_W+:BANK_W] = first_open;
-    end
-  endgenerate
+  kmc_sched_refresh u_refresh (
+      .traffic_hold(traffic_hold),
+      .ref_req     (ref_req),
+      .ref_urgent  (ref_urgent),
+      .ref_type    (ref_type),
+      .ref_bank    (ref_bank),
+      .bank_open   (bank_open),
+      .hit_pending (hit_pending),
+      .pre_ok      (pre_ok),
+      .refpb_ok    (refpb_ok),
+      .prea_ok     (prea_ok),
+      .refab_ok    (refab_ok),
+      .bank_mask   (bank_mask),
+      .rank_mask   (rank_mask),
+      .actref_mask (actref_mask),
+      .urgent_block(urgent_block),
+      .ref_do_prea (ref_do_prea),
+      .ref_do_pre  (ref_do_pre),
+      .ref_do_ref  (ref_do_ref),
+      .ref_pre_bank(ref_pre_bank)
+  );
 
   wire [NR-1:0] ref_any = ref_do_prea | ref_do_pre | ref_do_ref;
   wire [NR-1:0] urgent_any = ref_any & ref_urgent;
@@ -583,113 +322,6 @@ module kmc_sched (
     end
   endgenerate
 
-  // ROW PICK PRIORITY
-  reg                  row_next_valid;
-  reg     [ CMD_W-1:0] row_next_type;
-  reg     [RANK_W-1:0] row_next_rank;
-  reg     [BANK_W-1:0] row_next_bank;
-  reg     [ ROW_W-1:0] row_next_row;
-  reg     [ MRA_W-1:0] row_next_mra;
-  reg     [ MRD_W-1:0] row_next_mrd;
-  reg     [CTAG_W-1:0] row_next_ctag;
-  reg                  maint_take;
-  reg     [    NR-1:0] ref_take;
-  reg                  mrr_take;
-  reg                  entry_take;
-  reg                  ref_found;
-  integer              rank_loop;
-
-  // Refresh of one rank, precharging its open target banks first
-  task automatic take_refresh;
-    input integer rank_number;
-    begin
-      row_next_valid = 1'b1;
-      row_next_rank  = rank_number[RANK_W-1:0];
-      if (ref_do_prea[rank_number]) begin
-        row_next_type = `KMC_CMD_PREA;
-      end else if (ref_do_pre[rank_number]) begin
-        row_next_type = `KMC_CMD_PRE;
-        row_next_bank = ref_pre_bank[rank_number*BANK_W+:BANK_W];
-      end else begin
-        row_next_type = ref_type[rank_number*CMD_W+:CMD_W];
-        row_next_bank = (ref_type[rank_number*CMD_W+:CMD_W] == `KMC_CMD_REFP2B) ?
-                    {1'b0, ref_bank[rank_number*BANK_W+:PAIR_W]} : ref_bank[rank_number*BANK_W+:BANK_W];
-        ref_take[rank_number] = 1'b1;
-      end
-    end
-  endtask
-
-  always @* begin
-    row_next_valid = 1'b0;
-    row_next_type  = `KMC_CMD_NOP;
-    row_next_rank  = {RANK_W{1'b0}};
-    row_next_bank  = {BANK_W{1'b0}};
-    row_next_row   = {ROW_W{1'b0}};
-    row_next_mra   = {MRA_W{1'b0}};
-    row_next_mrd   = {MRD_W{1'b0}};
-    row_next_ctag  = {CTAG_W{1'b0}};
-    maint_take     = 1'b0;
-    ref_take       = {NR{1'b0}};
-    mrr_take       = 1'b0;
-    entry_take     = 1'b0;
-    ref_found      = 1'b0;
-
-    if (maint_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = maint_type;
-      row_next_rank  = maint_rank;
-      row_next_bank  = maint_bank;
-      row_next_mra   = maint_mra;
-      row_next_mrd   = maint_mrd;
-      // A microcode MRR of MR4 is marked so that refresh takes its rate code
-      row_next_ctag  = {{(CTAG_W - RANK_W - 2) {1'b0}}, maint_mra == MR4_ADDR, maint_rank, OWNER_MAINT};
-      maint_take     = 1'b1;
-    end else if (mrr_urgent & mrr_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = `KMC_CMD_MRR;
-      row_next_rank  = ref_mrr_rank;
-      row_next_mra   = MR4_ADDR;
-      row_next_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
-      mrr_take       = 1'b1;
-    end else if (|urgent_any) begin
-      for (rank_loop = 0; rank_loop < NR; rank_loop = rank_loop + 1) begin
-        if (urgent_any[rank_loop] && !ref_found) begin
-          take_refresh(rank_loop);
-          ref_found = 1'b1;
-        end
-      end
-    end else if (entry_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = entry_is_act ? `KMC_CMD_ACT : `KMC_CMD_PRE;
-      row_next_rank  = entry_rank;
-      row_next_bank  = entry_bank;
-      row_next_row   = entry_is_act ? entry_row : {ROW_W{1'b0}};
-      entry_take     = 1'b1;
-    end else if (|miss_pre) begin
-      row_next_valid = 1'b1;
-      row_next_type = `KMC_CMD_PRE;
-      {row_next_rank, row_next_bank} = miss_index;
-    end else if (|normal_any) begin
-      for (rank_loop = 0; rank_loop < NR; rank_loop = rank_loop + 1) begin
-        if (normal_any[rank_loop] && !ref_found) begin
-          take_refresh(rank_loop);
-          ref_found = 1'b1;
-        end
-      end
-    end else if (mrr_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = `KMC_CMD_MRR;
-      row_next_rank  = ref_mrr_rank;
-      row_next_mra   = MR4_ADDR;
-      row_next_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
-      mrr_take       = 1'b1;
-    end else if (|idle_pre) begin
-      row_next_valid = 1'b1;
-      row_next_type = `KMC_CMD_PRE;
-      {row_next_rank, row_next_bank} = idle_index;
-    end
-  end
-
   // READ/WRITE DIRECTION
   wire rd_empty = (rdq_count == {(RI + 1) {1'b0}});
   wire wr_empty = (wrq_count == {(WI + 1) {1'b0}});
@@ -699,8 +331,309 @@ module kmc_sched (
   wire to_read = ~rd_empty & (wr_empty | (~write_pressing & ((wrq_count <= wm_low) | read_pressing)));
   wire dir_write_next = dir_write_reg ? ~to_read : to_write;
 
+  // QUEUE PICKS
+  // The bank flags and cap blocks are looked up per entry one cycle ahead.
+  // The masks of the pick being placed and the blocks of this cycle are
+  // applied per entry by compare, so no per-bank vector is indexed here.
+  wire [NR-1:0] urgent_live = ref_req & ref_urgent;
+  wire rd_col_cand_any;
+  wire rd_col_capped;
+  wire [RDQ-1:0] rd_col_win;
+  wire [RI-1:0] rd_col_index;
+  wire [RANK_W-1:0] rd_col_rank;
+  wire [BANK_W-1:0] rd_col_bank;
+  wire [LCOL_W-1:0] rd_col_lcol;
+  wire [CTAG_W-1:0] rd_col_ctag;
+  wire rd_row_any;
+  wire rd_row_capped;
+  wire rd_row_act;
+  wire [RANK_W-1:0] rd_row_rank;
+  wire [BANK_W-1:0] rd_row_bank;
+  wire [ROW_W-1:0] rd_row_row;
+  wire [RDQ-1:0] rd_fresh;
+
+  kmc_sched_queue #(
+      .DEPTH  (RDQ),
+      .INDEX_W(RI)
+  ) u_rd_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .valid        (rdq_valid),
+      .ready        (rdq_ready),
+      .hit          (rdq_hit),
+      .capped       (rdq_capped),
+      .urgent       (rdq_urgent),
+      .rank         (rdq_rank),
+      .bank         (rdq_bank),
+      .row          (rdq_row),
+      .lcol         (rdq_lcol),
+      .older        (rdq_older),
+      .col_ok_next  (rd_ok_next),
+      .act_ok_next  (act_ok_next),
+      .pre_ok_next  (pre_ok_next),
+      .cap_block    (cap_block),
+      .row_valid    (row_valid_reg),
+      .row_type     (row_type_reg),
+      .row_rank     (row_rank_reg),
+      .row_bank     (row_bank_reg),
+      .col_valid    (col_valid_reg),
+      .col_rank     (col_rank_reg),
+      .col_bank     (col_bank_reg),
+      .urgent_live  (urgent_live),
+      .ref_type     (ref_type),
+      .ref_bank     (ref_bank),
+      .maint_valid  (maint_valid),
+      .maint_type   (maint_type),
+      .maint_rank   (maint_rank),
+      .maint_bank   (maint_bank),
+      .mrr_urgent   (mrr_urgent),
+      .mrr_rank     (ref_mrr_rank),
+      .traffic_hold (traffic_hold),
+      .dir_match    (~dir_write_reg),
+      .col_any      (rd_col_cand_any),
+      .col_capped   (rd_col_capped),
+      .col_win      (rd_col_win),
+      .col_index    (rd_col_index),
+      .col_pick_rank(rd_col_rank),
+      .col_pick_bank(rd_col_bank),
+      .col_pick_lcol(rd_col_lcol),
+      .row_any      (rd_row_any),
+      .row_capped   (rd_row_capped),
+      .row_pick_act (rd_row_act),
+      .row_pick_rank(rd_row_rank),
+      .row_pick_bank(rd_row_bank),
+      .row_pick_row (rd_row_row),
+      .fresh        (rd_fresh)
+  );
+
+  kmc_sched_select #(
+      .DEPTH(RDQ),
+      .WIDTH(CTAG_W)
+  ) u_rd_ctag_select (
+      .winner  (rd_col_win),
+      .field   (rdq_ctag),
+      .selected(rd_col_ctag)
+  );
+
+  wire wr_col_cand_any;
+  wire wr_col_capped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WRQ-1:0] wr_col_win;  // the write tag is the entry index
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WI-1:0] wr_col_index;
+  wire [RANK_W-1:0] wr_col_rank;
+  wire [BANK_W-1:0] wr_col_bank;
+  wire [LCOL_W-1:0] wr_col_lcol;
+  wire wr_row_any;
+  wire wr_row_capped;
+  wire wr_row_act;
+  wire [RANK_W-1:0] wr_row_rank;
+  wire [BANK_W-1:0] wr_row_bank;
+  wire [ROW_W-1:0] wr_row_row;
+  wire [WRQ-1:0] wr_fresh;
+
+  kmc_sched_queue #(
+      .DEPTH  (WRQ),
+      .INDEX_W(WI)
+  ) u_wr_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .valid        (wrq_valid),
+      .ready        (wrq_ready),
+      .hit          (wrq_hit),
+      .capped       (wrq_capped),
+      .urgent       (wrq_urgent),
+      .rank         (wrq_rank),
+      .bank         (wrq_bank),
+      .row          (wrq_row),
+      .lcol         (wrq_lcol),
+      .older        (wrq_older),
+      .col_ok_next  (wr_ok_next),
+      .act_ok_next  (act_ok_next),
+      .pre_ok_next  (pre_ok_next),
+      .cap_block    (cap_block),
+      .row_valid    (row_valid_reg),
+      .row_type     (row_type_reg),
+      .row_rank     (row_rank_reg),
+      .row_bank     (row_bank_reg),
+      .col_valid    (col_valid_reg),
+      .col_rank     (col_rank_reg),
+      .col_bank     (col_bank_reg),
+      .urgent_live  (urgent_live),
+      .ref_type     (ref_type),
+      .ref_bank     (ref_bank),
+      .maint_valid  (maint_valid),
+      .maint_type   (maint_type),
+      .maint_rank   (maint_rank),
+      .maint_bank   (maint_bank),
+      .mrr_urgent   (mrr_urgent),
+      .mrr_rank     (ref_mrr_rank),
+      .traffic_hold (traffic_hold),
+      .dir_match    (dir_write_reg),
+      .col_any      (wr_col_cand_any),
+      .col_capped   (wr_col_capped),
+      .col_win      (wr_col_win),
+      .col_index    (wr_col_index),
+      .col_pick_rank(wr_col_rank),
+      .col_pick_bank(wr_col_bank),
+      .col_pick_lcol(wr_col_lcol),
+      .row_any      (wr_row_any),
+      .row_capped   (wr_row_capped),
+      .row_pick_act (wr_row_act),
+      .row_pick_rank(wr_row_rank),
+      .row_pick_bank(wr_row_bank),
+      .row_pick_row (wr_row_row),
+      .fresh        (wr_fresh)
+  );
+
+  // COLUMN PICK
+  wire col_free = ~col_mask & ~traffic_hold & ~mrr_go & ~mrr_urgent & ~maint_mrr_block;
+  wire rd_col_any = rd_col_cand_any & col_free;
+  wire wr_col_any = wr_col_cand_any & col_free;
+  wire col_next_valid = rd_col_any | wr_col_any;
+  wire col_next_write = wr_col_any & (~rd_col_any |
+        ((wr_col_capped == rd_col_capped) ? dir_write_reg : wr_col_capped));
+
+  // ENTRY ROW PICK
+  wire both_capped = rd_row_capped & wr_row_capped;
+  wire entry_from_write = wr_row_any & (~rd_row_any | ((wr_row_capped == rd_row_capped) ?
+        (both_capped ? cap_turn_reg : dir_write_reg) : wr_row_capped));
+  wire entry_is_act = entry_from_write ? wr_row_act : rd_row_act;
+  wire [RANK_W-1:0] entry_rank = entry_from_write ? wr_row_rank : rd_row_rank;
+  wire [BANK_W-1:0] entry_bank = entry_from_write ? wr_row_bank : rd_row_bank;
+  wire [ROW_W-1:0] entry_row = entry_from_write ? wr_row_row : rd_row_row;
+
+  // An ACT fills both slots, so it gives way to a column pick. The column
+  // mask leaves the next cycle free for it.
+  wire entry_go = (rd_row_any | wr_row_any) & ~(entry_is_act & col_next_valid);
+
+  // IDLE BANK BYPASS
+  // A new entry has no lookup yet. When it is alone in an idle bank its ACT
+  // is taken from the flags of this cycle, which keeps the idle latency.
+  wire [NB-1:0] act_go;
+  wire bypass_ready;
+  wire [RANK_W-1:0] bypass_rank;
+  wire [BANK_W-1:0] bypass_bank;
+  wire [ROW_W-1:0] bypass_row;
+
+  generate
+    for (b = 0; b < NB; b = b + 1) begin : g_act_go
+      localparam integer RANK = b >> BANK_W;
+      assign act_go[b] = act_ok[b] & ~bank_mask[b] & ~actref_mask[RANK] & ~urgent_block[b] &
+                ~maint_block[b] & ~mrr_block[b] & ~traffic_hold;
+    end
+  endgenerate
+
+  kmc_sched_bypass u_bypass (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rd_fresh (rd_fresh),
+      .rdq_rank (rdq_rank),
+      .rdq_bank (rdq_bank),
+      .rdq_row  (rdq_row),
+      .wr_fresh (wr_fresh),
+      .wrq_rank (wrq_rank),
+      .wrq_bank (wrq_bank),
+      .wrq_row  (wrq_row),
+      .bank_busy(bank_busy),
+      .act_go   (act_go),
+      .go       (bypass_ready),
+      .rank     (bypass_rank),
+      .bank     (bypass_bank),
+      .row      (bypass_row)
+  );
+
+  wire bypass_go = bypass_ready & ~col_next_valid;
+
+  // PRECHARGE FOR ROW MISSES AND IDLE CLOSE
+  wire miss_any;
+  wire idle_any;
+  wire [INDEX_W-1:0] miss_index;
+  wire [INDEX_W-1:0] idle_index;
+
+  kmc_sched_close u_close (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .idle_close  (idle_close),
+      .traffic_hold(traffic_hold),
+      .dir_write   (dir_write_reg),
+      .bank_open   (bank_open),
+      .bank_busy   (bank_busy),
+      .rd_busy     (rd_busy),
+      .wr_busy     (wr_busy),
+      .hit_pending (hit_pending),
+      .pre_ok      (pre_ok),
+      .bank_mask   (bank_mask),
+      .mrr_block   (mrr_block),
+      .miss_any    (miss_any),
+      .miss_index  (miss_index),
+      .idle_any    (idle_any),
+      .idle_index  (idle_index)
+  );
+
+  // ROW PICK PRIORITY
+  wire              row_next_valid;
+  wire [ CMD_W-1:0] row_next_type;
+  wire [RANK_W-1:0] row_next_rank;
+  wire [BANK_W-1:0] row_next_bank;
+  wire [ ROW_W-1:0] row_next_row;
+  wire [ MRA_W-1:0] row_next_mra;
+  wire [ MRD_W-1:0] row_next_mrd;
+  wire [CTAG_W-1:0] row_next_ctag;
+  wire              maint_take;
+  wire [    NR-1:0] ref_take;
+  wire              mrr_take;
+  wire              entry_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              bypass_take;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kmc_sched_row u_row (
+      .maint_go      (maint_go),
+      .maint_type    (maint_type),
+      .maint_rank    (maint_rank),
+      .maint_bank    (maint_bank),
+      .maint_mra     (maint_mra),
+      .maint_mrd     (maint_mrd),
+      .mrr_urgent    (mrr_urgent),
+      .mrr_go        (mrr_go),
+      .ref_mrr_rank  (ref_mrr_rank),
+      .urgent_any    (urgent_any),
+      .normal_any    (normal_any),
+      .ref_do_prea   (ref_do_prea),
+      .ref_do_pre    (ref_do_pre),
+      .ref_type      (ref_type),
+      .ref_bank      (ref_bank),
+      .ref_pre_bank  (ref_pre_bank),
+      .entry_go      (entry_go),
+      .entry_is_act  (entry_is_act),
+      .entry_rank    (entry_rank),
+      .entry_bank    (entry_bank),
+      .entry_row     (entry_row),
+      .bypass_go     (bypass_go),
+      .bypass_rank   (bypass_rank),
+      .bypass_bank   (bypass_bank),
+      .bypass_row    (bypass_row),
+      .miss_any      (miss_any),
+      .miss_index    (miss_index),
+      .idle_any      (idle_any),
+      .idle_index    (idle_index),
+      .row_next_valid(row_next_valid),
+      .row_next_type (row_next_type),
+      .row_next_rank (row_next_rank),
+      .row_next_bank (row_next_bank),
+      .row_next_row  (row_next_row),
+      .row_next_mra  (row_next_mra),
+      .row_next_mrd  (row_next_mrd),
+      .row_next_ctag (row_next_ctag),
+      .maint_take    (maint_take),
+      .ref_take      (ref_take),
+      .mrr_take      (mrr_take),
+      .entry_take    (entry_take),
+      .bypass_take   (bypass_take)
+  );
+
   // REGISTERS
-  integer idle_loop;
   always @(posedge clk) begin
     if (!rst_n) begin
       row_valid_reg     <= 1'b0;
@@ -723,7 +656,6 @@ module kmc_sched (
       ref_mrr_grant_reg <= 1'b0;
       dir_write_reg     <= 1'b0;
       cap_turn_reg      <= 1'b0;
-      idle_count_reg    <= {(NB * IDLE_W) {1'b0}};
       mrr_wait_reg      <= {MRR_WAIT_W{1'b0}};
     end else begin
       row_valid_reg     <= row_next_valid;
@@ -748,9 +680,6 @@ module kmc_sched (
       mrr_wait_reg      <= mrr_wait_next;
       if (entry_take && both_capped) begin
         cap_turn_reg <= ~entry_from_write;
-      end
-      for (idle_loop = 0; idle_loop < NB; idle_loop = idle_loop + 1) begin
-        idle_count_reg[idle_loop*IDLE_W+:IDLE_W] <= idle_count_next[idle_loop];
       end
     end
   end

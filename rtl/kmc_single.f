@@ -20,6 +20,14 @@ rtl/kmc_cmdq_wr_cam.v
 rtl/kmc_cmdq_count.v
 rtl/kmc_cmdq.v
 rtl/kmc_sched_pick.v
+rtl/kmc_sched_select.v
+rtl/kmc_sched_entry.v
+rtl/kmc_sched_summary.v
+rtl/kmc_sched_refresh.v
+rtl/kmc_sched_close.v
+rtl/kmc_sched_bypass.v
+rtl/kmc_sched_queue.v
+rtl/kmc_sched_row.v
 rtl/kmc_sched.v
 rtl/kmc_bank_timer.v
 rtl/kmc_bank_tset.v

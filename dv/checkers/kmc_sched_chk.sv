@@ -44,7 +44,12 @@ module kmc_sched_chk (
     input logic [`KMC_BANK_W-1:0] col_cmd_bank,
     input logic [`KMC_LCOL_W-1:0] col_cmd_lcol,
     input logic [`KMC_CTAG_W-1:0] col_cmd_ctag,
-    input logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index
+    input logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] bank_busy,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok,
+    input logic bypass_take
 );
 
     localparam RDQ = `KMC_RDQ_DEPTH;
@@ -81,6 +86,9 @@ module kmc_sched_chk (
     logic [RANK_W-1:0] maint_rank_q;
     logic [BANK_W-1:0] maint_bank_q;
     logic prev_col_valid;
+    logic [`KMC_RANKS*`KMC_BANKS-1:0] busy_q, busy_q2;
+    logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok_q, rd_ok_q, wr_ok_q;
+    logic bypass_q;
 
     // MR4 POLL WAIT
     localparam int POLL_URGENT_WAIT = 32;
@@ -120,6 +128,12 @@ module kmc_sched_chk (
         maint_rank_q <= maint_rank;
         maint_bank_q <= maint_bank;
         prev_col_valid <= rst_n & col_cmd_valid;
+        busy_q <= bank_busy;
+        busy_q2 <= busy_q;
+        act_ok_q <= act_ok;
+        rd_ok_q <= rd_ok;
+        wr_ok_q <= wr_ok;
+        bypass_q <= rst_n & bypass_take;
     end
 
     // URGENT REFRESH TARGETS OF THE PREVIOUS CYCLE
@@ -181,6 +195,15 @@ module kmc_sched_chk (
     wire poll_respected = !poll_urgent_q || (!col_cmd_valid && !(row_act && row_cmd_rank == ref_mrr_rank_q));
     logic grant_match;
 
+    // The per-entry lookups made one cycle ahead must agree with the flags
+    // of the pick cycle, and the idle-bank bypass may only serve an entry
+    // whose bank held no entry in the cycle before.
+    wire [`KMC_RANK_W+`KMC_BANK_W-1:0] row_index = {row_cmd_rank, row_cmd_bank};
+    wire [`KMC_RANK_W+`KMC_BANK_W-1:0] col_index = {col_cmd_rank, col_cmd_bank};
+    wire col_flagged = !col_cmd_valid || (col_cmd_write ? wr_ok_q[col_index] : rd_ok_q[col_index]);
+    wire act_flagged = !row_act || act_ok_q[row_index];
+    wire bypass_idle = !bypass_q || (row_act && act_entry_ok && !busy_q2[row_index]);
+
     always_comb begin
         grant_match = 1'b1;
         for (int r = 0; r < NR; r++) begin
@@ -204,6 +227,9 @@ module kmc_sched_chk (
     a_poll_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_respected);
     a_grant_single: assert property (@(posedge clk) disable iff (!rst_n) grant_single);
     a_grant_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> grant_match);
+    a_col_flagged: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> col_flagged);
+    a_act_flagged: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> act_flagged);
+    a_bypass_idle: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> bypass_idle);
 
     // Immediate form for formal
     always @(posedge clk) begin
@@ -221,6 +247,9 @@ module kmc_sched_chk (
                 f_mrr_match: assert (mrr_match);
                 f_grant_match: assert (grant_match);
                 f_poll_respected: assert (poll_respected);
+                f_col_flagged: assert (col_flagged);
+                f_act_flagged: assert (act_flagged);
+                f_bypass_idle: assert (bypass_idle);
             end
         end
     end

@@ -92,6 +92,10 @@ module kmc_sched_formal (
   wire [NR-1:0] sre_ok;
   wire [NR-1:0] srx_ok;
   wire [NB-1:0] bank_open;
+  wire [NB-1:0] act_ok_next;
+  wire [NB-1:0] pre_ok_next;
+  wire [NB-1:0] rd_ok_next;
+  wire [NB-1:0] wr_ok_next;
   wire [NB*ROW_W-1:0] bank_row;
   wire [NR-1:0] rank_pd;
   wire [NR-1:0] rank_sr;
@@ -175,6 +179,10 @@ module kmc_sched_formal (
       .sre_ok       (sre_ok),
       .srx_ok       (srx_ok),
       .bank_open    (bank_open),
+      .act_ok_next  (act_ok_next),
+      .pre_ok_next  (pre_ok_next),
+      .rd_ok_next  (rd_ok_next),
+      .wr_ok_next  (wr_ok_next),
       .ref_req      ({NR{1'b0}}),
       .ref_urgent   ({NR{1'b0}}),
       .ref_type     ({NR{`KMC_CMD_REFAB}}),
@@ -243,6 +251,10 @@ module kmc_sched_formal (
       .pdx_ok        (pdx_ok),
       .sre_ok        (sre_ok),
       .srx_ok        (srx_ok),
+      .act_ok_next  (act_ok_next),
+      .pre_ok_next  (pre_ok_next),
+      .rd_ok_next  (rd_ok_next),
+      .wr_ok_next  (wr_ok_next),
       .bank_open     (bank_open),
       .bank_row      (bank_row),
       .rank_pd       (rank_pd),

@@ -31,6 +31,8 @@ class kmc_queue_model;
     longint issued = 0;
     longint oldest_wait = 0;
     int wait_limit = 3000;
+    bit rd_new[RDQ];  // entries the scheduler has not looked up yet
+    bit wr_new[WRQ];
 
     function void reset();
         foreach (rd[i]) rd[i].valid = 0;
@@ -119,6 +121,18 @@ class kmc_queue_model;
         foreach (wr[i]) if (wr[i].valid && wr_cap != 0 && now - wr[i].born >= wr_cap) wr[i].capped = 1;
     endfunction
 
+    // Entries that waited past a limit, for the report of the watchdog
+    function void show_waiting(longint now, int limit);
+        foreach (rd[i])
+            if (rd[i].valid && now - rd[i].born > limit)
+                $display("  read %0d rank %0d bank %0d row %0d capped %0d hit %0d ready %0d", i, rd[i].rank, rd[i].bank,
+                         rd[i].row, rd[i].capped, hit(rd[i]), ready(0, i));
+        foreach (wr[i])
+            if (wr[i].valid && now - wr[i].born > limit)
+                $display("  write %0d rank %0d bank %0d row %0d capped %0d hit %0d ready %0d", i, wr[i].rank, wr[i].bank,
+                         wr[i].row, wr[i].capped, hit(wr[i]), ready(1, i));
+    endfunction
+
     // Oldest entry still waiting, for the watchdog
     function longint stalled(longint now);
         longint worst = 0;
@@ -156,6 +170,7 @@ class kmc_queue_model;
         for (int i = 0; i < size; i++) begin
             entry_t e = write ? wr[i] : rd[i];
             if (!e.valid || !ready(write, i) || !hit(e) || blocked[e.rank][e.bank]) continue;
+            if (write ? wr_new[i] : rd_new[i]) continue;
             if (!rules.col_allowed(write ? `KMC_CMD_WR : `KMC_CMD_RD, e.rank, e.bank)) continue;
             if (winner < 0 || beats(write, i, winner)) winner = i;
         end

@@ -67,6 +67,7 @@ module tb_kmc_sched;
     logic [`KMC_LCOL_W-1:0] col_cmd_lcol;
     logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index;
     logic [NB-1:0] act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, bank_open;
+    logic [NB-1:0] act_ok_next, pre_ok_next, rd_ok_next, wr_ok_next;
     logic [NR-1:0] prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok, sre_ok, srx_ok;
     logic [NB*ROW_W-1:0] bank_row;
     logic swap_done, timing_sel, rd_issue_valid, rd_issue_mrr, wr_issue_valid, ev_ref;
@@ -129,6 +130,10 @@ module tb_kmc_sched;
         .sre_ok       (sre_ok),
         .srx_ok       (srx_ok),
         .bank_open    (bank_open),
+        .act_ok_next  (act_ok_next),
+        .pre_ok_next  (pre_ok_next),
+        .rd_ok_next   (rd_ok_next),
+        .wr_ok_next   (wr_ok_next),
         .ref_req      (ref_req),
         .ref_urgent   (ref_urgent),
         .ref_type     (ref_type),
@@ -197,6 +202,10 @@ module tb_kmc_sched;
         .pdx_ok        (pdx_ok),
         .sre_ok        (sre_ok),
         .srx_ok        (srx_ok),
+        .act_ok_next   (act_ok_next),
+        .pre_ok_next   (pre_ok_next),
+        .rd_ok_next    (rd_ok_next),
+        .wr_ok_next    (wr_ok_next),
         .bank_open     (bank_open),
         .bank_row      (bank_row),
         .rd_issue_valid(rd_issue_valid),
@@ -327,6 +336,59 @@ module tb_kmc_sched;
         return set;
     endfunction
 
+    // QUEUE AS PRESENTED ONE CYCLE EARLIER
+    // The scheduler looks up the bank flags and cap blocks of each entry one
+    // cycle ahead, so an entry counts only once the previous cycle presented
+    // it valid with the same rank and bank, and cap blocks come from the
+    // previous cycle.
+    logic [RDQ-1:0] seen_rd_valid;
+    logic [RDQ*`KMC_RANK_W-1:0] seen_rd_rank;
+    logic [RDQ*`KMC_BANK_W-1:0] seen_rd_bank;
+    logic [WRQ-1:0] seen_wr_valid;
+    logic [WRQ*`KMC_RANK_W-1:0] seen_wr_rank;
+    logic [WRQ*`KMC_BANK_W-1:0] seen_wr_bank;
+    bit cap_seen[NR][NBR];
+    bit cap_now[NR][NBR];
+
+    task automatic presented_cap_block();
+        bit miss[NR][NBR], capped_hit[NR][NBR];
+        for (int r = 0; r < NR; r++)
+            for (int b = 0; b < NBR; b++) begin
+                miss[r][b] = 0;
+                capped_hit[r][b] = 0;
+            end
+        for (int i = 0; i < RDQ; i++)
+            if (rdq_valid[i] && rdq_ready[i] && rdq_capped[i]) begin
+                if (rdq_hit[i]) capped_hit[rdq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][rdq_bank[i*4+:4]] = 1;
+                else miss[rdq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][rdq_bank[i*4+:4]] = 1;
+            end
+        for (int i = 0; i < WRQ; i++)
+            if (wrq_valid[i] && wrq_ready[i] && wrq_capped[i]) begin
+                if (wrq_hit[i]) capped_hit[wrq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][wrq_bank[i*4+:4]] = 1;
+                else miss[wrq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][wrq_bank[i*4+:4]] = 1;
+            end
+        for (int r = 0; r < NR; r++)
+            for (int b = 0; b < NBR; b++) begin
+                cap_seen[r][b] = cap_now[r][b];
+                cap_now[r][b] = miss[r][b] && !capped_hit[r][b];
+            end
+    endtask
+
+    task automatic presented_entries();
+        for (int i = 0; i < RDQ; i++)
+            queue.rd_new[i] = !(seen_rd_valid[i] && seen_rd_rank[i*`KMC_RANK_W+:`KMC_RANK_W] == rdq_rank[i*`KMC_RANK_W+:`KMC_RANK_W] &&
+                                seen_rd_bank[i*4+:4] == rdq_bank[i*4+:4]);
+        for (int i = 0; i < WRQ; i++)
+            queue.wr_new[i] = !(seen_wr_valid[i] && seen_wr_rank[i*`KMC_RANK_W+:`KMC_RANK_W] == wrq_rank[i*`KMC_RANK_W+:`KMC_RANK_W] &&
+                                seen_wr_bank[i*4+:4] == wrq_bank[i*4+:4]);
+        seen_rd_valid <= rdq_valid;
+        seen_rd_rank <= rdq_rank;
+        seen_rd_bank <= rdq_bank;
+        seen_wr_valid <= wrq_valid;
+        seen_wr_rank <= wrq_rank;
+        seen_wr_bank <= wrq_bank;
+    endtask
+
     // MAIN LOOP
     int expect_rd = -1, expect_wr = -1;
     bit blocked[NR][NBR];
@@ -351,6 +413,13 @@ module tb_kmc_sched;
             expect_rd = -1;
             expect_wr = -1;
             for (r = 0; r < NR; r++) ref_pointer[r] = 0;
+            seen_rd_valid <= '0;
+            seen_wr_valid <= '0;
+            for (r = 0; r < NR; r++)
+                for (b = 0; b < NBR; b++) begin
+                    cap_seen[r][b] = 0;
+                    cap_now[r][b] = 0;
+                end
         end else begin
             // PHY slots against the protocol reference
             for (int slot = 0; slot < 2; slot++) begin
@@ -410,6 +479,8 @@ module tb_kmc_sched;
                             col_cmd_bank);
             mrr_poll = ref_mrr_req && rules.row_allowed(`KMC_CMD_MRR, ref_mrr_rank, 0) && !traffic_hold;
             mrr_urgent_now = ref_mrr_req && mrr_wait_model == POLL_URGENT_WAIT;
+            presented_cap_block();
+            presented_entries();
             if (!ref_mrr_req || ref_mrr_grant) mrr_wait_model = 0;
             else if (mrr_wait_model < POLL_URGENT_WAIT) mrr_wait_model++;
             for (r = 0; r < NR; r++)
@@ -421,7 +492,7 @@ module tb_kmc_sched;
                          (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && ref_bank[r*4+:3] == (b & 7)));
                     maint_here = maint_valid && maint_rank == r &&
                         (kmc_pick_rules::rankwide(maint_type) || (maint_type == `KMC_CMD_PRE && maint_bank == b));
-                    blocked[r][b] = urgent_here || maint_here || queue.cap_block(r, b) || traffic_hold || mrr_poll ||
+                    blocked[r][b] = urgent_here || maint_here || cap_seen[r][b] || traffic_hold || mrr_poll ||
                         mrr_urgent_now || (maint_valid && maint_type == `KMC_CMD_MRR);
                 end
             expect_rd = queue.best(0, rules, blocked);
@@ -488,6 +559,7 @@ module tb_kmc_sched;
             queue.age(cycle);
             if (queue.stalled(cycle) > queue.wait_limit) begin
                 fail($sformatf("an entry waits %0d cycles", queue.stalled(cycle)));
+                queue.show_waiting(cycle, queue.wait_limit);
                 queue.reset();
             end
         end
