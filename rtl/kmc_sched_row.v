@@ -67,77 +67,182 @@ module kmc_sched_row (
   localparam OWNER_MAINT = 1'b0;
   localparam OWNER_REF = 1'b1;
 
-  reg     ref_found;
-  integer rank_loop;
+  localparam STEP_W = 1 + CMD_W + BANK_W;
 
-  // Refresh of one rank, precharging its open target banks first
-  task automatic take_refresh;
+  // Refresh step of one rank, precharging its open target banks first. The
+  // top bit is set when the step is the refresh itself.
+  function automatic [STEP_W-1:0] refresh_step;
     input integer rank_number;
+    reg [CMD_W-1:0] kind;
     begin
-      row_next_valid = 1'b1;
-      row_next_rank  = rank_number[RANK_W-1:0];
+      kind = ref_type[rank_number*CMD_W+:CMD_W];
       if (ref_do_prea[rank_number]) begin
-        row_next_type = `KMC_CMD_PREA;
+        refresh_step = {1'b0, `KMC_CMD_PREA, {BANK_W{1'b0}}};
       end else if (ref_do_pre[rank_number]) begin
-        row_next_type = `KMC_CMD_PRE;
-        row_next_bank = ref_pre_bank[rank_number*BANK_W+:BANK_W];
+        refresh_step = {1'b0, `KMC_CMD_PRE, ref_pre_bank[rank_number*BANK_W+:BANK_W]};
       end else begin
-        row_next_type = ref_type[rank_number*CMD_W+:CMD_W];
-        row_next_bank = (ref_type[rank_number*CMD_W+:CMD_W] == `KMC_CMD_REFP2B) ?
-                    {1'b0, ref_bank[rank_number*BANK_W+:PAIR_W]} : ref_bank[rank_number*BANK_W+:BANK_W];
-        ref_take[rank_number] = 1'b1;
+        refresh_step = {
+          1'b1,
+          kind,
+          (kind == `KMC_CMD_REFP2B) ? {1'b0, ref_bank[rank_number*BANK_W+:PAIR_W]} :
+              ref_bank[rank_number*BANK_W+:BANK_W]
+        };
       end
     end
-  endtask
+  endfunction
+
+  // REFRESH OF THE FIRST RANK ASKING
+  reg     [STEP_W-1:0] urgent_step;
+  reg     [RANK_W-1:0] urgent_rank;
+  reg     [STEP_W-1:0] normal_step;
+  reg     [RANK_W-1:0] normal_rank;
+  integer              rank_loop;
 
   always @* begin
-    row_next_valid = 1'b0;
-    row_next_type  = `KMC_CMD_NOP;
-    row_next_rank  = {RANK_W{1'b0}};
-    row_next_bank  = {BANK_W{1'b0}};
+    urgent_step = {STEP_W{1'b0}};
+    urgent_rank = {RANK_W{1'b0}};
+    normal_step = {STEP_W{1'b0}};
+    normal_rank = {RANK_W{1'b0}};
+    for (rank_loop = NR - 1; rank_loop >= 0; rank_loop = rank_loop - 1) begin
+      if (urgent_any[rank_loop]) begin
+        urgent_step = refresh_step(rank_loop);
+        urgent_rank = rank_loop[RANK_W-1:0];
+      end
+      if (normal_any[rank_loop]) begin
+        normal_step = refresh_step(rank_loop);
+        normal_rank = rank_loop[RANK_W-1:0];
+      end
+    end
+  end
+
+  // SOURCES AHEAD OF THE ENTRIES
+  // Resolved apart from the entry pick, which arrives last, so that the
+  // entry and bypass selects sit at the end of the row pick.
+  reg              high_valid;
+  reg [ CMD_W-1:0] high_type;
+  reg [RANK_W-1:0] high_rank;
+  reg [BANK_W-1:0] high_bank;
+  reg [ MRA_W-1:0] high_mra;
+  reg [ MRD_W-1:0] high_mrd;
+  reg [CTAG_W-1:0] high_ctag;
+  reg              high_maint;
+  reg              high_mrr;
+  reg [    NR-1:0] high_ref;
+
+  always @* begin
+    high_valid = 1'b0;
+    high_type  = `KMC_CMD_NOP;
+    high_rank  = {RANK_W{1'b0}};
+    high_bank  = {BANK_W{1'b0}};
+    high_mra   = {MRA_W{1'b0}};
+    high_mrd   = {MRD_W{1'b0}};
+    high_ctag  = {CTAG_W{1'b0}};
+    high_maint = 1'b0;
+    high_mrr   = 1'b0;
+    high_ref   = {NR{1'b0}};
+    if (maint_go) begin
+      high_valid = 1'b1;
+      high_type  = maint_type;
+      high_rank  = maint_rank;
+      high_bank  = maint_bank;
+      high_mra   = maint_mra;
+      high_mrd   = maint_mrd;
+      // A microcode MRR of MR4 is marked so that refresh takes its rate code
+      high_ctag  = {{(CTAG_W - RANK_W - 2) {1'b0}}, maint_mra == MR4_ADDR, maint_rank, OWNER_MAINT};
+      high_maint = 1'b1;
+    end else if (mrr_urgent & mrr_go) begin
+      high_valid = 1'b1;
+      high_type  = `KMC_CMD_MRR;
+      high_rank  = ref_mrr_rank;
+      high_mra   = MR4_ADDR;
+      high_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
+      high_mrr   = 1'b1;
+    end else if (|urgent_any) begin
+      high_valid = 1'b1;
+      {high_type, high_bank} = urgent_step[STEP_W-2:0];
+      high_rank = urgent_rank;
+      high_ref[urgent_rank] = urgent_step[STEP_W-1];
+    end
+  end
+
+  // SOURCES BEHIND THE ENTRIES
+  reg              low_valid;
+  reg [ CMD_W-1:0] low_type;
+  reg [RANK_W-1:0] low_rank;
+  reg [BANK_W-1:0] low_bank;
+  reg [ MRA_W-1:0] low_mra;
+  reg [CTAG_W-1:0] low_ctag;
+  reg              low_mrr;
+  reg [    NR-1:0] low_ref;
+
+  always @* begin
+    low_valid = 1'b0;
+    low_type  = `KMC_CMD_NOP;
+    low_rank  = {RANK_W{1'b0}};
+    low_bank  = {BANK_W{1'b0}};
+    low_mra   = {MRA_W{1'b0}};
+    low_ctag  = {CTAG_W{1'b0}};
+    low_mrr   = 1'b0;
+    low_ref   = {NR{1'b0}};
+    if (miss_any) begin
+      low_valid = 1'b1;
+      low_type = `KMC_CMD_PRE;
+      {low_rank, low_bank} = miss_index;
+    end else if (|normal_any) begin
+      low_valid = 1'b1;
+      {low_type, low_bank} = normal_step[STEP_W-2:0];
+      low_rank = normal_rank;
+      low_ref[normal_rank] = normal_step[STEP_W-1];
+    end else if (mrr_go) begin
+      low_valid = 1'b1;
+      low_type  = `KMC_CMD_MRR;
+      low_rank  = ref_mrr_rank;
+      low_mra   = MR4_ADDR;
+      low_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
+      low_mrr   = 1'b1;
+    end else if (idle_any) begin
+      low_valid = 1'b1;
+      low_type = `KMC_CMD_PRE;
+      {low_rank, low_bank} = idle_index;
+    end
+  end
+
+  // FINAL SELECT
+  always @* begin
+    row_next_valid = low_valid;
+    row_next_type  = low_type;
+    row_next_rank  = low_rank;
+    row_next_bank  = low_bank;
     row_next_row   = {ROW_W{1'b0}};
-    row_next_mra   = {MRA_W{1'b0}};
+    row_next_mra   = low_mra;
     row_next_mrd   = {MRD_W{1'b0}};
-    row_next_ctag  = {CTAG_W{1'b0}};
+    row_next_ctag  = low_ctag;
     maint_take     = 1'b0;
-    ref_take       = {NR{1'b0}};
-    mrr_take       = 1'b0;
+    ref_take       = low_ref;
+    mrr_take       = low_mrr;
     entry_take     = 1'b0;
     bypass_take    = 1'b0;
-    ref_found      = 1'b0;
-
-    if (maint_go) begin
+    if (high_valid) begin
       row_next_valid = 1'b1;
-      row_next_type = maint_type;
-      row_next_rank = maint_rank;
-      row_next_bank = maint_bank;
-      row_next_mra = maint_mra;
-      row_next_mrd = maint_mrd;
-      // A microcode MRR of MR4 is marked so that refresh takes its rate code
-      row_next_ctag = {
-        {(CTAG_W - RANK_W - 2) {1'b0}}, maint_mra == MR4_ADDR, maint_rank, OWNER_MAINT
-      };
-      maint_take = 1'b1;
-    end else if (mrr_urgent & mrr_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = `KMC_CMD_MRR;
-      row_next_rank  = ref_mrr_rank;
-      row_next_mra   = MR4_ADDR;
-      row_next_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
-      mrr_take       = 1'b1;
-    end else if (|urgent_any) begin
-      for (rank_loop = 0; rank_loop < NR; rank_loop = rank_loop + 1) begin
-        if (urgent_any[rank_loop] && !ref_found) begin
-          take_refresh(rank_loop);
-          ref_found = 1'b1;
-        end
-      end
+      row_next_type  = high_type;
+      row_next_rank  = high_rank;
+      row_next_bank  = high_bank;
+      row_next_mra   = high_mra;
+      row_next_mrd   = high_mrd;
+      row_next_ctag  = high_ctag;
+      maint_take     = high_maint;
+      ref_take       = high_ref;
+      mrr_take       = high_mrr;
     end else if (entry_go) begin
       row_next_valid = 1'b1;
       row_next_type  = entry_is_act ? `KMC_CMD_ACT : `KMC_CMD_PRE;
       row_next_rank  = entry_rank;
       row_next_bank  = entry_bank;
       row_next_row   = entry_is_act ? entry_row : {ROW_W{1'b0}};
+      row_next_mra   = {MRA_W{1'b0}};
+      row_next_ctag  = {CTAG_W{1'b0}};
+      ref_take       = {NR{1'b0}};
+      mrr_take       = 1'b0;
       entry_take     = 1'b1;
     end else if (bypass_go) begin
       row_next_valid = 1'b1;
@@ -145,29 +250,11 @@ module kmc_sched_row (
       row_next_rank  = bypass_rank;
       row_next_bank  = bypass_bank;
       row_next_row   = bypass_row;
+      row_next_mra   = {MRA_W{1'b0}};
+      row_next_ctag  = {CTAG_W{1'b0}};
+      ref_take       = {NR{1'b0}};
+      mrr_take       = 1'b0;
       bypass_take    = 1'b1;
-    end else if (miss_any) begin
-      row_next_valid = 1'b1;
-      row_next_type = `KMC_CMD_PRE;
-      {row_next_rank, row_next_bank} = miss_index;
-    end else if (|normal_any) begin
-      for (rank_loop = 0; rank_loop < NR; rank_loop = rank_loop + 1) begin
-        if (normal_any[rank_loop] && !ref_found) begin
-          take_refresh(rank_loop);
-          ref_found = 1'b1;
-        end
-      end
-    end else if (mrr_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = `KMC_CMD_MRR;
-      row_next_rank  = ref_mrr_rank;
-      row_next_mra   = MR4_ADDR;
-      row_next_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
-      mrr_take       = 1'b1;
-    end else if (idle_any) begin
-      row_next_valid = 1'b1;
-      row_next_type = `KMC_CMD_PRE;
-      {row_next_rank, row_next_bank} = idle_index;
     end
   end
 
