@@ -22,28 +22,38 @@ export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 10G
 
-.PHONY: all ci lint elab test coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
+.PHONY: all ci lint elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
 # run one after the other, each with JOBS parallel jobs and each to its end,
-# so that one failure does not hide another. Coverage builds its own
-# instrumented testbenches and is not a stage yet.
+# so that one failure does not hide another. Each stage prints its wall time
+# and the CPU time of its processes, because the machines are shared.
+# Coverage builds its own instrumented testbenches and is not a stage yet.
 CI_STAGES   := test formal mutants
 MUTANT_JOBS ?= $(JOBS)
+
+# CPU seconds of the finished children of the recipe shell. times must run
+# in that shell itself, not in a command substitution.
+cpu_mark = times > $(BUILD)/ci.times
+cpu_read = awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
+  printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(BUILD)/ci.times
 
 ci:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci.*.rc
-	@start=$$(date +%s); \
+	@start=$$(date +%s); $(cpu_mark); cpu_start=$$($(cpu_read)); \
 	  $(MAKE) -j$(JOBS) lint elab; echo $$? > $(BUILD)/ci.static.rc; \
-	  echo "static took $$(( $$(date +%s) - start )) s"; \
+	  $(cpu_mark); cpu=$$($(cpu_read)); \
+	  echo "static took $$(( $$(date +%s) - start )) s, CPU $$(( cpu - cpu_start )) s"; \
 	  for stage in $(CI_STAGES); do \
-	    begin=$$(date +%s); \
+	    begin=$$(date +%s); $(cpu_mark); cpu_begin=$$($(cpu_read)); \
 	    $(MAKE) -j$(JOBS) MUTANT_JOBS=$(MUTANT_JOBS) $$stage; echo $$? > $(BUILD)/ci.$$stage.rc; \
-	    echo "$$stage took $$(( $$(date +%s) - begin )) s"; \
+	    $(cpu_mark); cpu=$$($(cpu_read)); \
+	    echo "$$stage took $$(( $$(date +%s) - begin )) s, CPU $$(( cpu - cpu_begin )) s"; \
 	  done; \
-	  echo "make ci took $$(( $$(date +%s) - start )) s"
+	  $(cpu_mark); cpu=$$($(cpu_read)); \
+	  echo "make ci took $$(( $$(date +%s) - start )) s, CPU $$(( cpu - cpu_start )) s"
 	@for stage in static $(CI_STAGES); do echo "$$stage exit $$(cat $(BUILD)/ci.$$stage.rc)"; done
 	@! grep -qv '^0$$' $(BUILD)/ci.*.rc
 
@@ -82,15 +92,22 @@ endef
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+PERF_TESTS :=
 -include dv/unit/*/unit.mk
 -include dv/tests.mk
 
 # Top-level tests first, longest first, so that the unit builds fill the
-# second job slot while tb_full compiles
-TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS)) $(UNIT_TESTS)
+# second job slot while tb_full compiles. The long top-level tests of
+# PERF_TESTS run in make perf instead.
+CI_TOP_TESTS := $(filter-out $(PERF_TESTS),$(TOP_TESTS))
+TEST_ORDER   := $(filter $(CI_TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(CI_TOP_TESTS)) $(UNIT_TESTS)
 
 test: $(TEST_ORDER)
-	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS)
+	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(CI_TOP_TESTS)
+
+# LONG TESTS, OUTSIDE CONTINUOUS INTEGRATION
+perf: $(filter $(PERF_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(PERF_TESTS))
+	@dv/summary.sh $(BUILD)/results $(PERF_TESTS)
 
 # COVERAGE
 # Every test of make test runs, then the counts of each build are merged. A
@@ -130,7 +147,7 @@ coverage:
 	  $(MAKE) -j$(JOBS) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report; status=$$?; \
 	  echo "make coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
-coverage-report: $(TEST_ORDER)
+coverage-report: $(TEST_ORDER) $(PERF_TESTS)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
 	$(cover_merge)
@@ -153,16 +170,26 @@ cover-merge-only:
 # FORMAL PROOFS
 # Each unit has a prove task (k-induction, or PDR where its .sby says so)
 # and a cover task for the preconditions. sby exits non-zero on a failed,
-# undecided or timed-out task, which fails the target.
+# undecided or timed-out task, which fails the target. The two tasks run
+# one after the other in separate sby calls, because one call with both
+# tasks and -j 1 hangs without starting the cover task once the proof fails.
+# The result file serves the mutant runner: FAIL only for a counterexample
+# or an unreached cover, NOBUILD when the design does not read, UNDECIDED
+# for the rest.
 FORMAL_UNITS := kmc_bank kmc_sched kmc_ref kmc_pwr_channel
 
 formal: $(addprefix formal-,$(FORMAL_UNITS))
 
 formal-%: dv/formal/%.sby
-	@mkdir -p $(BUILD)/formal
-	@if sby -f -j 1 --prefix $(BUILD)/formal/$* $< prove cover > $(BUILD)/formal/$*.log 2>&1; \
-	  then echo "$*: PASS"; else grep -h "summary\|DONE\|ERROR" $(BUILD)/formal/$*.log | tail -20; \
-	  echo "$*: FAIL"; false; fi
+	@mkdir -p $(BUILD)/formal $(BUILD)/results
+	@start=$$(date +%s); \
+	  if sby -f -j 1 --prefix $(BUILD)/formal/$* $< prove > $(BUILD)/formal/$*.log 2>&1 && \
+	    sby -f -j 1 --prefix $(BUILD)/formal/$* $< cover >> $(BUILD)/formal/$*.log 2>&1; then result=PASS; \
+	  elif grep -q "DONE (ERROR" $(BUILD)/formal/$*.log; then result=NOBUILD; \
+	  elif grep -q "DONE (FAIL" $(BUILD)/formal/$*.log; then result=FAIL; else result=UNDECIDED; fi; \
+	  echo $$result > $(BUILD)/results/formal-$*.result; \
+	  [ $$result = PASS ] || grep -h "summary\|DONE\|ERROR" $(BUILD)/formal/$*.log | tail -20; \
+	  echo "$*: $$result in $$(( $$(date +%s) - start )) s"; [ $$result = PASS ]
 
 # ORDERING MODELS
 model:
@@ -205,14 +232,21 @@ pnr:
 
 # GATE-LEVEL REPLAY, OUTSIDE CONTINUOUS INTEGRATION
 # The single build runs top_gls_single in RTL with its ports recorded,
-# then Icarus replays the recorded inputs on the synthesized netlist, with
-# every flop starting unknown, and compares the outputs.
+# then Icarus replays the recorded inputs on the synthesized netlist and
+# compares the outputs. The first replay starts every flop unknown. The
+# seeded replays start the flops without a reset at random values, through
+# a copy of the flop models that is patched in the build folder.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST := $(BUILD)/syn/kmc_single/results/asap7/kmc_single/base/1_2_yosys.v
 GLS_TRACER  := $(GLS_DIR)/tb_trace/Vtb_top
+GLS_TRACE   := $(GLS_DIR)/gls_mix.trace
 GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_SOURCES := syn/gls/kmc_gls_tb.v $(GLS_NETLIST) $(wildcard rtl/fake*.v) \
-               $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v
+GLS_SEQ     := $(GLS_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GLS_MODELS  := $(filter-out $(GLS_SEQ),$(wildcard $(GLS_CELLS)/*RVT*.v)) $(GLS_CELLS)/empty.v
+GLS_SOURCES := syn/gls/kmc_gls_tb.v $(GLS_NETLIST) $(wildcard rtl/fake*.v) $(GLS_MODELS)
+GLS_DEPENDS := $(GLS_SOURCES) syn/gls/kmc_gls_ports.vh $(GLS_DIR)/kmc_gls_flops.vh
+GLS_SEEDS   := 1 2 3
+GLS_IVERILOG = iverilog -g2012 -s kmc_gls_tb -Irtl -Isyn/gls -I$(GLS_DIR)
 
 $(GLS_TRACER): $(TB_DEPENDS) dv/tb/kmc_tests_trace.sv $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv \
 	  syn/gls/kmc_gls_trace.sv syn/gls/kmc_gls_ports.vh
@@ -228,17 +262,54 @@ gls-synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_FLOW) synth
 
-gls: $(GLS_TRACER) $(GLS_NETLIST)
-	mkdir -p $(GLS_DIR)
-	$(GLS_TRACER) $(GLS_RUN) +gls_trace=$(GLS_DIR)/gls_mix.trace \
-	  > $(GLS_DIR)/rtl.log 2>&1
+$(GLS_TRACE): $(GLS_TRACER)
+	$(GLS_TRACER) $(GLS_RUN) +gls_trace=$@.part > $(GLS_DIR)/rtl.log 2>&1
 	grep -q '^TEST PASSED' $(GLS_DIR)/rtl.log
-	syn/gls/kmc_gls_flops.py $(GLS_NETLIST) kmc_single u_build > $(GLS_DIR)/kmc_gls_flops.vh
-	iverilog -g2012 -o $(GLS_DIR)/gls.vvp -s kmc_gls_tb -Irtl -Isyn/gls -I$(GLS_DIR) $(GLS_SOURCES) \
-	  > $(GLS_DIR)/iverilog.log 2>&1
-	vvp -n $(GLS_DIR)/gls.vvp +trace=$(GLS_DIR)/gls_mix.trace > $(GLS_DIR)/gls.log 2>&1
-	tail -n 3 $(GLS_DIR)/gls.log
-	grep -q '^GLS PASSED' $(GLS_DIR)/gls.log
+	mv $@.part $@
+
+# Reset bits of the RTL
+# With rst_n tied low, a register bit whose next value folds to a constant
+# is one that reset sets. The macros are black boxes, as in synthesis.
+$(GLS_DIR)/rtl_reset.json: $(call rtl_list,single) rtl/kmc_single.f
+	mkdir -p $(GLS_DIR)
+	grep -v '/fake' rtl/kmc_single.f > $(GLS_DIR)/rtl.f
+	yosys -q -l $(GLS_DIR)/rtl_reset.log -p "read_verilog -lib $(wildcard rtl/fake*.v); \
+	  read_slang --unroll-limit=1000000 --top kmc_single -f $(GLS_DIR)/rtl.f; \
+	  hierarchy -check -top kmc_single; proc; memory -nomap; memory_map; flatten; opt_clean; \
+	  setattr -set keep 1 t:\$$dff; connect -set rst_n 1'b0; \
+	  opt_expr -full; opt_clean; opt_expr -full; opt_clean; write_json $@"
+
+$(GLS_DIR)/kmc_gls_flops.vh: $(GLS_NETLIST) $(GLS_DIR)/rtl_reset.json syn/gls/kmc_gls_flops.py
+	syn/gls/kmc_gls_flops.py $(GLS_NETLIST) kmc_single u_build $(GLS_DIR)/rtl_reset.json \
+	  $(GLS_DIR)/flops.txt > $@.part
+	mv $@.part $@
+
+$(GLS_DIR)/kmc_gls_cells.v: $(GLS_SEQ) syn/gls/kmc_gls_cells.py
+	mkdir -p $(GLS_DIR)
+	syn/gls/kmc_gls_cells.py $(GLS_SEQ) $@
+
+$(GLS_DIR)/gls.vvp: $(GLS_DEPENDS)
+	$(GLS_IVERILOG) -o $@ $(GLS_SOURCES) $(GLS_SEQ) > $(GLS_DIR)/iverilog.log 2>&1
+
+$(GLS_DIR)/gls_random.vvp: $(GLS_DEPENDS) $(GLS_DIR)/kmc_gls_cells.v
+	$(GLS_IVERILOG) -DKMC_GLS_RANDOM -o $@ $(GLS_SOURCES) $(GLS_DIR)/kmc_gls_cells.v \
+	  > $(GLS_DIR)/iverilog_random.log 2>&1
+
+.PHONY: gls-unknown $(addprefix gls-seed,$(GLS_SEEDS))
+gls-unknown: $(GLS_DIR)/gls.vvp $(GLS_TRACE)
+	rm -f $(GLS_DIR)/gls_unknown.log
+	-vvp -n $< +trace=$(GLS_TRACE) > $(GLS_DIR)/gls_unknown.log 2>&1
+
+$(addprefix gls-seed,$(GLS_SEEDS)): gls-seed%: $(GLS_DIR)/gls_random.vvp $(GLS_TRACE)
+	rm -f $(GLS_DIR)/gls_seed$*.log
+	-vvp -n $< +trace=$(GLS_TRACE) +start_seed=$* > $(GLS_DIR)/gls_seed$*.log 2>&1
+
+gls: gls-unknown $(addprefix gls-seed,$(GLS_SEEDS))
+	@status=0; \
+	  for run in unknown $(addprefix seed,$(GLS_SEEDS)); do \
+	    log=$(GLS_DIR)/gls_$$run.log; echo "$$run:"; tail -n 3 $$log; \
+	    grep -q '^GLS PASSED' $$log || status=1; \
+	  done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -4,7 +4,10 @@ Design review of the plan
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case
 and the plan was fixed. A second set of cases was later found by reading the
-plan and the requirements (rows SR-1 to SR-6). The last column names the
+plan and the requirements (rows SR-1 to SR-6). Rows ER-1 and ER-2 come
+from the same kind of review of three later changes: the check-byte lookup
+taken a cycle before the grant, the swap held until every bank is closed,
+and one postponed-refresh event per rank. The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -26,7 +29,8 @@ does not pass yet, and the row says so.
        the placement cycle. The scheduler masks the previous pick's bank,
        rank-wide picks, ACT after ACT and column after column. ACT fills its
        cycle. kmc_bank asserts every pick is legal.
-     - sched_unit, bank_unit, top_dr1; make model (OLD_PICK)
+     - sched_unit, bank_unit, formal kmc_sched, top_dr1; make model
+       (OLD_PICK)
    * - DR-2
      - A forwarded read has no entry and no return slot, and the write's
        slot is reused before the forward reads it.
@@ -61,8 +65,7 @@ does not pass yet, and the row says so.
      - Debt cleared at SRE skips refreshes owed before self-refresh.
      - high
      - Debt and ages freeze from SRE to SRX.
-     - unit_ref, pwr_unit, top_sr3; top_switch_ref_postponed (known issue:
-       rewritten and not yet run)
+     - unit_ref, pwr_unit, top_sr3, top_switch_ref_postponed
    * - DR-7
      - Per-bank debt counters each grew every tREFIpb, so every bank went
        urgent at once.
@@ -117,7 +120,7 @@ does not pass yet, and the row says so.
      - Counters of the old timing set still run after the swap.
      - medium
      - The swap waits until every counter has expired.
-     - bank_unit, pwr_unit, top_dr15
+     - bank_unit, pwr_unit, formal kmc_bank, top_dr15
    * - SR-1
      - A scrub write-back is kept for a write inserted while the scrub read
        was queued.
@@ -156,3 +159,22 @@ does not pass yet, and the row says so.
      - After a per-bank or per-2-bank refresh pick, ACT and refresh to the
        rank are masked, and after an ACT refresh is masked.
      - sched_unit, top_trace_pbr2act
+   * - ER-1
+     - With the check-byte lookup taken a cycle before the grant, two reads
+       of one cold check-byte line in consecutive grants insert one fill,
+       while the specification asked for a fill until one had issued.
+     - low
+     - No change to the design. The specification now says that a read
+       inserts a fill only when none of that cache entry is queued or
+       picked, and waits only for a queued one.
+     - unit_ecc_cache (back-to-back reads of one check-byte line); no
+       top-level test compares the check-byte reads on the PHY
+   * - ER-2
+     - A refresh interval and a refresh of the same rank in one cycle at
+       debt 1 count as postponed, an outcome the specification did not
+       state.
+     - low
+     - No change to the design. The specification now judges both by the
+       debt at the start of the cycle.
+     - none yet; unit_ref checks each postponed pulse against its model
+       but does not aim a grant at the interval tick

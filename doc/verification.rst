@@ -63,6 +63,12 @@ them unless a test is built around one of them.
      - ``dv/checkers/kmc_<unit>_chk.sv`` and the property modules of
        ``dv/formal``
      - any bound assertion of a unit
+   * - reset checker
+     - ``kmc_reset_chk``, on the ports of the build
+     - a ready output in any cycle with ``rst_n`` low, an AXI ready before
+       the CTRL.init_start write, before a read of STATUS that still shows
+       init_done low, or more than two cycles before the init_done
+       interrupt, an APB access that does not take exactly three cycles
    * - testbench
      - ``tb_top``
      - an AXI ready before initialization or during reset, a per-bank or
@@ -239,8 +245,7 @@ Protocol model, properties and invariants
    * - bound checkers mirror the arcs, SymbiYosys proves them at two banks
        with short timings
      - every top-level test, formal kmc_bank, formal kmc_sched
-     - protocol checker, k-induction at depth 16. The proofs leave out
-       refresh, MRW, MRR and the column relations
+     - protocol checker, k-induction at depth 16 (see Formal proofs)
    * - power-down and self-refresh reachable within a bound once traffic
        stops
      - formal kmc_pwr_channel, top_switch_live, top_sr_exit_switch,
@@ -250,10 +255,11 @@ Protocol model, properties and invariants
        enables the bound
    * - no more than four ACTs in one window
      - formal kmc_bank, top_trace_faw, top_trace_faw_single
-     - tFAW arc of the net and checker. At two banks the proof cannot
-       make tFAW bind, so top_trace_faw sets tFAW to 40 ticks against a
-       tRRD of 4 and fails unless at least 20 spans of five ACTs come within
-       8 ticks of tFAW
+     - tFAW arc of the net and checker. The proof allows tFAW up to 24
+       ticks, so five ACTs fit in one window at two banks, and it kills
+       mutant 66 (window flag one tick loose). top_trace_faw sets tFAW to 40
+       ticks against a tRRD of 4 and fails unless at least 20 spans of five
+       ACTs come within 8 ticks of tFAW
    * - every AXI request gets exactly one response, with data matching the
        model
      - every top-level test
@@ -267,6 +273,84 @@ Protocol model, properties and invariants
      - every top-level test, top_dr5, top_dr8, top_urgent_ranks, top_sr3
      - refresh deadline of the net, largest gap per bank in the testbench
 
+Formal proofs
+-------------
+
+Each proof has a prove task and a cover task, run one after the other on
+one core by ``make formal-<unit>``. The property modules of ``dv/formal``
+hold every property twice, as an immediate assertion for sby and as
+concurrent SVA that is bound into every simulation. Every assertion has a
+cover of its precondition, usually at the edge of its relation, and the
+cover task fails when one is not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 20 12 12
+
+   * - proof
+     - harness
+     - prove
+     - cover depth
+     - time
+   * - kmc_bank
+     - kmc_bank alone, rank 0, banks 0 and 1. Picks of every command type
+       follow only the pick rules of the scheduler (ready flag, masks of
+       the previous pick, pairing).
+     - k-induction, depth 16
+     - 20
+     - 184 s
+   * - kmc_sched
+     - kmc_sched with kmc_bank, two read and two write entries, rank 0,
+       banks 0 and 1. Queue entries, maintenance requests of every row
+       command, and the refresh requests and MR4 polls of kmc_ref are free
+       inputs.
+     - k-induction, depth 16
+     - 20
+     - 268 s
+   * - kmc_ref
+     - kmc_ref, both ranks
+     - k-induction, depth 8
+     - 40
+     - 250 s
+   * - kmc_pwr_channel
+     - one channel sequencer, with a model of the rank states and the PHY
+       data
+     - PDR, unbounded
+     - 30
+     - 133 s
+
+The times are those of one ``make formal`` run, which took 13 min 56 s
+with one proof at a time while other builds shared the machine. In
+``make ci`` the four run side by side, and the formal stage took 310 s.
+
+The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
+up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
+interval within the induction depth. Five ACTs at two banks need at least
+20 ticks, because every ACT after the second needs a PRE in a cycle of its
+own, so a tFAW of 21 or 23 ticks makes the window bind. The cover
+``seen_faw_only`` is reached with a closed bank that a fifth ACT could take
+under every arc but tFAW, one tick early. Mutant 66 (the window flag one
+tick loose) fails the proof at step 14. The earlier harness, with tFAW up
+to 20 ticks, passed with the mutant applied.
+
+The bank properties (``kmc_bank_prop``), proved in both harnesses, are:
+
+* ACT only to a closed bank, and tRCD, tRAS, tRPpb, tRPab, tRC, tRRD and
+  tFAW,
+* PDE and SRE with every bank of the rank closed,
+* REFAB with every bank of the rank closed, REFPB and REFP2B only to
+  closed banks (a pair is bank b and b + 8), and tRFCab and tRFCpb before
+  the next ACT to a refreshed bank,
+* ACT alone in its cycle, since it fills both command ticks,
+* a swap of timing sets only with every bank of the channel closed and
+  every interval of the old set run out, with no assumption about
+  self-refresh,
+* the open flags of kmc_bank equal to the ACTIVE places of the net.
+
+The proofs leave out the column relations, the mode-register relations,
+tpbR2act, tpbR2pbR and the exit times tXP and tXSR, which the protocol
+checker and the C net check in every simulation.
+
 Corner cases
 ------------
 
@@ -279,10 +363,11 @@ Corner cases
      - check that fails
    * - a switch requested while per-bank refresh is postponed to its limit
        and the write queue is above its high watermark
-     - top_switch_ref_postponed (has not passed), unit_ref
-     - the test fails unless debt is at P, the write queue above wm_high
-       and the training hold on when the start completes, in both
-       directions. It reads debt and queue level from inside the design.
+     - top_switch_ref_postponed, unit_ref
+     - a monitor writes the switch start as soon as the debt of rank 0 is
+       at P and the write queue above wm_high, read from the bound
+       checkers, and the test fails unless both still hold when kmc_pwr
+       accepts the start, in both directions, after at most 8 tries.
        Then the switch checks of ``run_switch``, the net's deadline, the
        transaction model on a read-back of every written line, and a
        refresh count per rank that must match the intervals spent outside
@@ -307,6 +392,12 @@ Corner cases
 Resets
 ------
 
+The block has one clock and one reset, so a reset of one clock domain alone
+is the reset of the whole block. Every reset test drops the open
+transactions, clears the transaction model, and brings the block up again
+through the firmware. Cycle R is the first cycle in which the controller
+samples ``rst_n`` high.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 34 36
@@ -317,17 +408,85 @@ Resets
    * - each reset alone, in mid-traffic, with an access in the first cycle
        after it ends
      - top_reset, top_reset_traffic, top_reset_switch, top_reset_train,
-       top_reset_sr, top_switch_reset, and each with ``_single``
-     - a ready output while ``rst_n`` is low, the APB read of ID not accepted
-       in the first cycles, AXI ready before the init_done interrupt, a
+       top_reset_sr, top_switch_reset, top_reset_first, and each with
+       ``_single``
+     - a ready output while ``rst_n`` is low, the APB access of cycle R not
+       answered in R + 2, AXI ready before the init_done interrupt, a
        response before any new request, lost lines not read as fill,
        ``dram_reset_n`` high after reset
    * - no port accepts a transfer while the logic behind it is in reset
      - every top-level test, the reset tests
-     - ``no_ready_in_reset`` of the AXI checker, ready rule of the testbench
+     - ``no_ready_in_reset`` of the reset and AXI checkers, ready rule of the
+       testbench
 
-The block has one clock and one reset, so a reset of one clock domain alone
-is the reset of the whole block.
+The reset tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 10 34
+
+   * - test
+     - reset points
+     - builds
+     - checked
+   * - top_reset
+     - mid-traffic, three times
+     - both
+     - APB read of ID in R, AXI read and write raised in R + 1 and held
+       until initialization, then answered by the model
+   * - top_reset_traffic
+     - mid-traffic, five times, resets of 1, 2 and 3 to 20 cycles, ECC
+       alternating in the full build
+     - both
+     - as top_reset, and lines written before the reset read as fill
+   * - top_reset_switch
+     - switch pre routine, after SRE, ``freq_req`` outstanding, after the
+       timing-set swap
+     - both
+     - as top_reset_traffic, with the clock back at the boot point
+   * - top_reset_train
+     - periodic job before its TRAIN step, periodic TRAIN step outstanding
+       (twice), TRAIN step of the init routine
+     - both
+     - as top_reset_traffic
+   * - top_reset_sr
+     - every rank in software self-refresh, just after SRE, SRX in progress
+     - both
+     - as top_reset_traffic
+   * - top_switch_reset
+     - shortly after a switch start and with ``freq_req`` outstanding
+     - both
+     - as top_reset, then two switches that must complete
+   * - top_reset_first
+     - idle, mid-traffic, switch pre routine, ``freq_req`` outstanding,
+       periodic TRAIN step outstanding, every rank in self-refresh, in one
+       run
+     - both
+     - AR, AW and W on every port and an APB access in R, held until
+       accepted, each answered by the model after the new initialization,
+       the first reads as fill of lines written before the reset, the
+       first writes read back from another port, the counts of the reset
+       checker for cycle R
+
+top_reset_first alternates the APB access of cycle R between a read of ID
+and a write of UC_ENTRY that is read back, and the full build runs the
+segments after the idle and ``freq_req`` resets with ECC on. Its resets
+last 1, 2 and then 3 to 20 cycles.
+
+Two outcomes are not stated exactly by the interface specification, and
+the checks assume the following:
+
+* The APB port answers in the first cycle after reset. We take this to
+  mean that an access whose setup phase is in cycle R ends in R + 2 like
+  any other access.
+* AXI ready may rise once STATUS.init_done is set. IRQ_STATUS.init_done
+  follows STATUS.init_done and ``irq`` follows IRQ_STATUS, so we allow a
+  ready up to two cycles before the rise of ``irq``.
+
+A master may raise a valid only after the first clock edge with reset
+released, which is R + 1. top_reset_first raises AR, AW and W one cycle
+earlier, together with the release, because the controller must hold off
+a request in any cycle after reset as well.
 
 Flow
 ----
@@ -347,13 +506,16 @@ Flow
      - stage of ``make ci``
    * - self-checking unit and top-level tests
      - ``make test``
-     - stage of ``make ci``
+     - stage of ``make ci``, all but the long tests below
+   * - long top-level tests
+     - ``make perf``
+     - outside ``make ci``, listed in Tests outside make ci
    * - formal proofs at small sizes
      - ``make formal``
      - stage of ``make ci``, four units
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 44 rows of which 41 active, 2 waived, 6 proved
+     - stage of ``make ci``, 45 rows of which 42 active, 2 waived, 7 proved
        equivalent
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
@@ -364,9 +526,267 @@ Flow
      - outside ``make ci``, as required
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. Only kmc_arb and kmc_init are laid out, and
+     - outside ``make ci``. Only kmc_arb, kmc_ref, kmc_init, kmc_pwr and
+       kmc_axi_port_split are laid out, and
        ``make gls`` fails, because ``phy0_cmd_valid`` is unknown on gates
-       from cycle 20 of top_gls_single
+       from cycle 20 and 13 flops with a reset are unknown after reset
+
+Gate-level simulation
+---------------------
+
+``make gls`` replays top_gls_single on the synthesized netlist of kmc_single
+in Icarus, with the ASAP7 cell models and the macro models of ``rtl/``. A
+Verilator run of the RTL records every port of kmc_single once a cycle and
+must pass its own checks, so the recorded outputs are ones that the
+reference model accepted. The replay applies the recorded inputs and
+compares the outputs in every cycle. Handshake and status outputs are
+compared in every cycle, a payload only while its valid is asserted, and a
+write data byte only where its mask bit is clear.
+
+The netlist is replayed four times:
+
+* once with every flop unknown, which is how the cell models start,
+* three times (seeds 1, 2 and 3) with the flops that have no reset started
+  at random values. The build folder holds a copy of the ASAP7 flop models
+  in which the flop primitive loads a start value before the first clock
+  edge. Flops with a reset still start unknown.
+
+A flop counts as having a reset when its RTL register bit is reset. Yosys
+reads the RTL with ``rst_n`` tied low, and a register bit whose next value
+folds to a constant is one that reset sets. Every flop of the netlist is
+matched to its RTL register bit by name, or to its whole register where
+synthesis lays out a memory in other words than the RTL, and the run stops
+if a flop cannot be matched. When reset is released every flop with a reset
+must be known, and the testbench names the register of any that is not.
+
+The flop list used before took every flop that Yosys mapped with a
+synchronous reset cell, but Yosys maps a plain synchronous clear to the same
+cell. We replayed the netlist of the present RTL (43,341 flops) with the new
+classes on an idle recording of the first 80 cycles (reset held for 10
+cycles, then no traffic), made from an Icarus run of the RTL. The flops
+that were unknown when reset was released fall into the classes below. The
+first four hold the 1,182 flops with that tag and no reset in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 46
+
+   * - class (RTL registers)
+     - flops
+     - decision
+   * - byte masks of the port write buffer (``u_wbuf`` ``mask_reg``)
+     - 512
+     - no reset in the RTL, cleared when a line is filled. Flop list fault
+   * - command queue entry fields (``wr_waw_slot_reg``, ``rd_ctag_reg``,
+       ``rd_kind_reg``, ``wr_bpoison_reg``, ``wdone_port``)
+     - 450
+     - no reset in the RTL, written on insert and read under the entry's
+       valid bit, which is reset. Flop list fault
+   * - age matrices (``u_rd_age`` and ``u_wr_age`` ``older_reg``)
+     - 96
+     - no reset in the RTL, cleared column by column on insert. The pick
+       masks every bit with candidate bits that reset clears. Flop list
+       fault
+   * - write burst state of the port (``burst_dep_reg``,
+       ``burst_pending_reg``, ``burst_decerr_reg``, ``burst_slverr_reg``,
+       ``burst_split_done_reg``, ``s1_resp_reg``, ``s_axi_bresp``)
+     - 124
+     - no reset in the RTL, written when a burst or response starts. Flop
+       list fault
+   * - refresh ages of kmc_ref (``g_rank[*].age_reg``) and age-cap counters
+       of the read queue (``u_rd_age`` ``wait_reg``)
+     - 13
+     - reset in the RTL and unknown on gates. Not traced yet
+
+Every top-level test already runs with the registers that have no reset
+started at random values (``+verilator+rand+reset+2``), so none of the first
+four classes is read before it is written in those tests. The idle replay
+also reproduces the first difference of top_gls_single: ``phy0_cmd_valid``
+is unknown from cycle 20, with no traffic. Its cone has not been traced to
+the cell where the unknown value enters, and the 13 flops of the last class
+are the candidates. The ``age_reg`` reset of kmc_ref is merged with the
+clear on refresh and sits beside the rescale on a conversion, so an unknown
+``convert`` may reach those bits through a multiplexer on gates while the
+RTL gives reset priority.
+
+With the new classes, 15,603 flops have a reset, 27,566 have none and 172
+cannot be matched to an RTL register bit. Of those 172, 31 lost their
+register name in synthesis and the rest drive outputs of kmc_cmdq and
+kmc_csr_shadow that the single build leaves unused. The full replay of
+top_gls_single and the seeded replays have not been run on this netlist,
+because the recording testbench was not built in time.
+
+Testbench build
+---------------
+
+Each top-level testbench is one Verilator model of the whole build with
+every checker, property module and cover module bound in. Verilator inlines
+all 448 instances of tb_full into the root class, so each channel, port and
+bound checker is compiled once per instance. The C++ compile of that model
+is the largest single cost of ``make test``, and it decides whether a
+mutant of the channel or top level can be built within its limit.
+
+We compile the fast code of the top-level models at ``-O1`` and the
+start-up code at ``-O0`` (``TB_OPT`` in ``dv/tests.mk``). On the largest file
+of tb_full, g++ took 45 s at ``-O2``, 16 s at ``-O1`` and 5 s at ``-O0``. The
+mutant stage builds top-level testbenches at ``-O0``, because a mutant that
+changes the root model misses the object cache for every file.
+
+We measured the builds pinned to two cores (``taskset -c 0,1``,
+``JOBS=2``) without the object cache, on a machine shared with other builds
+at a load average of 14 to 21, so the wall times are long and the CPU times
+are the figures to compare:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 18 18 20
+
+   * - testbench
+     - C++ (MB)
+     - Verilator CPU
+     - build CPU
+     - build wall
+   * - tb_full at ``-O2``, before
+     - 158.9
+     - 120 s
+     - 44 min
+     - 25 min 13 s
+   * - tb_full at ``-O1``
+     - 145.2
+     - 138 s
+     - 19 min 28 s
+     - 20 min 1 s
+   * - tb_single at ``-O2``, before
+     - 95.1
+     - not measured
+     - not measured
+     - not measured
+   * - tb_single at ``-O1``
+     - 91.7
+     - 77 s
+     - 14 min 27 s
+     - 21 min 13 s
+
+The build CPU includes Verilator. The ``-O2`` build of tb_full is an
+earlier measurement, and its C++ size is from a Verilator run alone. The tb_single build moved to two other cores halfway,
+so its wall time mixes both. We have not measured how much slower the
+simulations run at ``-O1``, because no ``-O2`` model was built beside it on
+the same load.
+
+The write line buffer of ``kmc_axi_port_wbuf`` holds one mask and one data
+vector per entry, written under the byte enables of the beat. As one
+register per byte it gave Verilator 512 always blocks per port, about a
+tenth of the generated code. Both forms hold the same flops with the same
+enables. axi_port_full and axi_port_single give identical logs on their
+seeds with either form, and the top-level tests pass on the new one. A Yosys
+equivalence run could not pair the registers, whose names differ, and was
+not completed.
+
+Hierarchical Verilation, which would compile one copy of kmc_channel and
+kmc_axi_port, does not work with Verilator 5.052 on this design:
+
+* Both modules have parameters. The final run of ``--hierarchical`` ignores
+  the library of a parameterized block and inlines the module again, so the
+  model is no smaller. In a small test case the instances were dropped
+  from the model altogether.
+* A module without parameters (kmc_bank, kmc_sched) does become a separate
+  library, but every ``bind`` to it is applied a second time in the final
+  run, to the wrapper, so its checkers get a copy wired to the wrapper.
+* The testbench reads the refresh debt of kmc_ref and the write queue
+  level of kmc_sched by hierarchical name, which Verilator refuses inside a
+  hierarchical block.
+
+Continuous integration time
+---------------------------
+
+``make ci`` prints the wall time of each stage and the CPU time of the
+processes it ran. We started ``.ci/run`` on a clean clone with an empty
+object cache, pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the
+shared machine. Its static stage took 325 s (285 s CPU). After 35 minutes
+its test stage was still compiling tb_full and tb_single side by side, so
+the test, formal and mutant stages of this tree have no two-core figure yet.
+
+A clean-clone ``.ci/run`` of the present tree on all eight cores, with an
+empty object cache and one layout run beside it, passed in 1,665 s:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25
+
+   * - stage
+     - wall
+     - CPU
+   * - static
+     - 154 s
+     - 270 s
+   * - test
+     - 788 s
+     - 4,965 s
+   * - formal
+     - 310 s
+     - 883 s
+   * - mutants
+     - 412 s
+     - 1,703 s
+
+The 7,821 s of CPU time put a two-core run at 65 minutes or more, above
+its 60-minute target.
+
+All 80 top-level tests were also run on the ``-O1`` testbenches above,
+two or three at a time on the loaded machine, before top_switch_ref_postponed
+was rewritten. Every one passed except that test. The 67 tests that stay in
+``make test`` took 4,214 s of wall time together and the 13 of ``make perf``
+took 3,158 s. The longest tests left in ``make test`` are top_dr10 (470 s)
+and top_sr1 (283 s), which are the only top-level tests of DR-10 and SR-1.
+The rewritten top_switch_ref_postponed needs 8,812 cycles. The mutant rows of
+the channel and top level (62 to 64) stay out of ``dv/mutants/active.txt``,
+because a whole-testbench build has not been shown to fit the 900 s limit of
+a mutant run.
+
+Tests outside make ci
+---------------------
+
+The long top-level tests of ``PERF_TESTS`` run in ``make perf``. The
+utilization tests keep their 100,000-cycle windows there. Each requirement,
+corner case and review row that a moved test checks keeps at least one test
+in ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 36 38
+
+   * - moved test
+     - what it checks
+     - test that stays in make test
+   * - top_perf_seq_ab, top_perf_random_ab, top_perf_mix_ab
+     - the three utilization targets with all-bank refresh
+     - top_perf_seq, top_perf_random, top_perf_mix (the same targets with
+       per-bank refresh), top_refresh_ab
+   * - top_perf_seq_ecc, top_perf_random_ecc, top_perf_mix_ecc
+     - the three utilization targets with ECC
+     - top_perf_seq, top_perf_random, top_perf_mix for the targets,
+       top_latency_ecc for the ECC latency
+   * - top_sr5
+     - rewrite of every line with only correctable errors after a scrub
+       pass
+     - unit_ecc_scrub, top_dr10, top_sr1 (scrubber)
+   * - top_sr6
+     - scrub reads meeting sparse partial writes
+     - top_dr10, top_sr1, top_ecc_rmw_double
+   * - top_dr9
+     - DR-9, stall watchdog and drain with ECC and full queues
+     - unit_ecc_cache (DR-9)
+   * - top_ecc_errors
+     - DR-12, counters and log of injected errors
+     - top_ecc_rmw_double (DR-12 and the partial-write corner case),
+       unit_ecc_code
+   * - top_urgent_ranks
+     - urgent refresh on both ranks at once, refresh deadline
+     - unit_ref, top_dr5, top_dr8, top_sr3, and the net's deadline in every
+       test
+   * - top_refresh_pb, top_refresh_p2b
+     - per-bank and per-2-bank refresh counts and rotation
+     - unit_ref, top_dr7_pb, top_dr7_p2b
 
 Design review rows
 ------------------
@@ -400,8 +820,7 @@ Design review rows
      - refresh count and gap per bank at 4x, the polled bank never
        refreshed, the net's deadline
    * - DR-6
-     - unit_ref, pwr_unit, top_sr3, top_switch_ref_postponed (has not
-       passed)
+     - unit_ref, pwr_unit, top_sr3, top_switch_ref_postponed
      - unit refresh model through SRE and SRX, the net's deadline across
        switches in top_sr3, the refresh count per rank across switches in
        top_switch_ref_postponed
@@ -435,9 +854,10 @@ Design review rows
      - transaction model on bursts across holes and the capacity limit,
        CNT_DECERR at least the lines sent
    * - DR-15
-     - bank_unit, pwr_unit, top_dr15
+     - bank_unit, pwr_unit, formal kmc_bank, top_dr15
      - the net after a low to high switch with a one-cycle PHY lock, exact
-       switch cost
+       switch cost, and the proof that a swap finds every interval run out
+       and every bank closed
    * - SR-1
      - top_sr1
      - transaction model, and the test fails if no write reached a line
@@ -464,14 +884,10 @@ Design review rows
 Without a passing test
 ----------------------
 
-* The first corner case (switch with refresh at its postponement limit and a
-  full write queue) has only top_switch_ref_postponed, which has not passed.
-  No port-level test was written for it, because debt cannot be seen at the
-  ports.
 * Coverage has a partial figure for the full build only, because the
   instrumented tb_single has not been built, so ``make coverage`` has not
   been run to its end.
-* Timing of the whole design at 575 MHz has no run, only kmc_arb, kmc_ref
-  and kmc_init have been laid out, and ``make gls`` fails on the netlist of
-  kmc_single.
+* Timing of the whole design at 575 MHz has no run, only kmc_arb, kmc_ref,
+  kmc_init, kmc_pwr and kmc_axi_port_split have been through ``make pnr``,
+  and ``make gls`` fails on the netlist of kmc_single.
 

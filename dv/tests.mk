@@ -12,10 +12,10 @@ COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
 # Verilator joins its output into as many C++ files as build jobs, and one
 # compile of a very large file costs far more than several of a fraction of
 # its size, so the number of files is fixed here whatever the job count.
-# The instrumented builds of make coverage stay at -O1, because with the
-# coverage counters the unit model of kmc_cmdq took over twice as long at -O2
+# The model is compiled at -O1, because g++ takes about three times as long
+# over the large scheduling functions at -O2.
 TB_GROUPS  ?= 16
-TB_OPT     := $(if $(COVERAGE),-O1,-O2)
+TB_OPT     ?= -O1
 TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) --output-groups $(TB_GROUPS) -MAKEFLAGS OPT_FAST=$(TB_OPT) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
@@ -129,7 +129,7 @@ top_switch_live: $(TB_FULL)
 top_switch_live_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=switch_live +seed=202 +verilator+seed+202 $(TB_RUN))
 top_switch_ref_postponed: $(TB_FULL)
-	$(call run_test,$@,$(TB_FULL) +test=switch_ref_postponed +seed=203 +verilator+seed+203 +max_cycles=300000 $(TB_RUN))
+	$(call run_test,$@,$(TB_FULL) +test=switch_ref_postponed +seed=203 +verilator+seed+203 +max_cycles=200000 $(TB_RUN))
 top_sr_exit_switch: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=sr_exit_switch +seed=204 +verilator+seed+204 $(TB_RUN))
 top_train_in_pd: $(TB_FULL)
@@ -203,9 +203,11 @@ top_perf_mix_ecc: $(TB_FULL)
 # RESET ALONE IN EACH MODE
 TOP_TESTS += top_reset_traffic top_reset_switch top_reset_train top_reset_sr
 TOP_TESTS += top_reset_traffic_single top_reset_switch_single top_reset_train_single top_reset_sr_single
+TOP_TESTS += top_reset_first top_reset_first_single
 
 .PHONY: top_reset_traffic top_reset_switch top_reset_train top_reset_sr
 .PHONY: top_reset_traffic_single top_reset_switch_single top_reset_train_single top_reset_sr_single
+.PHONY: top_reset_first top_reset_first_single
 
 top_reset_traffic: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=reset_traffic +seed=221 +verilator+seed+221 $(TB_RUN))
@@ -223,6 +225,10 @@ top_reset_train_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_train +seed=227 +verilator+seed+227 $(TB_RUN))
 top_reset_sr_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=reset_sr +seed=228 +verilator+seed+228 $(TB_RUN))
+top_reset_first: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=reset_first +seed=229 +verilator+seed+229 $(TB_RUN))
+top_reset_first_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=reset_first +seed=230 +verilator+seed+230 $(TB_RUN))
 
 # TRACE OF REQUIREMENTS AND REVIEW ROWS
 TOP_TESTS += top_trace_faw top_trace_faw_single top_trace_pbr2act top_trace_ecc_cache
@@ -255,6 +261,14 @@ GLS_RUN := +test=gls_mix +seed=251 +verilator+seed+251 $(TB_RUN)
 
 top_gls_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) $(GLS_RUN))
+
+# LONG TESTS
+# These run in make perf, outside continuous integration. Every requirement,
+# corner case and review row that one of them checks also has a test that
+# stays in make test.
+PERF_TESTS += top_perf_seq_ab top_perf_random_ab top_perf_mix_ab
+PERF_TESTS += top_perf_seq_ecc top_perf_random_ecc top_perf_mix_ecc
+PERF_TESTS += top_sr5 top_sr6 top_dr9 top_ecc_errors top_urgent_ranks top_refresh_pb top_refresh_p2b
 
 # RUN ORDER
 # make starts the prerequisites of test in the order given, so the longest
