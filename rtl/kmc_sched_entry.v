@@ -81,9 +81,17 @@ module kmc_sched_entry #(
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_entry
-      wire [ RANK_W-1:0] entry_rank = rank[i*RANK_W+:RANK_W];
-      wire [ BANK_W-1:0] entry_bank = bank[i*BANK_W+:BANK_W];
+      wire [RANK_W-1:0] entry_rank = rank[i*RANK_W+:RANK_W];
+      wire [BANK_W-1:0] entry_bank = bank[i*BANK_W+:BANK_W];
       wire [INDEX_W-1:0] index = {entry_rank, entry_bank};
+
+      // The ACT being placed changes the row hits of its bank only in the
+      // next cycle, so the cap block of that bank is stale. Drop it for one
+      // cycle, because a capped PRE here would close the row just opened
+      // for the capped entry before its column pick.
+      wire act_placed = row_valid & (row_type == `KMC_CMD_ACT) & (row_rank == entry_rank) &
+                (row_bank == entry_bank);
+      wire blocked_next = cap_block[index] & ~act_placed;
 
       // Lookup for the next cycle
       always @(posedge clk) begin
@@ -97,10 +105,10 @@ module kmc_sched_entry #(
         end else begin
           valid_reg[i] <= valid[i];
           index_reg[i*INDEX_W+:INDEX_W] <= index;
-          col_ok_reg[i] <= col_ok_next[index] & ~cap_block[index];
+          col_ok_reg[i] <= col_ok_next[index] & ~blocked_next;
           act_ok_reg[i] <= act_ok_next[index];
-          act_free_reg[i] <= act_ok_next[index] & ~cap_block[index];
-          pre_cap_reg[i] <= pre_ok_next[index] & cap_block[index];
+          act_free_reg[i] <= act_ok_next[index] & ~blocked_next;
+          pre_cap_reg[i] <= pre_ok_next[index] & blocked_next;
         end
       end
 

@@ -340,7 +340,8 @@ module tb_kmc_sched;
     // The scheduler looks up the bank flags and cap blocks of each entry one
     // cycle ahead, so an entry counts only once the previous cycle presented
     // it valid with the same rank and bank, and cap blocks come from the
-    // previous cycle.
+    // previous cycle. A bank whose ACT was in the pick register then has no
+    // cap block, because its row hits had not been updated yet.
     logic [RDQ-1:0] seen_rd_valid;
     logic [RDQ*`KMC_RANK_W-1:0] seen_rd_rank;
     logic [RDQ*`KMC_BANK_W-1:0] seen_rd_bank;
@@ -370,7 +371,8 @@ module tb_kmc_sched;
         for (int r = 0; r < NR; r++)
             for (int b = 0; b < NBR; b++) begin
                 cap_seen[r][b] = cap_now[r][b];
-                cap_now[r][b] = miss[r][b] && !capped_hit[r][b];
+                cap_now[r][b] = miss[r][b] && !capped_hit[r][b] &&
+                    !(row_cmd_valid && row_cmd_type == `KMC_CMD_ACT && row_cmd_rank == r && row_cmd_bank == b);
             end
     endtask
 
@@ -685,8 +687,13 @@ module tb_kmc_sched;
     initial begin
         int seed;
         longint count_before;
+        logic [`KMC_TSET_W-1:0] random_set;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         void'($urandom(seed));
+
+        // The random timing set is drawn before any traffic, because the
+        // random calls made under traffic depend on the picks.
+        random_set = make_set(12, 60);
         for (int r = 0; r < NR; r++) begin
             refpb_cycle[r] = -1;
             for (int b = 0; b < NBR; b++) begin
@@ -723,7 +730,7 @@ module tb_kmc_sched;
         quiet_traffic();
 
         // Random traffic with refresh, MR4 polls, urgency and backpressure at random timings
-        new_timing(make_set(12, 60));
+        new_timing(random_set);
         rd_percent = 45;
         wr_percent = 25;
         row_span = 4;
