@@ -168,6 +168,21 @@ its own rank and bank, the flags that kmc_bank will show in cycle t and the
 cap block of the bank, and registers the result. kmc_bank gives these flags
 before its flag registers:
 
+=========  =========  ====================================================
+stage      cycle      registers
+=========  =========  ====================================================
+lookup     t - 1      per entry: valid, rank and bank, column flag, ACT
+                      flag with and without the cap block, PRE flag under
+                      a cap block
+pick       t          row and column pick registers, grants, direction,
+                      capped turn, MR4 poll wait, idle close counters
+place      t + 1      PHY slot registers in kmc_bank
+=========  =========  ====================================================
+
+The flags are looked up from the values they take at the next edge, and
+those already include the command placed in t - 1. Only the pick in the
+register in cycle t is unknown to them, so the masks stay one pick deep.
+
 =================  =========  ================================================
 port               direction  meaning
 =================  =========  ================================================
@@ -195,7 +210,10 @@ Two rules differ from a pick made from the queue of cycle t alone:
   with the same rank and bank. A new entry waits one cycle, except through
   the bypass below.
 * The cap block of a bank (a ready capped miss and no ready capped hit) is
-  the one of the previous cycle.
+  the one of the previous cycle. The bank of an ACT in the pick register
+  has no cap block in the next cycle, because its row hits change only
+  then. Otherwise a capped PRE could close the row just opened for a capped
+  entry before its column pick.
 
 An ACT for a new entry in an idle bank is taken in its first cycle by a
 bypass, so that AR accept to ACT stays at 6 cycles in an idle controller.
@@ -206,8 +224,10 @@ the flags and masks of cycle t. A read is taken
 before a write, and the bypass ranks below every entry row pick.
 
 The bound checker asserts that every column pick and every ACT was allowed
-by the ready flags of its pick cycle, and that a bypass ACT serves a live
-entry with its row in a bank that held no entry in the cycle before.
+by the ready flags of its pick cycle, that a bypass ACT serves a live
+entry with its row in a bank that held no entry in the cycle before, and
+each mask of the section above against the pick in the register. The
+checker is part of the kmc_sched proof.
 
 The scheduler is split into these modules:
 

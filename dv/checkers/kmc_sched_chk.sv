@@ -89,6 +89,10 @@ module kmc_sched_chk (
     logic [`KMC_RANKS*`KMC_BANKS-1:0] busy_q, busy_q2;
     logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok_q, rd_ok_q, wr_ok_q;
     logic bypass_q;
+    logic prev_row_valid;
+    logic [CMD_W-1:0] prev_row_type;
+    logic [RANK_W-1:0] prev_row_rank, prev_col_rank;
+    logic [BANK_W-1:0] prev_row_bank, prev_col_bank;
 
     // MR4 POLL WAIT
     localparam int POLL_URGENT_WAIT = 32;
@@ -128,12 +132,18 @@ module kmc_sched_chk (
         maint_rank_q <= maint_rank;
         maint_bank_q <= maint_bank;
         prev_col_valid <= rst_n & col_cmd_valid;
-        busy_q <= bank_busy;
+        busy_q <= rst_n ? bank_busy : '0;  // no entry is held in reset
         busy_q2 <= busy_q;
         act_ok_q <= act_ok;
         rd_ok_q <= rd_ok;
         wr_ok_q <= wr_ok;
         bypass_q <= rst_n & bypass_take;
+        prev_row_valid <= rst_n & row_cmd_valid;
+        prev_row_type <= row_cmd_type;
+        prev_row_rank <= row_cmd_rank;
+        prev_row_bank <= row_cmd_bank;
+        prev_col_rank <= col_cmd_rank;
+        prev_col_bank <= col_cmd_bank;
     end
 
     // URGENT REFRESH TARGETS OF THE PREVIOUS CYCLE
@@ -191,7 +201,8 @@ module kmc_sched_chk (
         row_cmd_rank == maint_rank_q);
     wire mrr_match = !ref_mrr_grant || (ref_mrr_req_q && row_cmd_valid && row_cmd_type == `KMC_CMD_MRR &&
         row_cmd_rank == ref_mrr_rank_q && row_cmd_ctag == CTAG_W'({ref_mrr_rank_q, 1'b1}));
-    wire grant_single = $onehot0({ref_grant, ref_mrr_grant, maint_ready});
+    wire [NR+1:0] grants = {ref_grant, ref_mrr_grant, maint_ready};
+    wire grant_single = (grants & (grants - 1'b1)) == '0;
     wire poll_respected = !poll_urgent_q || (!col_cmd_valid && !(row_act && row_cmd_rank == ref_mrr_rank_q));
     logic grant_match;
 
@@ -204,6 +215,42 @@ module kmc_sched_chk (
     wire act_flagged = !row_act || act_ok_q[row_index];
     wire bypass_idle = !bypass_q || (row_act && act_entry_ok && !busy_q2[row_index]);
 
+    // MASKS OF THE PICK BEING PLACED
+    // A pick reads flags that do not yet include the pick in the register,
+    // so it must keep off the bank or rank that pick names.
+    function automatic logic rankwide(input logic [CMD_W-1:0] kind);
+        return kind inside {`KMC_CMD_PREA, `KMC_CMD_REFAB, `KMC_CMD_PDE, `KMC_CMD_PDX, `KMC_CMD_SRE, `KMC_CMD_SRX,
+                            `KMC_CMD_MRW, `KMC_CMD_MRR};
+    endfunction
+
+    function automatic logic actref(input logic [CMD_W-1:0] kind);
+        return kind inside {`KMC_CMD_ACT, `KMC_CMD_REFPB, `KMC_CMD_REFP2B};
+    endfunction
+
+    // Banks a row command names, both banks of the pair for REFP2B
+    function automatic logic names(input logic [CMD_W-1:0] kind, input logic [BANK_W-1:0] named,
+                                   input logic [BANK_W-1:0] bank);
+        if (kind == `KMC_CMD_REFP2B) return named[BANK_W-2:0] == bank[BANK_W-2:0];
+        return kind inside {`KMC_CMD_ACT, `KMC_CMD_PRE, `KMC_CMD_REFPB} && named == bank;
+    endfunction
+
+    // Both directions, because a REFP2B pick names a pair of banks
+    function automatic logic overlap(input logic [CMD_W-1:0] first, input logic [BANK_W-1:0] first_bank,
+                                     input logic [CMD_W-1:0] second, input logic [BANK_W-1:0] second_bank);
+        return names(first, first_bank, second_bank) || names(second, second_bank, first_bank);
+    endfunction
+
+    wire row_on_prev_row = prev_row_valid && row_cmd_valid && prev_row_rank == row_cmd_rank;
+    wire row_on_prev_col = prev_col_valid && row_cmd_valid && prev_col_rank == row_cmd_rank;
+    wire col_on_prev_row = prev_row_valid && col_cmd_valid && prev_row_rank == col_cmd_rank;
+    wire mask_rankwide = !((row_on_prev_row || col_on_prev_row) && rankwide(prev_row_type)) &&
+        !((row_on_prev_row || row_on_prev_col) && rankwide(row_cmd_type));
+    wire mask_bank = !(row_on_prev_row && overlap(prev_row_type, prev_row_bank, row_cmd_type, row_cmd_bank)) &&
+        !(row_on_prev_col && names(row_cmd_type, row_cmd_bank, prev_col_bank)) &&
+        !(col_on_prev_row && names(prev_row_type, prev_row_bank, col_cmd_bank));
+    wire mask_act = !(row_on_prev_row && actref(prev_row_type) && actref(row_cmd_type));
+    wire mask_col = !(col_cmd_valid && prev_row_valid && prev_row_type == `KMC_CMD_MRR);
+
     always_comb begin
         grant_match = 1'b1;
         for (int r = 0; r < NR; r++) begin
@@ -215,6 +262,7 @@ module kmc_sched_chk (
         if (refresh_pick && !maint_ready) grant_match &= ref_grant[row_cmd_rank];
     end
 
+`ifndef FORMAL
     a_row_typed: assert property (@(posedge clk) disable iff (!rst_n) row_typed);
     a_act_alone: assert property (@(posedge clk) disable iff (!rst_n) act_alone);
     a_col_spaced: assert property (@(posedge clk) disable iff (!rst_n) col_spaced);
@@ -230,6 +278,11 @@ module kmc_sched_chk (
     a_col_flagged: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> col_flagged);
     a_act_flagged: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> act_flagged);
     a_bypass_idle: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> bypass_idle);
+    a_mask_rankwide: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_rankwide);
+    a_mask_bank: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_bank);
+    a_mask_act: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_act);
+    a_mask_col: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_col);
+`endif
 
     // Immediate form for formal
     always @(posedge clk) begin
@@ -250,6 +303,10 @@ module kmc_sched_chk (
                 f_col_flagged: assert (col_flagged);
                 f_act_flagged: assert (act_flagged);
                 f_bypass_idle: assert (bypass_idle);
+                f_mask_rankwide: assert (mask_rankwide);
+                f_mask_bank: assert (mask_bank);
+                f_mask_act: assert (mask_act);
+                f_mask_col: assert (mask_col);
             end
         end
     end
