@@ -49,7 +49,8 @@ module kmc_sched_chk (
     input logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok,
     input logic [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok,
     input logic [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok,
-    input logic bypass_take
+    input logic bypass_take,
+    input logic [5:0] mrr_wait_reg
 );
 
     localparam RDQ = `KMC_RDQ_DEPTH;
@@ -203,6 +204,8 @@ module kmc_sched_chk (
         row_cmd_rank == ref_mrr_rank_q && row_cmd_ctag == CTAG_W'({ref_mrr_rank_q, 1'b1}));
     wire [NR+1:0] grants = {ref_grant, ref_mrr_grant, maint_ready};
     wire grant_single = (grants & (grants - 1'b1)) == '0;
+    // The poll count of the design, which also holds the induction
+    wire poll_counted = poll_wait == int'(mrr_wait_reg);
     wire poll_respected = !poll_urgent_q || (!col_cmd_valid && !(row_act && row_cmd_rank == ref_mrr_rank_q));
     logic grant_match;
 
@@ -273,6 +276,7 @@ module kmc_sched_chk (
     a_maint_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> maint_match);
     a_mrr_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mrr_match);
     a_poll_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_respected);
+    a_poll_counted: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_counted);
     a_grant_single: assert property (@(posedge clk) disable iff (!rst_n) grant_single);
     a_grant_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> grant_match);
     a_col_flagged: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> col_flagged);
@@ -300,6 +304,7 @@ module kmc_sched_chk (
                 f_mrr_match: assert (mrr_match);
                 f_grant_match: assert (grant_match);
                 f_poll_respected: assert (poll_respected);
+                f_poll_counted: assert (poll_counted);
                 f_col_flagged: assert (col_flagged);
                 f_act_flagged: assert (act_flagged);
                 f_bypass_idle: assert (bypass_idle);
