@@ -6,14 +6,15 @@ VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
 COVERAGE   ?=
 COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
 # The code that runs once at start-up (Verilator's Slow files) is compiled
-# without optimization. Unit testbenches run for seconds, so their model is
-# compiled at -O1, and the top-level testbenches raise it to -O2 outside the
-# coverage build. Unit testbenches compile one file at a time, because
-# Verilator groups the files of a parallel build, and a group that holds a
-# mutated module misses the object cache below.
+# without optimization, and the model at -Og. Over the large generated
+# functions g++ takes less than half the time of -O1, while a test runs
+# about a fifth longer. Unit testbenches compile one file at a time,
+# because Verilator groups the files of a parallel build, and a group that
+# holds a mutated module misses the object cache below.
+SIM_OPT    ?= -Og
 SIMFLAGS   := --binary --timing --assert -O2 -Wno-fatal \
               --x-assign unique --x-initial unique -Idv/tb -Irtl $(COVERAGE) \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+              -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 
 # C++ OBJECT CACHE
 # Every Verilator build goes through ccache where it is installed, so a
@@ -22,7 +23,7 @@ export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 10G
 
-.PHONY: all ci lint elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
+.PHONY: all ci lint lint-format elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
@@ -58,7 +59,13 @@ ci:
 	@! grep -qv '^0$$' $(BUILD)/ci.*.rc
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every RTL file must be as Verible formats it.
+lint-format:
+	@status=0; for file in rtl/*.v; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; done; \
+	  exit $$status
 
 lint-%:
 	$(VERILATOR) --lint-only $(VFLAGS) --top-module kmc_$* -f rtl/kmc_$*.f
@@ -127,6 +134,10 @@ UNIT_FULL      := $(filter-out %_single $(COVER_NO_RTL),$(UNIT_TESTS))
 
 cover_data = $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(1)))
 
+# The instrumented top-level models are compiled at -O0. The counters make
+# every file larger, and g++ at -O0 needs far less time and memory on them.
+COVER_MAKE     := BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" TB_OPT=-O0
+
 define cover_merge
 	@status=0; \
 	  for build in full single; do \
@@ -144,10 +155,13 @@ endef
 
 coverage:
 	@start=$$(date +%s); \
-	  $(MAKE) -j$(JOBS) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" coverage-report; status=$$?; \
+	  $(MAKE) -j$(JOBS) $(COVER_MAKE) coverage-report; status=$$?; \
 	  echo "make coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
-coverage-report: $(TEST_ORDER) $(PERF_TESTS)
+# Longest top-level tests first, the long ones of make perf among them
+COVER_ORDER    := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS)) $(UNIT_TESTS)
+
+coverage-report: $(COVER_ORDER)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
 	$(cover_merge)
@@ -157,7 +171,7 @@ coverage-report: $(TEST_ORDER) $(PERF_TESTS)
 # The two instrumented top-level testbenches alone, for a machine that
 # serializes its large compiles
 coverage-build:
-	$(MAKE) BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" $(BUILD)/cover/tb_full/Vtb_top $(BUILD)/cover/tb_single/Vtb_top
+	$(MAKE) $(COVER_MAKE) $(BUILD)/cover/tb_full/Vtb_top $(BUILD)/cover/tb_single/Vtb_top
 
 coverage-merge:
 	@mkdir -p $(BUILD)/cover/coverage
@@ -269,14 +283,16 @@ $(GLS_TRACE): $(GLS_TRACER)
 
 # Reset bits of the RTL
 # With rst_n tied low, a register bit whose next value folds to a constant
-# is one that reset sets. The macros are black boxes, as in synthesis.
+# is one that reset sets. The macros are black boxes, as in synthesis. Every
+# register is kept, because the hierarchical netlist keeps the flops behind
+# module outputs that the single build leaves unused.
 $(GLS_DIR)/rtl_reset.json: $(call rtl_list,single) rtl/kmc_single.f
 	mkdir -p $(GLS_DIR)
 	grep -v '/fake' rtl/kmc_single.f > $(GLS_DIR)/rtl.f
 	yosys -q -l $(GLS_DIR)/rtl_reset.log -p "read_verilog -lib $(wildcard rtl/fake*.v); \
 	  read_slang --unroll-limit=1000000 --top kmc_single -f $(GLS_DIR)/rtl.f; \
-	  hierarchy -check -top kmc_single; proc; memory -nomap; memory_map; flatten; opt_clean; \
-	  setattr -set keep 1 t:\$$dff; connect -set rst_n 1'b0; \
+	  hierarchy -check -top kmc_single; proc; setattr -set keep 1 t:\$$dff; \
+	  memory -nomap; memory_map; setattr -set keep 1 t:\$$dff; flatten; opt_clean; connect -set rst_n 1'b0; \
 	  opt_expr -full; opt_clean; opt_expr -full; opt_clean; write_json $@"
 
 $(GLS_DIR)/kmc_gls_flops.vh: $(GLS_NETLIST) $(GLS_DIR)/rtl_reset.json syn/gls/kmc_gls_flops.py

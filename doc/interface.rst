@@ -8,18 +8,21 @@ and slot 1). Every DRAM timing value is programmed in ticks. At the top
 operating point a channel moves 256 bits per cycle, so one 64-byte line is
 one RD or WR command and two cycles (four ticks) of data bus.
 
-Two builds come from one RTL:
+Two builds come from one RTL. Each wrapper sets the parameters of kmc_top
+and has none of its own:
 
 =====================  ==============  ======================
-parameter              full build      single-channel build
+kmc_top parameter      full build      single-channel build
 =====================  ==============  ======================
 ``NUM_PORTS``          4               1
 ``NUM_CHANNELS``       2               1
-``NUM_RANKS``          2               2
 ``ECC_PRESENT``        1               0
 wrapper module         kmc_full        kmc_single
 file list              rtl/kmc_full.f  rtl/kmc_single.f
 =====================  ==============  ======================
+
+Both builds have two ranks per channel. The rank count is the macro
+``KMC_RANKS`` of ``rtl/kmc_defs.vh`` and is not a parameter.
 
 Shared widths and encodings are in ``rtl/kmc_defs.vh``. The software view of
 the registers is ``sw/kmc_regs.h``.
@@ -57,22 +60,27 @@ awcache            in   4      ignored
 awprot             in   3      ignored
 awqos              in   4      QoS value, mapped to a class
 awurgent           in   1      sideband, sampled with AW
-awvalid, awready
+awvalid            in   1
+awready            out  1
 wdata              in   256
 wstrb              in   32
 wlast              in   1
-wvalid, wready
+wvalid             in   1
+wready             out  1
 bid                out  8
 bresp              out  2      OKAY, SLVERR, DECERR
-bvalid, bready
+bvalid             out  1
+bready             in   1
 arid .. arqos      in          as for AW
 arurgent           in   1      sideband, sampled with AR
-arvalid, arready
+arvalid            in   1
+arready            out  1
 rid                out  8
 rdata              out  256
 rresp              out  2      per beat
 rlast              out  1
-rvalid, rready
+rvalid             out  1
+rready             in   1
 =================  ===  =====  ============================================
 
 The rules at these ports:
@@ -180,11 +188,16 @@ Slot rules:
 * Write data for a WR in cycle ``t`` is presented with ``wr_valid`` high in
   cycles ``t + WL`` (bytes 0 to 31 of the line) and ``t + WL + 1`` (bytes 32
   to 63), where WL is the write latency field of the timing set in force.
-  WL must be 2 to 63 cycles.
+  WL is 2 to 63 cycles.
 * Read data of RD and MRR commands returns on ``rd_valid`` as two beats per
-  command, in command order, at any latency the PHY chooses (the testbench
+  command, in command order, at a latency the PHY chooses (the testbench
   PHY uses the RL field). The first beat holds bytes 0 to 31. MRR data is in
   bits 7:0 of its first beat.
+* The first beat of a read in cycle ``t`` must come in a cycle from
+  ``t + 1`` to ``t + RL``, where RL is the RL field of the timing set in
+  force (1 to 255 cycles). Because the beats of one read hold the data bus
+  for two cycles, at most ``floor((RL + 2) / 2)`` reads are then in flight,
+  and the controller holds 128, the count at RL 255.
 * ``train_req``, ``freq_req``: the controller raises the request with its
   code stable and holds it until the one-cycle acknowledge, then lowers it in
   the next cycle. A new request may follow one cycle later.
@@ -430,6 +443,10 @@ More rules of the register file:
   refused, as the Frequency switch section says. A refused start sets
   SWITCH_STATUS.error, STATUS.switch_error and IRQ_STATUS.switch_error.
 * SWITCH_STATUS.error and STATUS.switch_error stay set until reset.
+* A write to the microcode store or MRW tables counts as made while the
+  engine is busy if a routine runs in either access cycle (PREADY low or
+  PREADY high). A routine requested in the cycle with PREADY high of an
+  accepted write starts one cycle later and sees the new word.
   SWITCH_STATUS.cost is loaded when a switch ends and holds until the next
   one ends.
 * Every shadowed register is listed as S below: the QoS registers, SCHED0
@@ -647,6 +664,10 @@ word  bits        field      bits        field
 9     15:0        tREFIp2b   17:16       granularity
 10    1:0         point
 ====  ==========  =========  ==========  =========
+
+A write of word 7 whose WL field is written with a value outside 2 to 63
+ends with PSLVERR and has no effect, so the WL of either set is always in
+that range once programmed.
 
 Granularity is 0 for all-bank, 1 for per-bank and 2 for per-2-bank
 refresh. The point is the operating point whose MRW table the set uses and
@@ -1022,20 +1043,19 @@ hits to its bank without end, so no bound holds then.
 The outcome of a scrub depends on what its read found:
 
 =================================  ==============================  ==================
-read of the line                   write-back                      event
+read of the line                   write-back                      counted in
 =================================  ==============================  ==================
 every word clean                   none, no WR is issued           none
-corrected words, no uncorrectable  the whole corrected line with   ``ev_scrub_corr``
+corrected words, no uncorrectable  the whole corrected line with   CNT_SCRUB_CORR
 word, no later write of the line   new check bytes
-corrected words, and a write of    dropped, no WR is issued        ``ev_scrub_drop``
+corrected words, and a write of    dropped, no WR is issued        CNT_SCRUB_DROP
 the line inserted after the
 scrub read
-an uncorrectable word              dropped, no WR is issued        ``ev_scrub_drop``
+an uncorrectable word              dropped, no WR is issued        CNT_SCRUB_DROP
 =================================  ==============================  ==================
 
-The two scrub events reach the register file, which has no counter for
-them in this register map. Corrected and uncorrectable words of scrub
-reads count in CNT_ECC_CORR and CNT_ECC_UNCORR like those of port reads.
+Corrected and uncorrectable words of scrub reads count in CNT_ECC_CORR and
+CNT_ECC_UNCORR like those of port reads.
 Each beat with an uncorrectable word logs its first one in ECC_ERR_ADDR and
 ECC_ERR_INFO with kind 2 and sets IRQ_STATUS.ecc_uncorrected. A dropped or
 clean write-back leaves the line and its check bytes as they are, so an

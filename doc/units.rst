@@ -49,7 +49,8 @@ above zero (likewise writes with ``wr_free``).
 
 A port drives the two beats of a granted write line on ``wd_*`` of that
 channel in cycles H + 2 (bytes 0 to 31) and H + 3 (bytes 32 to 63), and
-keeps ``wd_valid`` low otherwise. ``wd_strb`` is the line's byte mask.
+keeps ``wd_valid`` low otherwise. ``wd_strb`` carries the 32 byte strobes
+of the beat on ``wd_data``, so the two beats together give the line's mask.
 
 Command queue
 -------------
@@ -147,6 +148,14 @@ A bank is precharged for a miss only when it has no pending row hit of the
 current direction and no capped row hit. Hits of the other direction would
 otherwise hold the page against misses of this one while the watermarks
 hold the direction.
+
+The column direction turns to writes when the write queue reaches wm_high
+and back to reads when it falls to wm_low. A ready capped entry, or a
+queued entry that waits on the other queue, turns it at once. A queue with
+no ready entry gives the direction to the other one. This matters with
+rd_age_cap at 0, because the read-modify-write reads of partial writes and
+scrubs are then never capped, and their writes would otherwise keep the
+direction on writes that cannot issue.
 
 kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
@@ -267,16 +276,16 @@ Arrays of more than 4,096 bits are built from the ASAP7 platform's macros
 inside the RAM wrappers, and smaller arrays stay in flops. kmc_ram_1r1w
 tiles the word across the shallowest one-read one-write register file that
 holds the depth (fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to
-64 and fakeregfile_128x64 up to 128). kmc_ram_1p does the same with
-fakeram7_64x256 or fakeram7_256x256. Every tile sees the same addresses, so
-the wrappers keep the one-cycle registered read of the flop version, and a
-deeper array stops elaboration.
+64 and fakeregfile_128x64 up to 128). Every tile sees the same addresses,
+so the wrapper keeps the one-cycle registered read of the flop version, and
+a deeper array stops elaboration. The builds instantiate fakeregfile_32x46
+and fakeregfile_64x64 only, so the file lists and the synthesis macro list
+name those two. fakeregfile_128x64 is kept for the unit test of the wrapper.
 
 kmc_ram_1r1w has one write enable per byte (``wr_byte_enable``, byte ``b``
 covering bits ``8b`` to ``8b + 7``). Inside the wrapper each byte enable
 drives the bit mask of its eight bits, so a byte may straddle two tiles of
 fakeregfile_32x46, and the flop version writes only the enabled bytes.
-kmc_ram_1p has no byte enables, because fakeram7 has no write mask.
 
 =========================================  ======  ============  =====================
 buffer                                     build   words x bits  macros per instance
@@ -285,6 +294,7 @@ read reorder buffer, per port and channel  full    32 x 256      6 x fakeregfile
 read reorder buffer                        single  64 x 256      4 x fakeregfile_64x64
 kmc_dp write buffer, per half line         both    32 x 256      6 x fakeregfile_32x46
 check-byte cache, per channel              full    64 x 256      4 x fakeregfile_64x64
+ECC side fields of reads, per channel      full    128 x 40      1 x fakeregfile_128x64
 =========================================  ======  ============  =====================
 
 Only the check-byte cache uses the byte enables, and the other buffers tie
@@ -298,8 +308,8 @@ register file row of 32 check bytes serves without banking. A lookup of a
 row that is written in the same cycle takes the written bytes from a bypass
 register in kmc_ecc.
 
-The wrappers, and the simulation models of the macros in
-``rtl/fakeregfile_*.v`` and ``rtl/fakeram7_*.v``, behave as follows. A read
+The wrapper, and the simulation models of the macros in
+``rtl/fakeregfile_*.v``, behave as follows. A read
 of the word being written in the same cycle returns the old word, and
 ``rd_data`` holds its value while no read is enabled. The flow reads the
 macros from their Liberty views as black boxes and never sees the models.
@@ -335,8 +345,8 @@ bound checker of kmc_ecc asserts. The answers in G are:
   At most four read-modify-writes are between that queue and their merge.
 * ``int_ready`` for a fill may use any reserved read entry, and for a
   read-modify-write read any but the last. An internal write is inserted
-  not ready until ``int_done`` reports that kmc_ecc has written both halves
-  of its data into the slot through ``ib_*``.
+  not ready until kmc_dp reports on ``int_done_*`` that both halves of its
+  data, sent by kmc_ecc on ``ib_*``, are in the slot.
 * A check-byte write-back is queued with every mask bit set. kmc_ecc reads
   the cache RAM for it after the pop, one half at a time in cycles without
   a lookup, clears the dirty bits of that half in the same cycle, and sends
@@ -352,8 +362,9 @@ The scrubber (kmc_ecc_scrub inside kmc_ecc) works through the same ports:
   write-back.
 * Its write-back is an internal write of ``int_kind`` 1 with an empty
   mask. kmc_cmdq places it on a reserved write entry other than the last,
-  with ``wr_ecc`` set and the read-modify-write flag instead of the no-data
-  flag, and sends no B for it. ``int_slot`` in the pop cycle names the
+  marked to update its check bytes (``wr_issue_ecc`` when it issues) and
+  with the read-modify-write flag instead of the no-data flag, and sends no
+  B for it. ``int_slot`` in the pop cycle names the
   slot.
 * The scrub read goes ahead of the read-modify-write queue of kmc_ecc,
   within its limit of four in flight, and is inserted as kind 3 with
@@ -428,7 +439,8 @@ asks, so the bank check does not delay a switch. It makes the closed-bank
 rule hold at this interface for any requester.
 
 While ``ref_step_target`` is high, kmc_ref works out its phase step from the
-set named by ``ref_target_sel`` instead of the active one. ``step_ready``
+timing set that ``ref_target_sel`` selects (kmc_ref's ``timing_target``
+input) instead of the active one. ``step_ready``
 is registered. It is high once the step in use belongs to the interval
 selected in the cycle before, at most two divider rounds (52 cycles) after
 a change, so it can stay high for one cycle after the selection changes.
@@ -506,9 +518,9 @@ CLOSE    a PREA taken for every rank
 RUN      ``init_busy`` seen high (``run_req`` is high until then)
 ROUTINE  ``init_busy`` low again
 SLEEP    every rank in self-refresh (SRE once its ``ref_due`` is low)
-FREQ     every channel's ``freq_ack`` seen
+FREQ     every channel's ``phy_freq_ack`` seen
 SWAP     every channel's ``swap_done`` seen and every ``step_ready``
-EXIT     every rank awake and ``rank_ready`` after SRX
+EXIT     every rank awake, with ``rank_ready`` seen since its SRX
 RESUME   one cycle, ``traffic_hold`` low
 =======  ==============================================================
 
@@ -521,9 +533,9 @@ FREQ, SWAP, EXIT, the post routine and RESUME. A training job runs WAKE,
 CLOSE and its routine, and then returns to IDLE.
 
 The cost count is set to one in the cycle after ``switch_start`` and grows
-by one in every cycle without a ``freq_req`` high, until an ACT, RD or WR is
-on the PHY after RESUME, or until RESUME itself when ``rank_pending`` is low
-everywhere. ``switch_done`` and ``switch_cost`` (the count less tXSR of the
+by one in every cycle without a ``phy_freq_req`` high, until an ACT, RD or
+WR is on the PHY after RESUME, or until RESUME itself when ``rank_pending``
+is low everywhere. ``switch_done`` and ``switch_cost`` (the count less tXSR of the
 new set, rounded up) follow one cycle later. ``switch_refused`` is a
 registered pulse one cycle after the refused ``switch_start``.
 
@@ -533,7 +545,33 @@ Module structure
 A unit that grew past about 600 lines of logic is split into submodules
 named by their job. The unit keeps its ports, and its submodules are
 connected by name inside it, so the tables below matter only to someone
-who reads or binds to internal signals.
+who reads or binds to internal signals. The single-channel build leaves
+kmc_ecc, kmc_ecc_scrub, kmc_ecc_enc, kmc_ecc_dec, kmc_dp_ecc and kmc_dp_rmw
+out of its file list.
+
+The build parameters ``NUM_PORTS``, ``NUM_CHANNELS`` and ``ECC_PRESENT``
+are passed down by name to the modules that declare them. kmc_channel and
+the modules under it serve one channel and take no ``NUM_CHANNELS``, and
+kmc_bank and kmc_ref take no parameter at all. The cache index width
+``CIDX_W`` is 5 (32 entries) in every module that declares it.
+
+AXI port (kmc_axi_port):
+
+==================  ====================================================
+module              contents
+==================  ====================================================
+kmc_axi_port_split  address capture and the split of a burst into one run
+                    of beats per line, one instance for AW and one for AR
+kmc_axi_port_wbuf   W line buffer, write beats to the channels, B order
+                    per ID and the B channel
+kmc_axi_port_rob    read reorder buffer with one RAM per channel, the
+                    ordering queues and the R channel
+kmc_axi_port_fifo   request FIFO with a registered head and a bypass when
+                    empty, also used inside the two buffers
+==================  ====================================================
+
+kmc_axi_port itself holds the read-side and write-side kmc_map and the
+read and write request FIFOs of each channel.
 
 Register file (kmc_csr):
 
@@ -609,7 +647,23 @@ kmc_dp_rmw         read-modify-write merge of partial writes and scrubs,
 =================  =====================================================
 
 kmc_dp itself selects ``wr_done_*`` by ``ecc_on`` and ties the ECC
-outputs off in a build without ECC.
+outputs off in a build without ECC. kmc_dp_ecc takes the code from
+kmc_ecc_enc (the check byte of one word) and kmc_ecc_dec (the two-stage
+decode of the four words of a beat).
+
+Check-byte cache (kmc_ecc):
+
+=================  =====================================================
+module             contents
+=================  =====================================================
+kmc_ecc_scrub      scrub line pointer and pace, the one scrub in flight
+                   with its lookup, write-back and read requests, and the
+                   keep or drop decision
+=================  =====================================================
+
+kmc_ecc itself holds the tags with the valid, dirty and fill state, the
+early compare of the FIFO heads, the cache RAM, the internal request queue
+and the write-back reads.
 
 Channel (kmc_channel):
 

@@ -118,9 +118,10 @@ Units
        merged data. cmdq_full_ecc fails (known issue)
    * - kmc_sched: first-ready oldest-first, age caps, bank groups,
        watermark turnaround
-     - sched_unit, formal kmc_sched, top_dr4, top_perf_*
+     - sched_unit, formal kmc_sched, top_dr4, top_live_cap_zero, top_perf_*
      - unit queue model and pick rules, proof of pick legality, top_dr4 fails
-       on a read or write not answered within 20,000 cycles
+       on a read or write not answered within 20,000 cycles. sched_unit
+       drains writes that wait on an uncapped read with both caps at 0
    * - kmc_bank: every timing counter, two timing sets that swap atomically
      - bank_unit, formal kmc_bank, top_switch_live, top_dr15, every top-level
        test
@@ -139,8 +140,9 @@ Units
      - pwr_unit, pwr_unit_single, formal kmc_pwr_channel, top_switch_*,
        top_commit_live, top_sr_exit_switch, top_switch_pd_sr
      - unit model, PDE or SRE not right behind a PREA of the rank, a rank
-       not in the expected state within 60,000 cycles, the switch checks
-       below
+       not in the expected state within 60,000 cycles, a post routine later
+       than 8 cycles after the last rank is past tXSR (an urgent refresh may
+       hold ``rank_ready`` low then), the switch checks below
    * - kmc_init: microcode, MRW tables, initial and periodic training
      - init_full, init_single, every boot, top_trace_switch_mrw,
        top_trace_switch_mrw_single, top_train_in_pd, top_switch_in_train,
@@ -389,6 +391,13 @@ Corner cases
      - ``train_phy_req`` still high after 20,000 cycles, no periodic
        training step, ``train_req`` with a rank not awake and closed
 
+top_sr1 runs at seed 204. Since the column direction gives way when its
+queue has no ready entry, scrub reads wait less, and at the earlier seed
+195 (and at 196 and 197) no write reached a line while its scrub read was
+queued, so the test failed its own precondition. At seeds 198 and 201 to
+205 the race is reached one to four times a run, which is thin, so the
+stimulus of this test should be made to aim at it.
+
 Resets
 ------
 
@@ -551,70 +560,115 @@ The netlist is replayed four times:
   in which the flop primitive loads a start value before the first clock
   edge. Flops with a reset still start unknown.
 
+Flop classes
+~~~~~~~~~~~~
+
 A flop counts as having a reset when its RTL register bit is reset. Yosys
 reads the RTL with ``rst_n`` tied low, and a register bit whose next value
-folds to a constant is one that reset sets. Every flop of the netlist is
-matched to its RTL register bit by name, or to its whole register where
-synthesis lays out a memory in other words than the RTL, and the run stops
-if a flop cannot be matched. When reset is released every flop with a reset
-must be known, and the testbench names the register of any that is not.
+folds to a constant is one that reset sets. That reading keeps every
+register, also those behind module outputs that the single build leaves
+unused, because the hierarchical netlist keeps their flops too. A flop of
+the netlist is matched to an RTL register bit in one of three ways:
 
-The flop list used before took every flop that Yosys mapped with a
-synchronous reset cell, but Yosys maps a plain synchronous clear to the same
-cell. We replayed the netlist of the present RTL (43,341 flops) with the new
-classes on an idle recording of the first 80 cycles (reset held for 10
-cycles, then no traffic), made from an Icarus run of the RTL. The flops
-that were unknown when reset was released fall into the classes below. The
-first four hold the 1,182 flops with that tag and no reset in the RTL.
+* by name, where Yosys names the flop after the register bit or after the
+  module output that it drives,
+* by its whole register, where synthesis lays out a memory of registers in
+  other words than the RTL and every bit of the register has one class,
+* by the registers of its own instance that no other flop matched, where
+  Yosys names a flop by number only, as it does when it re-encodes a state
+  machine. The flop takes their class when all of them have one.
+
+A flop that is still unmatched is counted apart and is never taken as
+having a reset. When reset is released every flop with a reset must be
+known, and the testbench names the register of any that is not.
+
+Unknown values and their causes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced every unknown value of the first replay back through the netlist,
+from a dump of the nets of every module over the first 40 cycles, to the
+first flop or cell whose value became unknown. The classes below were found
+on the netlist of the RTL before the fixes in the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 10 46
+   :widths: 30 8 62
 
-   * - class (RTL registers)
+   * - class
      - flops
-     - decision
-   * - byte masks of the port write buffer (``u_wbuf`` ``mask_reg``)
-     - 512
-     - no reset in the RTL, cleared when a line is filled. Flop list fault
-   * - command queue entry fields (``wr_waw_slot_reg``, ``rd_ctag_reg``,
-       ``rd_kind_reg``, ``wr_bpoison_reg``, ``wdone_port``)
-     - 450
-     - no reset in the RTL, written on insert and read under the entry's
-       valid bit, which is reset. Flop list fault
-   * - age matrices (``u_rd_age`` and ``u_wr_age`` ``older_reg``)
-     - 96
-     - no reset in the RTL, cleared column by column on insert. The pick
-       masks every bit with candidate bits that reset clears. Flop list
-       fault
-   * - write burst state of the port (``burst_dep_reg``,
-       ``burst_pending_reg``, ``burst_decerr_reg``, ``burst_slverr_reg``,
-       ``burst_split_done_reg``, ``s1_resp_reg``, ``s_axi_bresp``)
-     - 124
-     - no reset in the RTL, written when a burst or response starts. Flop
-       list fault
-   * - refresh ages of kmc_ref (``g_rank[*].age_reg``) and age-cap counters
-       of the read queue (``u_rd_age`` ``wait_reg``)
-     - 13
-     - reset in the RTL and unknown on gates. Not traced yet
+     - cause and action
+   * - refresh ages of kmc_ref (``g_rank[*].age_reg``)
+     - 11
+     - The ages were an array, which synthesis laid out as a memory with the
+       reset merged into the write data and the clear on refresh. In reset
+       the next value of these bits reduces to ``Q & ~Q``, which is 0 in
+       silicon but unknown in a four-state simulation while Q is unknown.
+       Fixed in the RTL: the ages of a rank are one vector, and reset has a
+       branch of its own ahead of the conversion and the refresh clear.
+   * - age-cap counters of the read queue (``u_rd_age`` ``wait_reg``)
+     - 2
+     - The same case, with the reset under the write enable of the memory.
+       Fixed in the RTL: the counters are one vector.
+   * - flops without an RTL register
+     - 172
+     - The RTL reading removed the 141 register bits whose outputs the
+       single build leaves unused, among them ``rd_issue_*`` of kmc_cmdq,
+       ``ecc_*_active_reg`` of kmc_csr_shadow and the IDs of
+       kmc_axi_port_split. The other 31 flops lost their register name in
+       synthesis. Fixed in the flop list as described above. On the
+       netlist of the present RTL, 15,674 flops have a reset, 27,646 have
+       none and 21 are unmatched, all of them named by number (4 in
+       kmc_top, 6 in kmc_dp_read, 6 in kmc_axi_port_wbuf, 4 in
+       kmc_axi_port and 1 in its read FIFO). Ten more such flops of
+       kmc_dp_write take the class of ``wo_wait_slot_reg``, which has no
+       reset.
+   * - ``phy0_cmd_valid`` unknown from cycle 20
+     - 0
+     - ``wr_count_reg`` of the kmc_cmdq occupancy count becomes unknown at
+       the first clock edge after reset. The unknown comes from
+       ``fwd_done_slot`` of kmc_dp_read, a payload without a reset, which
+       the RTL reads only under ``fwd_done_valid``. Synthesis merged that
+       qualifier into the decode of the slot and the count update, and the
+       low ``fwd_done_valid`` no longer masks the slot in a four-state
+       simulation. The unknown count then reaches ``wr_free_reg``, the
+       arbiter grant, the read queue valid bits and the command slot.
+       Not fixed.
 
-Every top-level test already runs with the registers that have no reset
-started at random values (``+verilator+rand+reset+2``), so none of the first
-four classes is read before it is written in those tests. The idle replay
-also reproduces the first difference of top_gls_single: ``phy0_cmd_valid``
-is unknown from cycle 20, with no traffic. Its cone has not been traced to
-the cell where the unknown value enters, and the 13 flops of the last class
-are the candidates. The ``age_reg`` reset of kmc_ref is merged with the
-clear on refresh and sits beside the rescale on a conversion, so an unknown
-``convert`` may reach those bits through a multiplexer on gates while the
-RTL gives reset priority.
+The first two classes fail the check at reset release, and the third kept
+flops out of that check. The last class fails the comparison from cycle 20
+on. Silicon is not affected,
+because ``fwd_done_valid`` is reset, but the replay with every flop unknown
+cannot pass while it stays. We see two ways out and leave the choice open:
 
-With the new classes, 15,603 flops have a reset, 27,566 have none and 172
-cannot be matched to an RTL register bit. Of those 172, 31 lost their
-register name in synthesis and the rest drive outputs of kmc_cmdq and
-kmc_csr_shadow that the single build leaves unused. The full replay of
-top_gls_single and the seeded replays have not been run on this netlist,
-because the recording testbench was not built in time.
+* reset ``fwd_done_slot`` and any further payload that the trace then
+  finds, which costs one synthesis and replay per step,
+* check in the first replay only what reset must set (every flop with a
+  reset and every control output known at reset release), and leave the
+  comparison in every cycle to the seeded replays, in which no flop without
+  a reset starts unknown.
+
+The replays run so far are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - netlist and replay
+     - result
+     - remarks
+   * - earlier netlist, every flop unknown
+     - fails
+     - 13 flops with a reset unknown at release, 3,147 of 3,167 cycles
+       differ. 33 min wall time and 6.7 min CPU time on a loaded machine
+   * - netlist of the fixed RTL, every flop unknown
+     - not finished
+     - the replay had not ended when these notes were last updated
+   * - netlist of the fixed RTL, seeds 1, 2 and 3
+     - not finished
+     - as above
+
+Synthesis of kmc_single took 90 minutes on the same machine, of which the
+mapping of kmc_sched alone took more than 30 minutes.
 
 Testbench build
 ---------------
@@ -626,52 +680,41 @@ bound checker is compiled once per instance. The C++ compile of that model
 is the largest single cost of ``make test``, and it decides whether a
 mutant of the channel or top level can be built within its limit.
 
-We compile the fast code of the top-level models at ``-O1`` and the
-start-up code at ``-O0`` (``TB_OPT`` in ``dv/tests.mk``). On the largest file
-of tb_full, g++ took 45 s at ``-O2``, 16 s at ``-O1`` and 5 s at ``-O0``. The
-mutant stage builds top-level testbenches at ``-O0``, because a mutant that
-changes the root model misses the object cache for every file.
+We compile the fast code of every simulation model at ``-Og`` and the
+start-up code at ``-O0`` (``SIM_OPT`` in the Makefile, ``TB_OPT`` in
+``dv/tests.mk``). On one 6 MB file group of tb_full, g++ took 69 s at ``-O1``
+and 32 s at ``-Og``, and top_perf_random ran 19% slower at ``-Og`` (125.0 s
+against 104.7 s). The mutant stage builds top-level testbenches at ``-O0``,
+because a mutant that changes the root model misses the object cache for
+every file. ``-fno-inline-functions-called-once`` gave nothing.
 
 We measured the builds pinned to two cores (``taskset -c 0,1``,
 ``JOBS=2``) without the object cache, on a machine shared with other builds
-at a load average of 14 to 21, so the wall times are long and the CPU times
-are the figures to compare:
+at a load average of 14 to 21, so the CPU times are the figures to compare:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 16 18 18 20
+   :widths: 40 30 30
 
    * - testbench
-     - C++ (MB)
-     - Verilator CPU
-     - build CPU
-     - build wall
-   * - tb_full at ``-O2``, before
-     - 158.9
-     - 120 s
-     - 44 min
-     - 25 min 13 s
-   * - tb_full at ``-O1``
-     - 145.2
-     - 138 s
-     - 19 min 28 s
-     - 20 min 1 s
-   * - tb_single at ``-O2``, before
-     - 95.1
-     - not measured
-     - not measured
-     - not measured
-   * - tb_single at ``-O1``
-     - 91.7
-     - 77 s
-     - 14 min 27 s
-     - 21 min 13 s
+     - build CPU at ``-O1``
+     - build CPU at ``-Og``
+   * - tb_full
+     - 1,168 s
+     - 651 s
+   * - tb_single
+     - 867 s
+     - 474 s
 
-The build CPU includes Verilator. The ``-O2`` build of tb_full is an
-earlier measurement, and its C++ size is from a Verilator run alone. The tb_single build moved to two other cores halfway,
-so its wall time mixes both. We have not measured how much slower the
-simulations run at ``-O1``, because no ``-O2`` model was built beside it on
-the same load.
+The 148 MB of C++ of tb_full, counted by hierarchical name, is 61 MB of
+design (the two channels 48 MB, of which the command queues take 14.5 MB,
+kmc_ecc 11.4 MB, the bank property module 6.5 MB, the datapath 4.1 MB and
+the scheduler 3.5 MB, and the four ports 11 MB), 51 MB of test program and
+4.1 MB of protocol checker. Of the test program, 36 MB are the firmware and
+APB tasks, which Verilator pastes into every place they are called. Moving
+them into a class reached through a virtual interface would compile them
+once; we have not done it. Verilator 5.052 refuses ``no_inline`` for these
+tasks, because they read module signals.
 
 The write line buffer of ``kmc_axi_port_wbuf`` holds one mask and one data
 vector per entry, written under the byte enables of the beat. As one
@@ -700,14 +743,9 @@ Continuous integration time
 ---------------------------
 
 ``make ci`` prints the wall time of each stage and the CPU time of the
-processes it ran. We started ``.ci/run`` on a clean clone with an empty
-object cache, pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the
-shared machine. Its static stage took 325 s (285 s CPU). After 35 minutes
-its test stage was still compiling tb_full and tb_single side by side, so
-the test, formal and mutant stages of this tree have no two-core figure yet.
-
-A clean-clone ``.ci/run`` of the present tree on all eight cores, with an
-empty object cache and one layout run beside it, passed in 1,665 s:
+processes it ran. A clean-clone ``.ci/run`` of the present tree on all
+eight cores (``JOBS=8``), with an empty object cache and two layout runs
+beside it, gave:
 
 .. list-table::
    :header-rows: 1
@@ -717,31 +755,26 @@ empty object cache and one layout run beside it, passed in 1,665 s:
      - wall
      - CPU
    * - static
-     - 154 s
-     - 270 s
+     - 261 s
+     - 260 s
    * - test
-     - 788 s
-     - 4,965 s
+     - 1,340 s
+     - 4,472 s
    * - formal
-     - 310 s
-     - 883 s
+     - 223 s
+     - 555 s
    * - mutants
-     - 412 s
-     - 1,703 s
+     - 856 s
+     - 4,448 s
 
-The 7,821 s of CPU time put a two-core run at 65 minutes or more, above
-its 60-minute target.
-
-All 80 top-level tests were also run on the ``-O1`` testbenches above,
-two or three at a time on the loaded machine, before top_switch_ref_postponed
-was rewritten. Every one passed except that test. The 67 tests that stay in
-``make test`` took 4,214 s of wall time together and the 13 of ``make perf``
-took 3,158 s. The longest tests left in ``make test`` are top_dr10 (470 s)
-and top_sr1 (283 s), which are the only top-level tests of DR-10 and SR-1.
-The rewritten top_switch_ref_postponed needs 8,812 cycles. The mutant rows of
-the channel and top level (62 to 64) stay out of ``dv/mutants/active.txt``,
-because a whole-testbench build has not been shown to fit the 900 s limit of
-a mutant run.
+Pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the shared
+machine, a clone of an earlier tree of this session ran its static stage in
+828 s (281 s CPU) and its test stage in 5,070 s (4,076 s CPU), and was
+stopped in the formal stage, so no two-core total is measured. From the CPU
+times, a two-core run needs about 66 minutes with mutant rows 62 to 64
+active and about 57 without them, against the 60-minute target. Each of
+those rows builds a whole single-build testbench at ``-O0`` (about 320 s of
+CPU).
 
 Tests outside make ci
 ---------------------

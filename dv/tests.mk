@@ -12,10 +12,8 @@ COVER_SINGLE := $(filter-out dv/cover/kmc_dp_ecc_cover.sv,$(COVER_FULL))
 # Verilator joins its output into as many C++ files as build jobs, and one
 # compile of a very large file costs far more than several of a fraction of
 # its size, so the number of files is fixed here whatever the job count.
-# The model is compiled at -O1, because g++ takes about three times as long
-# over the large scheduling functions at -O2.
 TB_GROUPS  ?= 16
-TB_OPT     ?= -O1
+TB_OPT     ?= $(SIM_OPT)
 TB_FLAGS   := $(SIMFLAGS) -j $(JOBS) --output-groups $(TB_GROUPS) -MAKEFLAGS OPT_FAST=$(TB_OPT) --timescale 1ns/1ps -Idv/model --top-module tb_top
 TB_FULL    := $(BUILD)/tb_full/Vtb_top
 TB_SINGLE  := $(BUILD)/tb_single/Vtb_top
@@ -182,7 +180,7 @@ top_dr9: $(TB_FULL)
 top_dr10: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=dr10 +seed=194 +verilator+seed+194 $(TB_RUN))
 top_sr1: $(TB_FULL)
-	$(call run_test,$@,$(TB_FULL) +test=sr1 +seed=195 +verilator+seed+195 $(TB_RUN))
+	$(call run_test,$@,$(TB_FULL) +test=sr1 +seed=204 +verilator+seed+204 $(TB_RUN))
 top_dr11: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=dr11 +seed=196 +verilator+seed+196 $(TB_RUN))
 top_sr2: $(TB_FULL)
@@ -262,6 +260,55 @@ GLS_RUN := +test=gls_mix +seed=251 +verilator+seed+251 $(TB_RUN)
 top_gls_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) $(GLS_RUN))
 
+# SINGLE BUILD, FOR ITS COVER POINTS
+# Register, training, refresh and switch tests that otherwise run on the
+# full build only. top_irq checks the ECC interrupts and top_ref_overrun
+# compares two channels at different refresh rates, so neither runs here.
+COVER_SINGLE_TESTS := commit_live switch_pd_sr train_in_switch switch_in_train sr_exit_switch \
+                      switch_twice refresh_p2b mr4_bound refresh_ab train_in_pd
+TOP_TESTS += $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS)))
+
+.PHONY: $(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS)))
+
+$(addprefix top_,$(addsuffix _single,$(COVER_SINGLE_TESTS))): top_%_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=$* +seed=301 +verilator+seed+301 $(TB_RUN))
+
+# REFUSED REGISTER ACCESSES
+TOP_TESTS += top_apb_errors top_apb_errors_single
+
+.PHONY: top_apb_errors top_apb_errors_single
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_cover.sv
+
+top_apb_errors: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=apb_errors +seed=311 +verilator+seed+311 $(TB_RUN))
+top_apb_errors_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=apb_errors +seed=312 +verilator+seed+312 $(TB_RUN))
+
+# LIVE CHANGES AND REVIEW ROWS
+TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
+TOP_TESTS += top_er1 top_er2 top_ref_ranks_same_cycle
+
+.PHONY: top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
+.PHONY: top_er1 top_er2 top_ref_ranks_same_cycle
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_live.sv dv/tb/kmc_tests_review.sv
+
+top_live_changes: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=261 +verilator+seed+261 $(TB_RUN))
+top_live_changes_2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=273 +verilator+seed+273 $(TB_RUN))
+top_live_changes_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=live_changes +seed=262 +verilator+seed+262 $(TB_RUN))
+top_live_cap_zero: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_cap_zero +seed=266 +verilator+seed+266 $(TB_RUN))
+top_er1: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=er1 +seed=263 +verilator+seed+263 $(TB_RUN))
+top_er2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=er2 +seed=264 +verilator+seed+264 $(TB_RUN))
+top_ref_ranks_same_cycle: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=ref_ranks_same_cycle +seed=265 +verilator+seed+265 $(TB_RUN))
+
 # LONG TESTS
 # These run in make perf, outside continuous integration. Every requirement,
 # corner case and review row that one of them checks also has a test that
@@ -273,8 +320,59 @@ PERF_TESTS += top_sr5 top_sr6 top_dr9 top_ecc_errors top_urgent_ranks top_refres
 # RUN ORDER
 # make starts the prerequisites of test in the order given, so the longest
 # tests come first and the two job slots of a two-core run end close
-# together. The order follows the measured run times.
-TOP_FIRST := top_switch_ref_postponed top_sr5 top_dr9 top_ecc_errors top_dr10 top_sr6 top_sr1
-TOP_FIRST += top_perf_random_ecc top_perf_mix_ecc top_perf_seq_ecc top_perf_random_ab top_perf_mix_ab
-TOP_FIRST += top_perf_seq_ab top_perf_random top_perf_mix top_perf_seq
-TOP_FIRST += top_urgent_ranks top_switch_live top_refresh_pb top_refresh_p2b top_refresh_ab
+# together. The order follows the run times of the last CI run.
+TOP_FIRST := top_sr5 top_dr9 top_ecc_errors top_dr10 top_sr1
+TOP_FIRST += top_perf_random_ecc top_perf_seq_ecc top_perf_mix_ecc top_perf_random_ab top_perf_random
+TOP_FIRST += top_perf_seq top_perf_mix_ab top_perf_mix top_perf_seq_ab top_refresh_ab top_urgent_ranks
+TOP_FIRST += top_dr7_pb top_dr7_p2b top_sr3 top_refresh_pb top_switch_live top_refresh_p2b top_dr8
+TOP_FIRST += top_qos_live top_sr6 top_mr4_bound top_sr4 top_dr5 top_ref_overrun top_reset_first
+TOP_FIRST += top_ecc_rmw_double top_reset_traffic top_switch_live_single top_trace_pbr2act
+
+# REVIEW CASES OF THE STABLE UNITS
+UNIT_TESTS += unit_dp_long_rl
+
+.PHONY: unit_dp_long_rl
+
+DP_LONG_RL_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
+                      rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
+                      dv/unit/dp/tb_kmc_dp_long_rl.sv
+
+$(BUILD)/dp_long_rl/tb_kmc_dp_long_rl: $(DP_LONG_RL_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_long_rl -Mdir $(@D) \
+	  -o tb_kmc_dp_long_rl $(DP_LONG_RL_SOURCES)
+
+unit_dp_long_rl: $(BUILD)/dp_long_rl/tb_kmc_dp_long_rl
+	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+31)
+
+UNIT_TESTS += axi_port_decerr_count
+
+.PHONY: axi_port_decerr_count
+
+AXI_PORT_DECERR_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_axi_port_fifo.v \
+                           rtl/kmc_axi_port_split.v rtl/kmc_axi_port_rob.v rtl/kmc_axi_port_wbuf.v \
+                           rtl/kmc_axi_port.v dv/unit/axi_port/tb_axi_port_decerr_count.sv
+
+$(BUILD)/axi_port_decerr/tb_axi_port_decerr_count: $(AXI_PORT_DECERR_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_axi_port_decerr_count -Mdir $(@D) \
+	  -o tb_axi_port_decerr_count $(AXI_PORT_DECERR_SOURCES)
+
+axi_port_decerr_count: $(BUILD)/axi_port_decerr/tb_axi_port_decerr_count
+	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+32)
+
+UNIT_TESTS += csr_store_race
+
+.PHONY: csr_store_race
+
+CSR_STORE_RACE_SOURCES := rtl/kmc_csr_counters.v rtl/kmc_csr_apb.v rtl/kmc_csr_shadow.v \
+                          rtl/kmc_csr_irq.v rtl/kmc_csr.v rtl/kmc_init.v \
+                          dv/unit/csr/tb_kmc_csr_store_race.sv
+
+$(BUILD)/csr_store_race/tb_kmc_csr_store_race: $(CSR_STORE_RACE_SOURCES) rtl/kmc_defs.vh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_csr_store_race -Mdir $(@D) \
+	  -o tb_kmc_csr_store_race $(CSR_STORE_RACE_SOURCES)
+
+csr_store_race: $(BUILD)/csr_store_race/tb_kmc_csr_store_race
+	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+33)
