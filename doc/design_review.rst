@@ -8,8 +8,7 @@ plan and the requirements (rows SR-1 to SR-6). Rows ER-1 and ER-2 come
 from the same kind of review of three later changes: the check-byte lookup
 taken a cycle before the grant, the swap held until every bank is closed,
 and one postponed-refresh event per rank. Rows ER-3 and ER-4 come from the
-review of the pipelined scheduler pick, which is not in the shipped RTL,
-so both apply only if that change is taken up again. The last column names the
+review of the pipelined scheduler pick. The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -188,17 +187,14 @@ does not pass yet, and the row says so.
        the time (66.7%) against the 90% target, and the 65% random-read
        target keeps less than two points for refresh and turnarounds.
      - high
-     - Keep the column spacing exact. The data-bus, tCCD, tWTR, tRTW and
-       tCCD_R flags stay registered in kmc_bank for the next placement and
-       are applied at the pick, so a column pick masks the next column pick
-       for one cycle only. The rank and bank group of each entry can be
-       decoded in the lookup stage, so the pick adds one AND-OR over eight
-       flags. The one-cycle-old entry flags carry only bank
-       state (open, row, tRCD, tRAS, tRP). In the second cycle only PRE,
-       PREA and refresh to the bank of a column pick are masked, because a
-       column command changes no other flag of its bank.
-     - top_perf_seq, top_perf_random, top_perf_mix (utilization against
-       the targets)
+     - Keep the column spacing exact. Each entry looks up the values that
+       the flags of kmc_bank take at the next edge (``*_ok_next``), which
+       already include the command placed in the lookup cycle. The lookup
+       is therefore exact for the pick cycle, and only the one pick in the
+       register is masked, for one cycle, as in DR-1. No mask is held for
+       a second cycle.
+     - top_perf_seq, top_perf_random, top_perf_mix and their ``_ab`` and
+       ``_ecc`` variants (utilization against the targets)
    * - ER-4
      - The plan does not say which flags an entry has in its first cycle
        when it takes no bypass, because its own lookup comes a cycle later.
@@ -210,10 +206,13 @@ does not pass yet, and the row says so.
        row 0x30 and returns its data with OKAY. With bank 7 closed the RD is
        illegal.
      - high
-     - Gate the lookup with the valid bit of the entry in the lookup cycle,
-       so an entry that takes no bypass has no flag set before its own
-       lookup. The unit notes must state it.
-     - none yet
+     - An entry is a candidate only when the previous cycle presented it
+       valid with the same rank and bank, so an entry that takes no bypass
+       is not pickable before its own lookup. The row hit is never looked
+       up and comes from kmc_cmdq in the pick cycle. A slot taken again by
+       an entry of the same bank keeps flags that are exact for that bank.
+     - sched_unit (a held read of open bank 3 leaves its slot, and in the
+       same cycle a row hit to bank 7 within tRCD of its ACT takes it)
 
 Later changes
 -------------
@@ -256,8 +255,8 @@ cycles apart, PRE then ACT, a refresh grant in the cycle between, tFAW and
 tRRD at the window edge, a write-to-read turnaround, the timing-set swap and
 an entry merged, held or freed between lookup and pick. Apart from ER-3 and
 ER-4 they hold. Every timing relation is a minimum distance, so a flag that
-is one cycle old only delays a command, and the two-cycle mask covers every
-command that the flags cannot see. At a swap every bank is closed and
+is one cycle old only delays a command, and the mask of the pick in the
+register covers the one command that the flags cannot see. At a swap every bank is closed and
 traffic is held for far longer than two cycles. The bypass keeps AR accept
 to ACT at 6 cycles, because the new entry's flags are registered with the
 entry itself. These cases assume that the readiness of an entry in the CAM

@@ -217,7 +217,9 @@ Two rules differ from a pick made from the queue of cycle t alone:
 
 * An entry is a candidate only when the previous cycle presented it valid
   with the same rank and bank. A new entry waits one cycle, except through
-  the bypass below.
+  the bypass below. This also covers a slot freed and taken again in one
+  cycle (review row ER-4): the new entry has another rank or bank, or it
+  shares the bank of the old one and with it every looked-up flag.
 * The cap block of a bank (a ready capped miss and no ready capped hit) is
   the one of the previous cycle. The bank of an ACT in the pick register
   has no cap block in the next cycle, because its row hits change only
@@ -227,14 +229,22 @@ Two rules differ from a pick made from the queue of cycle t alone:
 An ACT for a new entry in an idle bank is taken in its first cycle by a
 bypass, so that AR accept to ACT stays at 6 cycles in an idle controller.
 It applies when every new entry of its queue in that cycle names the same
-bank and row (a read and its check-byte fill do), that bank held no entry
-in the previous cycle, no column pick is made, and the ACT is allowed by
-the flags and masks of cycle t. A read is taken
-before a write, and the bypass ranks below every entry row pick.
+bank and row (a read and its check-byte fill do), that bank held no ready
+entry in the previous cycle, no column pick is made, and the ACT is allowed
+by the flags and masks of cycle t. A read is taken before a write, and the
+bypass ranks below every entry row pick, so it never overtakes an older
+entry that can take the row slot.
+
+Entries that are not ready do not stop the bypass. With ECC, a read that
+misses the check-byte cache waits for its fill, and a fill that was not
+inserted beside its read comes later from the internal queue. Such a fill
+would otherwise wait one cycle for its lookup behind its own read. Each
+fill holds one of the four reserved read entries until its column pick, so
+that cycle shows directly in random reads with ECC.
 
 The bound checker asserts that every column pick and every ACT was allowed
 by the ready flags of its pick cycle, that a bypass ACT serves a live
-entry with its row in a bank that held no entry in the cycle before, and
+entry with its row in a bank that held no ready entry in the cycle before, and
 each mask of the section above against the pick in the register. The
 checker is part of the kmc_sched proof.
 
@@ -252,7 +262,7 @@ module                 contents
 ``kmc_sched_summary``  hits, busy banks and cap blocks per bank
 ``kmc_sched_refresh``  refresh targets and the refresh step per rank
 ``kmc_sched_close``    miss precharge and idle close
-``kmc_sched_bypass``   ACT for a new entry in an idle bank
+``kmc_sched_bypass``   ACT for a new entry in a bank with no ready entry
 ``kmc_sched_row``      priority of the row sources
 =====================  ==================================================
 

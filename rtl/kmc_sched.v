@@ -193,6 +193,7 @@ module kmc_sched (
   wire [NB-1:0] capped_hit;
   wire [NB-1:0] rd_busy;
   wire [NB-1:0] wr_busy;
+  wire [NB-1:0] ready_busy;
   wire [NB-1:0] cap_block;
 
   kmc_sched_summary u_summary (
@@ -213,6 +214,7 @@ module kmc_sched (
       .capped_hit(capped_hit),
       .rd_busy   (rd_busy),
       .wr_busy   (wr_busy),
+      .ready_busy(ready_busy),
       .cap_block (cap_block)
   );
 
@@ -532,22 +534,22 @@ module kmc_sched (
   endgenerate
 
   kmc_sched_bypass u_bypass (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rd_fresh (rd_fresh),
-      .rdq_rank (rdq_rank),
-      .rdq_bank (rdq_bank),
-      .rdq_row  (rdq_row),
-      .wr_fresh (wr_fresh),
-      .wrq_rank (wrq_rank),
-      .wrq_bank (wrq_bank),
-      .wrq_row  (wrq_row),
-      .bank_busy(bank_busy),
-      .act_go   (act_go),
-      .go       (bypass_ready),
-      .rank     (bypass_rank),
-      .bank     (bypass_bank),
-      .row      (bypass_row)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_fresh  (rd_fresh),
+      .rdq_rank  (rdq_rank),
+      .rdq_bank  (rdq_bank),
+      .rdq_row   (rdq_row),
+      .wr_fresh  (wr_fresh),
+      .wrq_rank  (wrq_rank),
+      .wrq_bank  (wrq_bank),
+      .wrq_row   (wrq_row),
+      .ready_busy(ready_busy),
+      .act_go    (act_go),
+      .go        (bypass_ready),
+      .rank      (bypass_rank),
+      .bank      (bypass_bank),
+      .row       (bypass_row)
   );
 
   wire bypass_go = bypass_ready & ~col_next_valid;

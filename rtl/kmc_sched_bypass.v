@@ -16,7 +16,7 @@ module kmc_sched_bypass (
     input wire [ `KMC_WRQ_DEPTH*`KMC_ROW_W-1:0] wrq_row,
 
     // BANKS
-    input wire [`KMC_RANKS*`KMC_BANKS-1:0] bank_busy,
+    input wire [`KMC_RANKS*`KMC_BANKS-1:0] ready_busy,
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] act_go,
 
     // ACT
@@ -35,14 +35,17 @@ module kmc_sched_bypass (
   localparam ROW_W = `KMC_ROW_W;
   localparam FIELD_W = INDEX_W + ROW_W;
 
-  // Busy banks of the previous cycle, which excludes the new entry itself
+  // Banks with a ready entry in the previous cycle, which leaves out the new
+  // entry itself. An entry that is not ready does not stop the bypass,
+  // because a read waiting for its check-byte fill would otherwise hold the
+  // fill back by one cycle when the fill comes from the internal queue.
   reg [NB-1:0] busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= {NB{1'b0}};
     end else begin
-      busy_reg <= bank_busy;
+      busy_reg <= ready_busy;
     end
   end
 

@@ -24,6 +24,7 @@ module kmc_sched_summary (
     output reg  [`KMC_RANKS*`KMC_BANKS-1:0] capped_hit,
     output reg  [`KMC_RANKS*`KMC_BANKS-1:0] rd_busy,
     output reg  [`KMC_RANKS*`KMC_BANKS-1:0] wr_busy,
+    output reg  [`KMC_RANKS*`KMC_BANKS-1:0] ready_busy,
     output wire [`KMC_RANKS*`KMC_BANKS-1:0] cap_block
 );
 
@@ -62,8 +63,11 @@ module kmc_sched_summary (
     capped_hit = {NB{1'b0}};
     rd_busy = {NB{1'b0}};
     wr_busy = {NB{1'b0}};
+    ready_busy = {NB{1'b0}};
     for (entry_loop = 0; entry_loop < RDQ; entry_loop = entry_loop + 1) begin
       rd_busy = rd_busy | ({NB{rdq_valid[entry_loop]}} & (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
+      ready_busy = ready_busy | ({NB{rdq_valid[entry_loop] & rdq_ready[entry_loop]}} &
+                (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
       rd_hits = rd_hits | ({NB{rdq_valid[entry_loop] & rdq_hit[entry_loop]}} &
                 (ONE_BANK << rd_index[entry_loop*INDEX_W+:INDEX_W]));
       capped_miss = capped_miss | ({NB{rdq_valid[entry_loop] & rdq_ready[entry_loop] &
@@ -73,6 +77,8 @@ module kmc_sched_summary (
     end
     for (entry_loop = 0; entry_loop < WRQ; entry_loop = entry_loop + 1) begin
       wr_busy = wr_busy | ({NB{wrq_valid[entry_loop]}} & (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
+      ready_busy = ready_busy | ({NB{wrq_valid[entry_loop] & wrq_ready[entry_loop]}} &
+                (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
       wr_hits = wr_hits | ({NB{wrq_valid[entry_loop] & wrq_hit[entry_loop]}} &
                 (ONE_BANK << wr_index[entry_loop*INDEX_W+:INDEX_W]));
       capped_miss = capped_miss | ({NB{wrq_valid[entry_loop] & wrq_ready[entry_loop] &

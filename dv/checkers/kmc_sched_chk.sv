@@ -45,7 +45,6 @@ module kmc_sched_chk (
     input logic [`KMC_LCOL_W-1:0] col_cmd_lcol,
     input logic [`KMC_CTAG_W-1:0] col_cmd_ctag,
     input logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index,
-    input logic [`KMC_RANKS*`KMC_BANKS-1:0] bank_busy,
     input logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok,
     input logic [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok,
     input logic [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok,
@@ -87,7 +86,7 @@ module kmc_sched_chk (
     logic [RANK_W-1:0] maint_rank_q;
     logic [BANK_W-1:0] maint_bank_q;
     logic prev_col_valid;
-    logic [`KMC_RANKS*`KMC_BANKS-1:0] busy_q, busy_q2;
+    logic [`KMC_RANKS*`KMC_BANKS-1:0] ready_banks, ready_banks_q, ready_banks_q2;
     logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok_q, rd_ok_q, wr_ok_q;
     logic bypass_q;
     logic prev_row_valid;
@@ -133,8 +132,8 @@ module kmc_sched_chk (
         maint_rank_q <= maint_rank;
         maint_bank_q <= maint_bank;
         prev_col_valid <= rst_n & col_cmd_valid;
-        busy_q <= rst_n ? bank_busy : '0;  // no entry is held in reset
-        busy_q2 <= busy_q;
+        ready_banks_q <= rst_n ? ready_banks : '0;  // no entry is held in reset
+        ready_banks_q2 <= ready_banks_q;
         act_ok_q <= act_ok;
         rd_ok_q <= rd_ok;
         wr_ok_q <= wr_ok;
@@ -145,6 +144,15 @@ module kmc_sched_chk (
         prev_row_bank <= row_cmd_bank;
         prev_col_rank <= col_cmd_rank;
         prev_col_bank <= col_cmd_bank;
+    end
+
+    // BANKS WITH A READY ENTRY
+    always_comb begin
+        ready_banks = '0;
+        for (int i = 0; i < RDQ; i++)
+            if (rdq_valid[i] && rdq_ready[i]) ready_banks[{rdq_rank[i*RANK_W+:RANK_W], rdq_bank[i*BANK_W+:BANK_W]}] = 1'b1;
+        for (int i = 0; i < WRQ; i++)
+            if (wrq_valid[i] && wrq_ready[i]) ready_banks[{wrq_rank[i*RANK_W+:RANK_W], wrq_bank[i*BANK_W+:BANK_W]}] = 1'b1;
     end
 
     // URGENT REFRESH TARGETS OF THE PREVIOUS CYCLE
@@ -210,13 +218,13 @@ module kmc_sched_chk (
     logic grant_match;
 
     // The per-entry lookups made one cycle ahead must agree with the flags
-    // of the pick cycle, and the idle-bank bypass may only serve an entry
-    // whose bank held no entry in the cycle before.
+    // of the pick cycle, and the bypass may only serve an entry whose bank
+    // held no ready entry in the cycle before.
     wire [`KMC_RANK_W+`KMC_BANK_W-1:0] row_index = {row_cmd_rank, row_cmd_bank};
     wire [`KMC_RANK_W+`KMC_BANK_W-1:0] col_index = {col_cmd_rank, col_cmd_bank};
     wire col_flagged = !col_cmd_valid || (col_cmd_write ? wr_ok_q[col_index] : rd_ok_q[col_index]);
     wire act_flagged = !row_act || act_ok_q[row_index];
-    wire bypass_idle = !bypass_q || (row_act && act_entry_ok && !busy_q2[row_index]);
+    wire bypass_idle = !bypass_q || (row_act && act_entry_ok && !ready_banks_q2[row_index]);
 
     // MASKS OF THE PICK BEING PLACED
     // A pick reads flags that do not yet include the pick in the register,

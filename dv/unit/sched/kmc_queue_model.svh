@@ -20,6 +20,7 @@ class kmc_queue_model;
         longint born;
         int wait_on;  // entry of the other queue it waits for, or -1
         bit unreported;  // wait not in rd_wait_wr or wr_wait_rd, as a read-modify-write wait
+        bit held;  // never ready, as a forwarded read until it leaves without a column command
     } entry_t;
 
     entry_t rd[RDQ];
@@ -61,9 +62,10 @@ class kmc_queue_model;
     endfunction
 
     function int insert(bit write, int rank, int bank, int row, bit urgent, longint now, int wait_on = -1,
-                        bit unreported = 0);
+                        bit unreported = 0, int slot = -1);
         int index = free_index(write);
         entry_t e;
+        if (slot >= 0) index = (write ? wr[slot].valid : rd[slot].valid) ? -1 : slot;
         if (index < 0) return -1;
         e.valid = 1;
         e.urgent = urgent;
@@ -77,6 +79,7 @@ class kmc_queue_model;
         e.born = now;
         e.wait_on = wait_on;
         e.unreported = unreported;
+        e.held = 0;
         if (write) wr[index] = e;
         else rd[index] = e;
         return index;
@@ -115,6 +118,7 @@ class kmc_queue_model;
 
     function bit ready(bit write, int index);
         int other = write ? wr[index].wait_on : rd[index].wait_on;
+        if (write ? wr[index].held : rd[index].held) return 0;
         if (other < 0) return 1;
         return write ? !rd[other].valid : !wr[other].valid;
     endfunction

@@ -259,6 +259,13 @@ module tb_kmc_sched;
     bit next_reset = 1'b0;
     bit insert_after_reset = 1'b0;
 
+    // SLOT TAKEN AGAIN IN THE CYCLE IT IS FREED
+    int reuse_slot = -1;  // read slot to empty and fill again in one cycle
+    int reuse_bank;
+    int reuse_row;
+    int reuse_watch = -1;
+    longint reuse_seen = 0;
+
     // REFRESH REQUESTER
     int ref_pointer[NR];
     longint ref_since[NR];
@@ -483,6 +490,11 @@ module tb_kmc_sched;
             mrr_urgent_now = ref_mrr_req && mrr_wait_model == POLL_URGENT_WAIT;
             presented_cap_block();
             presented_entries();
+            if (reuse_watch >= 0) begin
+                if (queue.rd_new[reuse_watch]) reuse_seen++;
+                else fail("ER-4: the entry in the slot taken again was not presented as new");
+                reuse_watch = -1;
+            end
             if (!ref_mrr_req || ref_mrr_grant) mrr_wait_model = 0;
             else if (mrr_wait_model < POLL_URGENT_WAIT) mrr_wait_model++;
             for (r = 0; r < NR; r++)
@@ -606,6 +618,13 @@ module tb_kmc_sched;
 
     task automatic insert_traffic();
         int rank, bank, row;
+        if (reuse_slot >= 0) begin
+            queue.rd[reuse_slot].valid = 0;
+            if (queue.insert(0, 0, reuse_bank, reuse_row, 0, cycle, -1, 0, reuse_slot) != reuse_slot)
+                fail("ER-4: freed slot not taken again");
+            reuse_watch = reuse_slot;
+            reuse_slot = -1;
+        end
         for (int write = 0; write < 2; write++) begin
             int keep = write ? wr_keep : rd_keep;
             int percent = write ? wr_percent : rd_percent;
@@ -942,6 +961,41 @@ module tb_kmc_sched;
             while (queue.count(0) + queue.count(1) > 0 && cycle - start < 400) @(posedge clk);
             if (queue.count(0) + queue.count(1) > 0) fail({name, ": queue not drained in 400 cycles"});
             else $display("%s: drained after %0d cycles", name, cycle - start);
+            checks++;
+            quiet_traffic();
+        end
+
+        // ER-4: a held read of open bank 3 leaves its slot without a column
+        // command, as a forwarded read does, and a row hit to bank 7 takes
+        // the slot in the same cycle while the tRCD of bank 7 still runs. The
+        // lookup of the slot then holds the flags of bank 3, which allow a
+        // read. A slot freed by a column pick is not enough, because the
+        // column mask of that pick covers the first cycle of the new entry.
+        begin
+            logic [`KMC_TSET_W-1:0] set;
+            int held_index;
+            int open_index;
+            longint start;
+            set = minimum_set();
+            set[`KMC_T_RCD] = 40;
+            new_timing(set);
+            void'(queue.insert(0, 0, 3, 1, 0, cycle));
+            run(60);
+            held_index = queue.insert(0, 0, 3, 1, 0, cycle, -1, 1);
+            queue.rd[held_index].held = 1;
+            run(4);
+            open_index = queue.insert(0, 0, 7, 'h30, 0, cycle);
+            start = cycle;
+            while (!(queue.open[0][7] && queue.open_row[0][7] == 'h30) && cycle - start < 20) @(posedge clk);
+            reuse_bank = 7;
+            reuse_row = 'h30;
+            reuse_slot = held_index;
+            start = cycle;
+            while ((reuse_slot >= 0 || reuse_watch >= 0) && cycle - start < 10) @(posedge clk);
+            if (reuse_seen == 0) fail("ER-4: held slot not taken again in the cycle it was freed");
+            else $display("ER-4: held read slot %0d taken by a row hit to bank 7 within tRCD of its ACT", held_index);
+            while ((queue.rd[held_index].valid || queue.rd[open_index].valid) && cycle - start < 100) @(posedge clk);
+            if (queue.rd[held_index].valid || queue.rd[open_index].valid) fail("ER-4: reads of bank 7 not issued");
             checks++;
             quiet_traffic();
         end
