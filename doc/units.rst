@@ -205,9 +205,12 @@ In cycle t the registered lookups are combined with the entry's valid,
 ready, hit and capped bits of cycle t, the direction, the masks of the pick
 in the register and the blocks of cycle t (urgent refresh, maintenance, an
 urgent MR4 poll, traffic hold). Each of these is found by comparing the
-entry's rank and bank with the one request behind it, so no per-bank vector
-is indexed by entry in the pick cycle. The class filter and age pick
-follow, then the winner fields and the select of the row sources.
+rank and bank registered with the lookup with the one request behind it, so
+no per-bank vector is indexed by entry in the pick cycle and the rank and
+bank inputs of the queue stay off the pick path. The registered rank and
+bank equal those of every candidate, because a candidate must be settled
+(below). The class filter and age pick follow, then the winner fields and
+the select of the row sources.
 Maintenance, refresh, the MR4 poll, miss and idle precharges and the bypass
 below use the registered flags of cycle t directly. Every pick is therefore
 checked against the flags of its own pick cycle, and the masks of the

@@ -70,6 +70,21 @@ module kmc_sched_entry #(
         (maint_type == `KMC_CMD_SRX) | (maint_type == `KMC_CMD_MRW) | (maint_type == `KMC_CMD_MRR);
   wire maint_pre = maint_type == `KMC_CMD_PRE;
 
+  // URGENT REFRESH PER RANK
+  wire [`KMC_RANKS-1:0] urgent_all;
+  wire [`KMC_RANKS-1:0] urgent_single;
+  wire [`KMC_RANKS-1:0] urgent_pair;
+
+  genvar r;
+  generate
+    for (r = 0; r < `KMC_RANKS; r = r + 1) begin : g_rank
+      wire [CMD_W-1:0] kind = ref_type[r*CMD_W+:CMD_W];
+      assign urgent_all[r] = urgent_live[r] & (kind == `KMC_CMD_REFAB);
+      assign urgent_single[r] = urgent_live[r] & (kind == `KMC_CMD_REFPB);
+      assign urgent_pair[r] = urgent_live[r] & (kind == `KMC_CMD_REFP2B);
+    end
+  endgenerate
+
   // LOOKUP REGISTERS
   reg [DEPTH-1:0] valid_reg;
   reg [DEPTH*INDEX_W-1:0] index_reg;
@@ -116,19 +131,23 @@ module kmc_sched_entry #(
       wire settled = valid_reg[i] & (index_reg[i*INDEX_W+:INDEX_W] == index);
 
       // Blocks of this cycle
-      wire row_same_rank = row_rank == entry_rank;
-      wire row_scope = prev_pair ? (row_bank[PAIR_W-1:0] == entry_bank[PAIR_W-1:0]) : (row_bank == entry_bank);
+      // They compare with the rank and bank of the lookup, not with the
+      // queue inputs, to keep the input ports off the pick path. Both are
+      // equal whenever the entry is settled, and an entry that is not
+      // settled is no candidate.
+      wire [RANK_W-1:0] seen_rank = index_reg[i*INDEX_W+BANK_W+:RANK_W];
+      wire [BANK_W-1:0] seen_bank = index_reg[i*INDEX_W+:BANK_W];
+      wire row_same_rank = row_rank == seen_rank;
+      wire row_scope = prev_pair ? (row_bank[PAIR_W-1:0] == seen_bank[PAIR_W-1:0]) : (row_bank == seen_bank);
       wire bank_mask = (row_same_rank & ((prev_bankop & row_scope) | prev_rankwide)) |
-                (col_valid & (col_rank == entry_rank) & (col_bank == entry_bank));
+                (col_valid & (col_rank == seen_rank) & (col_bank == seen_bank));
       wire actref_mask = prev_actref & row_same_rank;
-      wire [CMD_W-1:0] rtype = ref_type[entry_rank*CMD_W+:CMD_W];
-      wire [BANK_W-1:0] rbank = ref_bank[entry_rank*BANK_W+:BANK_W];
-      wire urgent_block = urgent_live[entry_rank] & ((rtype == `KMC_CMD_REFAB) |
-                ((rtype == `KMC_CMD_REFPB) & (rbank == entry_bank)) |
-                ((rtype == `KMC_CMD_REFP2B) & (rbank[PAIR_W-1:0] == entry_bank[PAIR_W-1:0])));
-      wire maint_block = maint_valid & (maint_rank == entry_rank) &
-                (maint_rankwide | (maint_pre & (maint_bank == entry_bank)));
-      wire mrr_block = mrr_urgent & (mrr_rank == entry_rank);
+      wire [BANK_W-1:0] rbank = ref_bank[seen_rank*BANK_W+:BANK_W];
+      wire urgent_block = urgent_all[seen_rank] | (urgent_single[seen_rank] & (rbank == seen_bank)) |
+                (urgent_pair[seen_rank] & (rbank[PAIR_W-1:0] == seen_bank[PAIR_W-1:0]));
+      wire maint_block = maint_valid & (maint_rank == seen_rank) &
+                (maint_rankwide | (maint_pre & (maint_bank == seen_bank)));
+      wire mrr_block = mrr_urgent & (mrr_rank == seen_rank);
       wire col_block = bank_mask | urgent_block | maint_block;
       wire act_block = bank_mask | actref_mask | urgent_block | maint_block | mrr_block | traffic_hold;
       wire pre_block = bank_mask | mrr_block | traffic_hold;
