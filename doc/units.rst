@@ -161,13 +161,113 @@ kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
 
 Row pick priority is maintenance, an urgent MR4 poll, urgent refresh,
-capped entries, ACT, PRE, refresh requests that are not urgent, MRR for MR4
-polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
+capped entries, ACT, the idle bank bypass, PRE, refresh requests that are
+not urgent, MRR for MR4 polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
 for 32 cycles, counted from its first cycle and restarted by every cycle
 with ``ref_mrr_grant`` high. While a poll is urgent there is no column pick,
 and no row pick to its rank but the MRR, maintenance and urgent refresh. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
 cycle the row pick register holds that command. The column tag of an MRR is
 ``{rank, owner}`` in its two low bits, owner 1 for kmc_ref.
+
+Scheduler pick pipeline
+-----------------------
+
+The pick takes two cycles. In cycle t - 1 every queue entry looks up, for
+its own rank and bank, the flags that kmc_bank will show in cycle t and the
+cap block of the bank, and registers the result. kmc_bank gives these flags
+before its flag registers:
+
+=========  =========  ====================================================
+stage      cycle      registers
+=========  =========  ====================================================
+lookup     t - 1      per entry: valid, rank and bank, column flag, ACT
+                      flag with and without the cap block, PRE flag under
+                      a cap block
+pick       t          row and column pick registers, grants, direction,
+                      capped turn, MR4 poll wait, idle close counters
+place      t + 1      PHY slot registers in kmc_bank
+=========  =========  ====================================================
+
+The flags are looked up from the values they take at the next edge, and
+those already include the command placed in t - 1. Only the pick in the
+register in cycle t is unknown to them, so the masks stay one pick deep.
+
+=================  =========  ================================================
+port               direction  meaning
+=================  =========  ================================================
+``act_ok_next``    bank out   value ``act_ok`` takes at the next edge, per bank
+``pre_ok_next``    bank out   value ``pre_ok`` takes at the next edge, per bank
+``rd_ok_next``     bank out   value ``rd_ok`` takes at the next edge, per bank
+``wr_ok_next``     bank out   value ``wr_ok`` takes at the next edge, per bank
+=================  =========  ================================================
+
+In cycle t the registered lookups are combined with the entry's valid,
+ready, hit and capped bits of cycle t, the direction, the masks of the pick
+in the register and the blocks of cycle t (urgent refresh, maintenance, an
+urgent MR4 poll, traffic hold). Each of these is found by comparing the
+rank and bank registered with the lookup with the one request behind it, so
+no per-bank vector is indexed by entry in the pick cycle and the rank and
+bank inputs of the queue stay off the pick path. The registered rank and
+bank equal those of every candidate, because a candidate must be settled
+(below). The class filter and age pick follow, then the winner fields and
+the select of the row sources.
+Maintenance, refresh, the MR4 poll, miss and idle precharges and the bypass
+below use the registered flags of cycle t directly. Every pick is therefore
+checked against the flags of its own pick cycle, and the masks of the
+section above cover the one pick in the register, as before.
+
+Two rules differ from a pick made from the queue of cycle t alone:
+
+* An entry is a candidate only when the previous cycle presented it valid
+  with the same rank and bank. A new entry waits one cycle, except through
+  the bypass below. This also covers a slot freed and taken again in one
+  cycle (review row ER-4): the new entry has another rank or bank, or it
+  shares the bank of the old one and with it every looked-up flag.
+* The cap block of a bank (a ready capped miss and no ready capped hit) is
+  the one of the previous cycle. The bank of an ACT in the pick register
+  has no cap block in the next cycle, because its row hits change only
+  then. Otherwise a capped PRE could close the row just opened for a capped
+  entry before its column pick.
+
+An ACT for a new entry in an idle bank is taken in its first cycle by a
+bypass, so that AR accept to ACT stays at 6 cycles in an idle controller.
+It applies when every new entry of its queue in that cycle names the same
+bank and row (a read and its check-byte fill do), that bank held no ready
+entry in the previous cycle, no column pick is made, and the ACT is allowed
+by the flags and masks of cycle t. A read is taken before a write, and the
+bypass ranks below every entry row pick, so it never overtakes an older
+entry that can take the row slot.
+
+Entries that are not ready do not stop the bypass. With ECC, a read that
+misses the check-byte cache waits for its fill, and a fill that was not
+inserted beside its read comes later from the internal queue. Such a fill
+would otherwise wait one cycle for its lookup behind its own read. Each
+fill holds one of the four reserved read entries until its column pick, so
+that cycle shows directly in random reads with ECC.
+
+The bound checker asserts that every column pick and every ACT was allowed
+by the ready flags of its pick cycle, that a bypass ACT serves a live
+entry with its row in a bank that held no ready entry in the cycle before, and
+each mask of the section above against the pick in the register. The
+checker is part of the kmc_sched proof.
+
+The scheduler is split into these modules:
+
+=====================  ==================================================
+module                 contents
+=====================  ==================================================
+``kmc_sched``          pick registers, masks, maintenance, MR4 poll,
+                       direction, column and row selects
+``kmc_sched_queue``    candidates, age picks and winner fields of a queue
+``kmc_sched_entry``    per-entry lookup registers and candidate bits
+``kmc_sched_pick``     class filter and age order of one pick
+``kmc_sched_select``   fields of a one-hot winner
+``kmc_sched_summary``  hits, busy banks and cap blocks per bank
+``kmc_sched_refresh``  refresh targets and the refresh step per rank
+``kmc_sched_close``    miss precharge and idle close
+``kmc_sched_bypass``   ACT for a new entry in a bank with no ready entry
+``kmc_sched_row``      priority of the row sources
+=====================  ==================================================
 
 Issued column commands and data
 -------------------------------

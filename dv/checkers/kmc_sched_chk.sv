@@ -44,7 +44,12 @@ module kmc_sched_chk (
     input logic [`KMC_BANK_W-1:0] col_cmd_bank,
     input logic [`KMC_LCOL_W-1:0] col_cmd_lcol,
     input logic [`KMC_CTAG_W-1:0] col_cmd_ctag,
-    input logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index
+    input logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] rd_ok,
+    input logic [`KMC_RANKS*`KMC_BANKS-1:0] wr_ok,
+    input logic bypass_take,
+    input logic [5:0] mrr_wait_reg
 );
 
     localparam RDQ = `KMC_RDQ_DEPTH;
@@ -81,6 +86,13 @@ module kmc_sched_chk (
     logic [RANK_W-1:0] maint_rank_q;
     logic [BANK_W-1:0] maint_bank_q;
     logic prev_col_valid;
+    logic [`KMC_RANKS*`KMC_BANKS-1:0] ready_banks, ready_banks_q, ready_banks_q2;
+    logic [`KMC_RANKS*`KMC_BANKS-1:0] act_ok_q, rd_ok_q, wr_ok_q;
+    logic bypass_q;
+    logic prev_row_valid;
+    logic [CMD_W-1:0] prev_row_type;
+    logic [RANK_W-1:0] prev_row_rank, prev_col_rank;
+    logic [BANK_W-1:0] prev_row_bank, prev_col_bank;
 
     // MR4 POLL WAIT
     localparam int POLL_URGENT_WAIT = 32;
@@ -120,6 +132,27 @@ module kmc_sched_chk (
         maint_rank_q <= maint_rank;
         maint_bank_q <= maint_bank;
         prev_col_valid <= rst_n & col_cmd_valid;
+        ready_banks_q <= rst_n ? ready_banks : '0;  // no entry is held in reset
+        ready_banks_q2 <= ready_banks_q;
+        act_ok_q <= act_ok;
+        rd_ok_q <= rd_ok;
+        wr_ok_q <= wr_ok;
+        bypass_q <= rst_n & bypass_take;
+        prev_row_valid <= rst_n & row_cmd_valid;
+        prev_row_type <= row_cmd_type;
+        prev_row_rank <= row_cmd_rank;
+        prev_row_bank <= row_cmd_bank;
+        prev_col_rank <= col_cmd_rank;
+        prev_col_bank <= col_cmd_bank;
+    end
+
+    // BANKS WITH A READY ENTRY
+    always_comb begin
+        ready_banks = '0;
+        for (int i = 0; i < RDQ; i++)
+            if (rdq_valid[i] && rdq_ready[i]) ready_banks[{rdq_rank[i*RANK_W+:RANK_W], rdq_bank[i*BANK_W+:BANK_W]}] = 1'b1;
+        for (int i = 0; i < WRQ; i++)
+            if (wrq_valid[i] && wrq_ready[i]) ready_banks[{wrq_rank[i*RANK_W+:RANK_W], wrq_bank[i*BANK_W+:BANK_W]}] = 1'b1;
     end
 
     // URGENT REFRESH TARGETS OF THE PREVIOUS CYCLE
@@ -177,9 +210,57 @@ module kmc_sched_chk (
         row_cmd_rank == maint_rank_q);
     wire mrr_match = !ref_mrr_grant || (ref_mrr_req_q && row_cmd_valid && row_cmd_type == `KMC_CMD_MRR &&
         row_cmd_rank == ref_mrr_rank_q && row_cmd_ctag == CTAG_W'({ref_mrr_rank_q, 1'b1}));
-    wire grant_single = $onehot0({ref_grant, ref_mrr_grant, maint_ready});
+    wire [NR+1:0] grants = {ref_grant, ref_mrr_grant, maint_ready};
+    wire grant_single = (grants & (grants - 1'b1)) == '0;
+    // The poll count of the design, which also holds the induction
+    wire poll_counted = poll_wait == int'(mrr_wait_reg);
     wire poll_respected = !poll_urgent_q || (!col_cmd_valid && !(row_act && row_cmd_rank == ref_mrr_rank_q));
     logic grant_match;
+
+    // The per-entry lookups made one cycle ahead must agree with the flags
+    // of the pick cycle, and the bypass may only serve an entry whose bank
+    // held no ready entry in the cycle before.
+    wire [`KMC_RANK_W+`KMC_BANK_W-1:0] row_index = {row_cmd_rank, row_cmd_bank};
+    wire [`KMC_RANK_W+`KMC_BANK_W-1:0] col_index = {col_cmd_rank, col_cmd_bank};
+    wire col_flagged = !col_cmd_valid || (col_cmd_write ? wr_ok_q[col_index] : rd_ok_q[col_index]);
+    wire act_flagged = !row_act || act_ok_q[row_index];
+    wire bypass_idle = !bypass_q || (row_act && act_entry_ok && !ready_banks_q2[row_index]);
+
+    // MASKS OF THE PICK BEING PLACED
+    // A pick reads flags that do not yet include the pick in the register,
+    // so it must keep off the bank or rank that pick names.
+    function automatic logic rankwide(input logic [CMD_W-1:0] kind);
+        return kind inside {`KMC_CMD_PREA, `KMC_CMD_REFAB, `KMC_CMD_PDE, `KMC_CMD_PDX, `KMC_CMD_SRE, `KMC_CMD_SRX,
+                            `KMC_CMD_MRW, `KMC_CMD_MRR};
+    endfunction
+
+    function automatic logic actref(input logic [CMD_W-1:0] kind);
+        return kind inside {`KMC_CMD_ACT, `KMC_CMD_REFPB, `KMC_CMD_REFP2B};
+    endfunction
+
+    // Banks a row command names, both banks of the pair for REFP2B
+    function automatic logic names(input logic [CMD_W-1:0] kind, input logic [BANK_W-1:0] named,
+                                   input logic [BANK_W-1:0] bank);
+        if (kind == `KMC_CMD_REFP2B) return named[BANK_W-2:0] == bank[BANK_W-2:0];
+        return kind inside {`KMC_CMD_ACT, `KMC_CMD_PRE, `KMC_CMD_REFPB} && named == bank;
+    endfunction
+
+    // Both directions, because a REFP2B pick names a pair of banks
+    function automatic logic overlap(input logic [CMD_W-1:0] first, input logic [BANK_W-1:0] first_bank,
+                                     input logic [CMD_W-1:0] second, input logic [BANK_W-1:0] second_bank);
+        return names(first, first_bank, second_bank) || names(second, second_bank, first_bank);
+    endfunction
+
+    wire row_on_prev_row = prev_row_valid && row_cmd_valid && prev_row_rank == row_cmd_rank;
+    wire row_on_prev_col = prev_col_valid && row_cmd_valid && prev_col_rank == row_cmd_rank;
+    wire col_on_prev_row = prev_row_valid && col_cmd_valid && prev_row_rank == col_cmd_rank;
+    wire mask_rankwide = !((row_on_prev_row || col_on_prev_row) && rankwide(prev_row_type)) &&
+        !((row_on_prev_row || row_on_prev_col) && rankwide(row_cmd_type));
+    wire mask_bank = !(row_on_prev_row && overlap(prev_row_type, prev_row_bank, row_cmd_type, row_cmd_bank)) &&
+        !(row_on_prev_col && names(row_cmd_type, row_cmd_bank, prev_col_bank)) &&
+        !(col_on_prev_row && names(prev_row_type, prev_row_bank, col_cmd_bank));
+    wire mask_act = !(row_on_prev_row && actref(prev_row_type) && actref(row_cmd_type));
+    wire mask_col = !(col_cmd_valid && prev_row_valid && prev_row_type == `KMC_CMD_MRR);
 
     always_comb begin
         grant_match = 1'b1;
@@ -192,6 +273,7 @@ module kmc_sched_chk (
         if (refresh_pick && !maint_ready) grant_match &= ref_grant[row_cmd_rank];
     end
 
+`ifndef FORMAL
     a_row_typed: assert property (@(posedge clk) disable iff (!rst_n) row_typed);
     a_act_alone: assert property (@(posedge clk) disable iff (!rst_n) act_alone);
     a_col_spaced: assert property (@(posedge clk) disable iff (!rst_n) col_spaced);
@@ -202,8 +284,17 @@ module kmc_sched_chk (
     a_maint_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> maint_match);
     a_mrr_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mrr_match);
     a_poll_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_respected);
+    a_poll_counted: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_counted);
     a_grant_single: assert property (@(posedge clk) disable iff (!rst_n) grant_single);
     a_grant_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> grant_match);
+    a_col_flagged: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> col_flagged);
+    a_act_flagged: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> act_flagged);
+    a_bypass_idle: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> bypass_idle);
+    a_mask_rankwide: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_rankwide);
+    a_mask_bank: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_bank);
+    a_mask_act: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_act);
+    a_mask_col: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mask_col);
+`endif
 
     // Immediate form for formal
     always @(posedge clk) begin
@@ -221,6 +312,14 @@ module kmc_sched_chk (
                 f_mrr_match: assert (mrr_match);
                 f_grant_match: assert (grant_match);
                 f_poll_respected: assert (poll_respected);
+                f_poll_counted: assert (poll_counted);
+                f_col_flagged: assert (col_flagged);
+                f_act_flagged: assert (act_flagged);
+                f_bypass_idle: assert (bypass_idle);
+                f_mask_rankwide: assert (mask_rankwide);
+                f_mask_bank: assert (mask_bank);
+                f_mask_act: assert (mask_act);
+                f_mask_col: assert (mask_col);
             end
         end
     end

@@ -20,6 +20,7 @@ class kmc_queue_model;
         longint born;
         int wait_on;  // entry of the other queue it waits for, or -1
         bit unreported;  // wait not in rd_wait_wr or wr_wait_rd, as a read-modify-write wait
+        bit held;  // never ready, as a forwarded read until it leaves without a column command
     } entry_t;
 
     entry_t rd[RDQ];
@@ -32,6 +33,8 @@ class kmc_queue_model;
     longint issued = 0;
     longint oldest_wait = 0;
     int wait_limit = 3000;
+    bit rd_new[RDQ];  // entries the scheduler has not looked up yet
+    bit wr_new[WRQ];
 
     function void reset();
         foreach (rd[i]) rd[i].valid = 0;
@@ -59,9 +62,10 @@ class kmc_queue_model;
     endfunction
 
     function int insert(bit write, int rank, int bank, int row, bit urgent, longint now, int wait_on = -1,
-                        bit unreported = 0);
+                        bit unreported = 0, int slot = -1);
         int index = free_index(write);
         entry_t e;
+        if (slot >= 0) index = (write ? wr[slot].valid : rd[slot].valid) ? -1 : slot;
         if (index < 0) return -1;
         e.valid = 1;
         e.urgent = urgent;
@@ -75,6 +79,7 @@ class kmc_queue_model;
         e.born = now;
         e.wait_on = wait_on;
         e.unreported = unreported;
+        e.held = 0;
         if (write) wr[index] = e;
         else rd[index] = e;
         return index;
@@ -113,6 +118,7 @@ class kmc_queue_model;
 
     function bit ready(bit write, int index);
         int other = write ? wr[index].wait_on : rd[index].wait_on;
+        if (write ? wr[index].held : rd[index].held) return 0;
         if (other < 0) return 1;
         return write ? !rd[other].valid : !wr[other].valid;
     endfunction
@@ -120,6 +126,18 @@ class kmc_queue_model;
     function void age(longint now);
         foreach (rd[i]) if (rd[i].valid && rd_cap != 0 && now - rd[i].born >= rd_cap) rd[i].capped = 1;
         foreach (wr[i]) if (wr[i].valid && wr_cap != 0 && now - wr[i].born >= wr_cap) wr[i].capped = 1;
+    endfunction
+
+    // Entries that waited past a limit, for the report of the watchdog
+    function void show_waiting(longint now, int limit);
+        foreach (rd[i])
+            if (rd[i].valid && now - rd[i].born > limit)
+                $display("  read %0d rank %0d bank %0d row %0d capped %0d hit %0d ready %0d", i, rd[i].rank, rd[i].bank,
+                         rd[i].row, rd[i].capped, hit(rd[i]), ready(0, i));
+        foreach (wr[i])
+            if (wr[i].valid && now - wr[i].born > limit)
+                $display("  write %0d rank %0d bank %0d row %0d capped %0d hit %0d ready %0d", i, wr[i].rank, wr[i].bank,
+                         wr[i].row, wr[i].capped, hit(wr[i]), ready(1, i));
     endfunction
 
     // Oldest entry still waiting, for the watchdog
@@ -159,6 +177,7 @@ class kmc_queue_model;
         for (int i = 0; i < size; i++) begin
             entry_t e = write ? wr[i] : rd[i];
             if (!e.valid || !ready(write, i) || !hit(e) || blocked[e.rank][e.bank]) continue;
+            if (write ? wr_new[i] : rd_new[i]) continue;
             if (!rules.col_allowed(write ? `KMC_CMD_WR : `KMC_CMD_RD, e.rank, e.bank)) continue;
             if (winner < 0 || beats(write, i, winner)) winner = i;
         end

@@ -67,6 +67,7 @@ module tb_kmc_sched;
     logic [`KMC_LCOL_W-1:0] col_cmd_lcol;
     logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index;
     logic [NB-1:0] act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, bank_open;
+    logic [NB-1:0] act_ok_next, pre_ok_next, rd_ok_next, wr_ok_next;
     logic [NR-1:0] prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok, sre_ok, srx_ok;
     logic [NB*ROW_W-1:0] bank_row;
     logic swap_done, timing_sel, rd_issue_valid, rd_issue_mrr, wr_issue_valid, ev_ref;
@@ -129,6 +130,10 @@ module tb_kmc_sched;
         .sre_ok       (sre_ok),
         .srx_ok       (srx_ok),
         .bank_open    (bank_open),
+        .act_ok_next  (act_ok_next),
+        .pre_ok_next  (pre_ok_next),
+        .rd_ok_next   (rd_ok_next),
+        .wr_ok_next   (wr_ok_next),
         .ref_req      (ref_req),
         .ref_urgent   (ref_urgent),
         .ref_type     (ref_type),
@@ -197,6 +202,10 @@ module tb_kmc_sched;
         .pdx_ok        (pdx_ok),
         .sre_ok        (sre_ok),
         .srx_ok        (srx_ok),
+        .act_ok_next   (act_ok_next),
+        .pre_ok_next   (pre_ok_next),
+        .rd_ok_next    (rd_ok_next),
+        .wr_ok_next    (wr_ok_next),
         .bank_open     (bank_open),
         .bank_row      (bank_row),
         .rd_issue_valid(rd_issue_valid),
@@ -249,6 +258,13 @@ module tb_kmc_sched;
     int urgent_limit = 400;  // cycles an urgent refresh may wait
     bit next_reset = 1'b0;
     bit insert_after_reset = 1'b0;
+
+    // SLOT TAKEN AGAIN IN THE CYCLE IT IS FREED
+    int reuse_slot = -1;  // read slot to empty and fill again in one cycle
+    int reuse_bank;
+    int reuse_row;
+    int reuse_watch = -1;
+    longint reuse_seen = 0;
 
     // REFRESH REQUESTER
     int ref_pointer[NR];
@@ -327,6 +343,61 @@ module tb_kmc_sched;
         return set;
     endfunction
 
+    // QUEUE AS PRESENTED ONE CYCLE EARLIER
+    // The scheduler looks up the bank flags and cap blocks of each entry one
+    // cycle ahead, so an entry counts only once the previous cycle presented
+    // it valid with the same rank and bank, and cap blocks come from the
+    // previous cycle. A bank whose ACT was in the pick register then has no
+    // cap block, because its row hits had not been updated yet.
+    logic [RDQ-1:0] seen_rd_valid;
+    logic [RDQ*`KMC_RANK_W-1:0] seen_rd_rank;
+    logic [RDQ*`KMC_BANK_W-1:0] seen_rd_bank;
+    logic [WRQ-1:0] seen_wr_valid;
+    logic [WRQ*`KMC_RANK_W-1:0] seen_wr_rank;
+    logic [WRQ*`KMC_BANK_W-1:0] seen_wr_bank;
+    bit cap_seen[NR][NBR];
+    bit cap_now[NR][NBR];
+
+    task automatic presented_cap_block();
+        bit miss[NR][NBR], capped_hit[NR][NBR];
+        for (int r = 0; r < NR; r++)
+            for (int b = 0; b < NBR; b++) begin
+                miss[r][b] = 0;
+                capped_hit[r][b] = 0;
+            end
+        for (int i = 0; i < RDQ; i++)
+            if (rdq_valid[i] && rdq_ready[i] && rdq_capped[i]) begin
+                if (rdq_hit[i]) capped_hit[rdq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][rdq_bank[i*4+:4]] = 1;
+                else miss[rdq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][rdq_bank[i*4+:4]] = 1;
+            end
+        for (int i = 0; i < WRQ; i++)
+            if (wrq_valid[i] && wrq_ready[i] && wrq_capped[i]) begin
+                if (wrq_hit[i]) capped_hit[wrq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][wrq_bank[i*4+:4]] = 1;
+                else miss[wrq_rank[i*`KMC_RANK_W+:`KMC_RANK_W]][wrq_bank[i*4+:4]] = 1;
+            end
+        for (int r = 0; r < NR; r++)
+            for (int b = 0; b < NBR; b++) begin
+                cap_seen[r][b] = cap_now[r][b];
+                cap_now[r][b] = miss[r][b] && !capped_hit[r][b] &&
+                    !(row_cmd_valid && row_cmd_type == `KMC_CMD_ACT && row_cmd_rank == r && row_cmd_bank == b);
+            end
+    endtask
+
+    task automatic presented_entries();
+        for (int i = 0; i < RDQ; i++)
+            queue.rd_new[i] = !(seen_rd_valid[i] && seen_rd_rank[i*`KMC_RANK_W+:`KMC_RANK_W] == rdq_rank[i*`KMC_RANK_W+:`KMC_RANK_W] &&
+                                seen_rd_bank[i*4+:4] == rdq_bank[i*4+:4]);
+        for (int i = 0; i < WRQ; i++)
+            queue.wr_new[i] = !(seen_wr_valid[i] && seen_wr_rank[i*`KMC_RANK_W+:`KMC_RANK_W] == wrq_rank[i*`KMC_RANK_W+:`KMC_RANK_W] &&
+                                seen_wr_bank[i*4+:4] == wrq_bank[i*4+:4]);
+        seen_rd_valid <= rdq_valid;
+        seen_rd_rank <= rdq_rank;
+        seen_rd_bank <= rdq_bank;
+        seen_wr_valid <= wrq_valid;
+        seen_wr_rank <= wrq_rank;
+        seen_wr_bank <= wrq_bank;
+    endtask
+
     // MAIN LOOP
     int expect_rd = -1, expect_wr = -1;
     bit blocked[NR][NBR];
@@ -351,6 +422,13 @@ module tb_kmc_sched;
             expect_rd = -1;
             expect_wr = -1;
             for (r = 0; r < NR; r++) ref_pointer[r] = 0;
+            seen_rd_valid <= '0;
+            seen_wr_valid <= '0;
+            for (r = 0; r < NR; r++)
+                for (b = 0; b < NBR; b++) begin
+                    cap_seen[r][b] = 0;
+                    cap_now[r][b] = 0;
+                end
         end else begin
             // PHY slots against the protocol reference
             for (int slot = 0; slot < 2; slot++) begin
@@ -410,6 +488,13 @@ module tb_kmc_sched;
                             col_cmd_bank);
             mrr_poll = ref_mrr_req && rules.row_allowed(`KMC_CMD_MRR, ref_mrr_rank, 0) && !traffic_hold;
             mrr_urgent_now = ref_mrr_req && mrr_wait_model == POLL_URGENT_WAIT;
+            presented_cap_block();
+            presented_entries();
+            if (reuse_watch >= 0) begin
+                if (queue.rd_new[reuse_watch]) reuse_seen++;
+                else fail("ER-4: the entry in the slot taken again was not presented as new");
+                reuse_watch = -1;
+            end
             if (!ref_mrr_req || ref_mrr_grant) mrr_wait_model = 0;
             else if (mrr_wait_model < POLL_URGENT_WAIT) mrr_wait_model++;
             for (r = 0; r < NR; r++)
@@ -421,7 +506,7 @@ module tb_kmc_sched;
                          (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && ref_bank[r*4+:3] == (b & 7)));
                     maint_here = maint_valid && maint_rank == r &&
                         (kmc_pick_rules::rankwide(maint_type) || (maint_type == `KMC_CMD_PRE && maint_bank == b));
-                    blocked[r][b] = urgent_here || maint_here || queue.cap_block(r, b) || traffic_hold || mrr_poll ||
+                    blocked[r][b] = urgent_here || maint_here || cap_seen[r][b] || traffic_hold || mrr_poll ||
                         mrr_urgent_now || (maint_valid && maint_type == `KMC_CMD_MRR);
                 end
             expect_rd = queue.best(0, rules, blocked);
@@ -488,6 +573,7 @@ module tb_kmc_sched;
             queue.age(cycle);
             if (queue.stalled(cycle) > queue.wait_limit) begin
                 fail($sformatf("an entry waits %0d cycles", queue.stalled(cycle)));
+                queue.show_waiting(cycle, queue.wait_limit);
                 queue.reset();
             end
         end
@@ -532,6 +618,13 @@ module tb_kmc_sched;
 
     task automatic insert_traffic();
         int rank, bank, row;
+        if (reuse_slot >= 0) begin
+            queue.rd[reuse_slot].valid = 0;
+            if (queue.insert(0, 0, reuse_bank, reuse_row, 0, cycle, -1, 0, reuse_slot) != reuse_slot)
+                fail("ER-4: freed slot not taken again");
+            reuse_watch = reuse_slot;
+            reuse_slot = -1;
+        end
         for (int write = 0; write < 2; write++) begin
             int keep = write ? wr_keep : rd_keep;
             int percent = write ? wr_percent : rd_percent;
@@ -613,8 +706,13 @@ module tb_kmc_sched;
     initial begin
         int seed;
         longint count_before;
+        logic [`KMC_TSET_W-1:0] random_set;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         void'($urandom(seed));
+
+        // The random timing set is drawn before any traffic, because the
+        // random calls made under traffic depend on the picks.
+        random_set = make_set(12, 60);
         for (int r = 0; r < NR; r++) begin
             refpb_cycle[r] = -1;
             for (int b = 0; b < NBR; b++) begin
@@ -651,7 +749,7 @@ module tb_kmc_sched;
         quiet_traffic();
 
         // Random traffic with refresh, MR4 polls, urgency and backpressure at random timings
-        new_timing(make_set(12, 60));
+        new_timing(random_set);
         rd_percent = 45;
         wr_percent = 25;
         row_span = 4;
@@ -863,6 +961,41 @@ module tb_kmc_sched;
             while (queue.count(0) + queue.count(1) > 0 && cycle - start < 400) @(posedge clk);
             if (queue.count(0) + queue.count(1) > 0) fail({name, ": queue not drained in 400 cycles"});
             else $display("%s: drained after %0d cycles", name, cycle - start);
+            checks++;
+            quiet_traffic();
+        end
+
+        // ER-4: a held read of open bank 3 leaves its slot without a column
+        // command, as a forwarded read does, and a row hit to bank 7 takes
+        // the slot in the same cycle while the tRCD of bank 7 still runs. The
+        // lookup of the slot then holds the flags of bank 3, which allow a
+        // read. A slot freed by a column pick is not enough, because the
+        // column mask of that pick covers the first cycle of the new entry.
+        begin
+            logic [`KMC_TSET_W-1:0] set;
+            int held_index;
+            int open_index;
+            longint start;
+            set = minimum_set();
+            set[`KMC_T_RCD] = 40;
+            new_timing(set);
+            void'(queue.insert(0, 0, 3, 1, 0, cycle));
+            run(60);
+            held_index = queue.insert(0, 0, 3, 1, 0, cycle, -1, 1);
+            queue.rd[held_index].held = 1;
+            run(4);
+            open_index = queue.insert(0, 0, 7, 'h30, 0, cycle);
+            start = cycle;
+            while (!(queue.open[0][7] && queue.open_row[0][7] == 'h30) && cycle - start < 20) @(posedge clk);
+            reuse_bank = 7;
+            reuse_row = 'h30;
+            reuse_slot = held_index;
+            start = cycle;
+            while ((reuse_slot >= 0 || reuse_watch >= 0) && cycle - start < 10) @(posedge clk);
+            if (reuse_seen == 0) fail("ER-4: held slot not taken again in the cycle it was freed");
+            else $display("ER-4: held read slot %0d taken by a row hit to bank 7 within tRCD of its ACT", held_index);
+            while ((queue.rd[held_index].valid || queue.rd[open_index].valid) && cycle - start < 100) @(posedge clk);
+            if (queue.rd[held_index].valid || queue.rd[open_index].valid) fail("ER-4: reads of bank 7 not issued");
             checks++;
             quiet_traffic();
         end
