@@ -287,10 +287,10 @@ top_apb_errors_single: $(TB_SINGLE)
 
 # LIVE CHANGES AND REVIEW ROWS
 TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
-TOP_TESTS += top_er1 top_er2 top_ref_ranks_same_cycle
+TOP_TESTS += top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 .PHONY: top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
-.PHONY: top_er1 top_er2 top_ref_ranks_same_cycle
+.PHONY: top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 $(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_live.sv dv/tb/kmc_tests_review.sv
 
@@ -306,6 +306,8 @@ top_er1: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=er1 +seed=263 +verilator+seed+263 $(TB_RUN))
 top_er2: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=er2 +seed=264 +verilator+seed+264 $(TB_RUN))
+top_er2_2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=er2 +seed=364 +verilator+seed+364 $(TB_RUN))
 top_ref_ranks_same_cycle: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=ref_ranks_same_cycle +seed=265 +verilator+seed+265 $(TB_RUN))
 

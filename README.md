@@ -280,6 +280,7 @@ those named at the start of a line below.
 - `make coverage` has not run to its end, so there is no final coverage figure, and on the single build nothing yet reaches the training time-out, a full or closed read queue, or timing set 1 with all-bank and per-2-bank refresh.
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
+- `top_er2` fails at seed 264 since the scheduler pick pipeline, because its stimulus reaches an interval that meets a refresh at debt 1 three times against the four it requires (every model check passes); top_er2_2 runs the same test at seed 364.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race.
 - top_sr6 does not exercise the interval term of the scrub bound, because its 48-cycle interval does not hold the scrubber back under its load, and the bound is not proved.
 - The ECC rules are stricter than the ordering models, because partial-word writes never merge, an entry with a read-modify-write is never forwarded from, and new check bytes wait for every earlier read rather than reads of the same line.
