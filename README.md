@@ -171,7 +171,7 @@ placement. `make synth UNIT=kmc_single` runs the whole single build and
 | kmc_bank (before its split and the closed-bank swap) | 27,075 | 3,704 | 0 | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
 | kmc_cmdq | 98,965 | 14,853 | 0 | -10.8 ps | +69.6 ps | +405.6 ps | +37.6 ps |
 | kmc_ecc | 57,445 | 8,614 | 4 | +123.7 ps | +69.6 ps | +450.3 ps | +49.5 ps |
-| kmc_sched | not rerun | | | about -625 ps | | | |
+| kmc_sched (pick pipeline) | 73,701 | 8,009 | 0 | -299.1 ps | +88.2 ps | +493.9 ps | +49.3 ps |
 
 kmc_ecc holds each channel's check-byte cache in four fakeregfile_64x64
 macros with bit write masks (136,463 cells when it was built from flops).
@@ -263,7 +263,7 @@ those named at the start of a line below.
 - `slot_ready_reg` of kmc_axi_port_rob is unknown for free slots in four-state simulation, because the descriptor fields it reloads from have no reset; it is read only for a non-empty queue and no output is affected.
 - `make gls` has not been run on the present tree, only on the netlist before the pinned merge writes, the ECC log flag and the scheduler pick pipeline, because a re-synthesis and the four replays take about two hours here.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
-- kmc_sched misses setup at WC by about 625 ps at its own boundary and the single build by 243.3 ps in the scheduler pick (`make synth UNIT=kmc_sched`, `make synth UNIT=kmc_single`), because a split pick pipeline that reached -293.4 ps (70,774 cells) lowered random reads with ECC to 64.4% against 65% and was not taken.
+- kmc_sched misses setup at WC by 299.1 ps at its own boundary after two attempts with the pick pipeline (`make synth UNIT=kmc_sched`; -625 ps before it), on paths from the `ref_*`, `maint_*` and queue rank and bank inputs, which arrive at 30% of the cycle, through the per-entry refresh block and the row pick to `row_cmd_type`.
 - `make synth` of the full build has no floorplan timing, and the single build has not been timed since the check-byte cache moved into register files.
 - kmc_cmdq misses setup at its own boundary by 10.8 ps at WC (`make synth UNIT=kmc_cmdq`, floorplan), on the path from `grant_valid` through the write CAM line compare and the candidate OR to the ready bit of a newly claimed write entry (-107.4 ps before its last change).
 - `wbuf_slot` and `wbuf_merge` of kmc_cmdq still run from `col_pick_index` through `race_lost` to the outputs (+230.9 ps at the unit boundary), and `fwd_valid` and `fill_pick_*` likewise (+93.5 ps), because registering them needs kmc_dp_write to take a late correction of the first write beat.
