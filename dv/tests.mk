@@ -309,6 +309,28 @@ top_er2: $(TB_FULL)
 top_ref_ranks_same_cycle: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=ref_ranks_same_cycle +seed=265 +verilator+seed+265 $(TB_RUN))
 
+# AIMED RACES AND PICK HAZARDS
+TOP_TESTS += top_sr1_aimed top_sr6_interval top_pick_hazards top_pick_hazards_2
+TOP_TESTS += top_pick_hazards_single top_pick_hazards_single_2
+
+.PHONY: top_sr1_aimed top_sr6_interval top_pick_hazards top_pick_hazards_2
+.PHONY: top_pick_hazards_single top_pick_hazards_single_2
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_aimed.sv
+
+top_sr1_aimed: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr1_aimed +seed=281 +verilator+seed+281 $(TB_RUN))
+top_sr6_interval: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=sr6_interval +seed=282 +verilator+seed+282 $(TB_RUN))
+top_pick_hazards: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=pick_hazards +seed=283 +verilator+seed+283 $(TB_RUN))
+top_pick_hazards_2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=pick_hazards +seed=284 +verilator+seed+284 $(TB_RUN))
+top_pick_hazards_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=pick_hazards +seed=285 +verilator+seed+285 $(TB_RUN))
+top_pick_hazards_single_2: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=pick_hazards +seed=286 +verilator+seed+286 $(TB_RUN))
+
 # LONG TESTS
 # These run in make perf, outside continuous integration. Every requirement,
 # corner case and review row that one of them checks also has a test that

@@ -1367,7 +1367,8 @@
              "perf_mix_ecc", "reset_traffic", "reset_switch", "reset_train", "reset_sr", "reset_first",
              "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw", "gls_mix",
              "apb_errors",
-             "live_changes", "live_cap_zero", "er1", "er2", "ref_ranks_same_cycle"};
+             "live_changes", "live_cap_zero", "er1", "er2", "ref_ranks_same_cycle",
+             "sr1_aimed", "sr6_interval", "pick_hazards"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);
@@ -1425,3 +1426,4 @@
 `include "kmc_tests_cover.sv"
 `include "kmc_tests_live.sv"
 `include "kmc_tests_review.sv"
+`include "kmc_tests_aimed.sv"
