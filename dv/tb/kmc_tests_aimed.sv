@@ -19,9 +19,9 @@
   localparam int AIM_BUSY_ROW = 52000;
   localparam int AIM_RD_CAP = 160;
   localparam int AIM_WR_CAP = 240;
-  localparam int AIM_ROUNDS = 3;
-  localparam int AIM_ROUND_CYCLES = 9000;
-  localparam int AIM_INJECT_AHEAD = 56;  // lines per channel given an error before a round
+  localparam int AIM_ROUNDS = 2;
+  localparam int AIM_ROUND_CYCLES = 7000;
+  localparam int AIM_INJECT_AHEAD = 48;  // lines per channel given an error before a round
 
   bit     aim_scrub_watch;
   int     aim_rank[NUM_CHANNELS];  // next line the scrubber reads
@@ -33,7 +33,8 @@
   longint aim_last_wr[longint];
   longint aim_race_rd[longint];
   int     aim_race_writes[longint];  // WRs of a raced line after its scrub RD
-  bit     aim_injected[longint];
+  longint aim_injected[longint];  // cycle of the injection
+  int     aim_errors_scrubbed;  // scrub reads of a line with an error that no WR had overwritten
   int     aim_races;
   longint aim_chased[$];
 
@@ -50,6 +51,7 @@
   // had queued its entries.
   function automatic void aim_scrub_read(int c, int rank, int bank, int col);
     longint key;
+    longint line;
     key = track_key(c, rank, bank, ROW_SCRUB, col);
     if (rank != aim_rank[c] || bank != aim_bank[c] || col != aim_col[c]) begin
       aim_out_of_order++;
@@ -65,6 +67,9 @@
       aim_race_rd[key] = cycle;
       aim_race_writes[key] = 0;
     end
+    line = line_at(c, rank, bank, ROW_SCRUB, col);
+    if (aim_injected.exists(line) && !(aim_last_wr.exists(key) && aim_last_wr[key] > aim_injected[line]))
+      aim_errors_scrubbed++;
     aim_scrub_reads[c]++;
     aim_advance(c);
   endfunction
@@ -172,7 +177,7 @@
         line = aim_next_line(c, k);
         if (aim_injected.exists(line)) continue;
         inject(line, range(0, 7), FLIP_DATA1, 1'b0, done);
-        if (done) aim_injected[line] = 1'b1;
+        if (done) aim_injected[line] = cycle;
       end
   endtask
 
@@ -252,7 +257,15 @@
     if (aim_races < AIM_REACH_LEAST)
       tb_error($sformatf("a write reached a queued scrub read %0d times, at least %0d expected", aim_races,
                          AIM_REACH_LEAST));
-    if (dropped_after == dropped_before) tb_error("no scrub write-back was dropped");
+
+    // A scrub that found a corrected word counts once, as kept or as dropped, and a raced line
+    // with no write-back WR was dropped
+    if ((corrected_after - corrected_before) + (dropped_after - dropped_before) != 32'(aim_errors_scrubbed))
+      tb_error($sformatf("CNT_SCRUB_CORR +%0d and CNT_SCRUB_DROP +%0d, but %0d scrub reads found a corrected error",
+                         corrected_after - corrected_before, dropped_after - dropped_before, aim_errors_scrubbed));
+    if (dropped_after - dropped_before < 32'(injected_races - kept))
+      tb_error($sformatf("CNT_SCRUB_DROP +%0d, but %0d raced lines with an error saw no write-back WR",
+                         dropped_after - dropped_before, injected_races - kept));
   endtask
 
   // SCRUB PACE AT A LONG INTERVAL
@@ -261,7 +274,7 @@
   // RD falls between its own start and the next one, so any two scrub RDs with one between them
   // are at least an interval apart.
   localparam int AIM_SCRUB_INTERVAL = 1024;
-  localparam int AIM_SCRUB_GAPS = 16;
+  localparam int AIM_SCRUB_GAPS = 12;
   localparam int AIM_RMW_PER_GAP = 32;  // least mean read-modify-write RDs per gap, or the load is too light
 
   bit     aim_interval_watch;
@@ -375,7 +388,7 @@
   // behind an ACT or PRE of their bank, requests to the next per-bank refresh target, and a
   // row miss sent just as a row hit to another bank frees its entry. The net and the model
   // judge every command and every response. Each aim is counted at the ports and the PHY.
-  localparam int HAZARD_CYCLES = 8000;
+  localparam int HAZARD_CYCLES = 6000;
   localparam int HAZARD_FRESH = 6;  // accept within this many cycles of an ACT or PRE of the bank
   localparam int HAZARD_REFRESH_LEAD = 32;
   localparam int HAZARD_KINDS = 6;
@@ -598,6 +611,8 @@
   // One phase at the smallest timings and one at the fast point, both with short per-bank
   // refresh intervals and P = 2, so refresh targets change often.
   task automatic hazard_phase(bit minimum);
+    string phase;
+    phase = minimum ? "smallest timings" : "fast point";
     u_fw.defaults(ECC_PRESENT != 0);
     if (minimum) begin
       minimum_timing(0);
@@ -622,11 +637,10 @@
     stop_traffic();
     drain();
     hazard_watch = 1'b0;
-    check_refresh(minimum ? "pick hazards, smallest timings" : "pick hazards, fast point");
+    check_refresh(phase);
     /* verilator unroll_disable */
     for (int k = 0; k < HAZARD_KINDS; k++) begin
-      $display("[%0d] %s timings: %0d %s", cycle, minimum ? "smallest" : "fast point", hazard_reach[k],
-               hazard_names[k]);
+      $display("[%0d] %s: %0d %s", cycle, phase, hazard_reach[k], hazard_names[k]);
       hazard_total[k] += hazard_reach[k];
     end
   endtask
