@@ -389,6 +389,7 @@
   // row miss sent just as a row hit to another bank frees its entry. The net and the model
   // judge every command and every response. Each aim is counted at the ports and the PHY.
   localparam int HAZARD_CYCLES = 6000;
+  localparam int HAZARD_REUSE_ROUNDS = 48;
   localparam int HAZARD_FRESH = 6;  // accept within this many cycles of an ACT or PRE of the bank
   localparam int HAZARD_REFRESH_LEAD = 32;
   localparam int HAZARD_KINDS = 6;
@@ -592,6 +593,27 @@
     hazard_send(port, hazard_line(c, rank, 7, 1), chance(20));
   endtask
 
+  // On an otherwise empty queue the entry freed by the bank 3 hit is the likely one for the
+  // bank 7 miss. The gap before the miss is swept so that its insert meets the pick of the hit.
+  task automatic hazard_reuse_alone(int rounds);
+    /* verilator unroll_disable */
+    for (int i = 0; i < rounds; i++) begin
+      int c;
+      int rank;
+      c = i % NUM_CHANNELS;
+      rank = (i / NUM_CHANNELS) % 2;
+      queue_read(0, 1, hazard_line(c, rank, 7, 0), 2, 5, BURST_INCR);
+      queue_read(0, 2, hazard_line(c, rank, 3, 0), 2, 5, BURST_INCR);
+      drain();
+      queue_read(0, 1, hazard_line(c, rank, 7, 0), 2, 5, BURST_INCR);
+      queue_read(0, 1, hazard_line(c, rank, 7, 0), 2, 5, BURST_INCR);
+      queue_read(0, 2, hazard_line(c, rank, 3, 0), 2, 5, BURST_INCR);
+      idle(range(0, 6));
+      hazard_send(0, hazard_line(c, rank, 7, 1), chance(25));
+      drain();
+    end
+  endtask
+
   task automatic hazard_driver(int port);
     while (!traffic_stop) begin
       int pick;
@@ -636,6 +658,7 @@
     idle(HAZARD_CYCLES * scale);
     stop_traffic();
     drain();
+    hazard_reuse_alone(HAZARD_REUSE_ROUNDS * scale);
     hazard_watch = 1'b0;
     check_refresh(phase);
     /* verilator unroll_disable */
