@@ -271,8 +271,8 @@
   // SCRUB PACE AT A LONG INTERVAL
   // Partial writes away from the scrubbed row keep read-modify-write RDs on the bus while the
   // scrubber waits on its interval. Scrub starts are at least one interval apart and a scrub
-  // RD falls between its own start and the next one, so any two scrub RDs with one between them
-  // are at least an interval apart.
+  // RD falls between its own start and the next one, so scrub RDs k and k + m are at least
+  // m - 1 intervals apart.
   localparam int AIM_SCRUB_INTERVAL = 1024;
   localparam int AIM_SCRUB_GAPS = 12;
   localparam int AIM_RMW_PER_GAP = 32;  // least mean read-modify-write RDs per gap, or the load is too light
@@ -328,7 +328,8 @@
       int most;
       int rmw_total;
       int next;
-      longint shortest;
+      longint slack;  // least margin over the spacing that the interval allows
+      longint shortest_gap;
       real mean_gap;
       int gaps;
       gaps = aim_scrub_at[c].size() - 1;
@@ -358,20 +359,29 @@
                              c, count, aim_scrub_at[c][k], aim_scrub_at[c][k+1], bound));
       end
 
-      // Spacing against the interval
-      shortest = -1;
+      // Spacing against the interval. A single gap can fall below the interval when the earlier
+      // scrub read waited longer in the queue than the later one, so it is only reported.
+      shortest_gap = -1;
       /* verilator unroll_disable */
-      for (int k = 0; k + 2 <= gaps; k++) begin
-        longint span;
-        span = aim_scrub_at[c][k+2] - aim_scrub_at[c][k];
-        if (shortest < 0 || span < shortest) shortest = span;
-        if (span < longint'(AIM_SCRUB_INTERVAL))
-          tb_error($sformatf("channel %0d: scrub RDs at cycles %0d and %0d, one between them, %0d cycles apart at interval %0d",
-                             c, aim_scrub_at[c][k], aim_scrub_at[c][k+2], span, AIM_SCRUB_INTERVAL));
-      end
+      for (int k = 0; k < gaps; k++)
+        if (shortest_gap < 0 || aim_scrub_at[c][k+1] - aim_scrub_at[c][k] < shortest_gap)
+          shortest_gap = aim_scrub_at[c][k+1] - aim_scrub_at[c][k];
+      slack = -1;
+      /* verilator unroll_disable */
+      for (int k = 0; k + 2 <= gaps; k++)
+        for (int j = k + 2; j <= gaps; j++) begin
+          longint span;
+          longint least;
+          span = aim_scrub_at[c][j] - aim_scrub_at[c][k];
+          least = longint'(j - k - 1) * AIM_SCRUB_INTERVAL;
+          if (slack < 0 || span - least < slack) slack = span - least;
+          if (span < least)
+            tb_error($sformatf("channel %0d: scrub RDs %0d and %0d at cycles %0d and %0d, %0d cycles apart, at least %0d expected",
+                               c, k, j, aim_scrub_at[c][k], aim_scrub_at[c][j], span, least));
+        end
       mean_gap = real'(aim_scrub_at[c][gaps] - aim_scrub_at[c][0]) / real'(gaps);
-      $display("[%0d] channel %0d: %0d scrub gaps, mean %0.1f cycles at interval %0d, shortest span over two gaps %0d, %0d RMW RDs, at most %0d in a gap, bound %0d",
-               cycle, c, gaps, mean_gap, AIM_SCRUB_INTERVAL, shortest, rmw_total, most, bound);
+      $display("[%0d] channel %0d: %0d scrub gaps, mean %0.1f cycles at interval %0d, shortest gap %0d, spacing slack %0d, %0d RMW RDs, at most %0d in a gap, bound %0d",
+               cycle, c, gaps, mean_gap, AIM_SCRUB_INTERVAL, shortest_gap, slack, rmw_total, most, bound);
 
       // The test means nothing unless the interval holds the scrubber back under a real load
       if (mean_gap > 1.25 * real'(AIM_SCRUB_INTERVAL))
