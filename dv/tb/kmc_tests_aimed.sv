@@ -32,6 +32,8 @@
   longint aim_write_accept[longint];
   longint aim_last_wr[longint];
   longint aim_race_rd[longint];
+  longint aim_race_before[longint];  // scrub RD of the line before
+  longint aim_scrub_last[NUM_CHANNELS];
   int     aim_race_writes[longint];  // WRs of a raced line after its scrub RD
   longint aim_injected[longint];  // cycle of the injection
   int     aim_errors_scrubbed;  // scrub reads of a line with an error that no WR had overwritten
@@ -65,8 +67,10 @@
         (!aim_last_wr.exists(key) || aim_last_wr[key] < aim_write_accept[key])) begin
       aim_races++;
       aim_race_rd[key] = cycle;
+      aim_race_before[key] = aim_scrub_last[c];
       aim_race_writes[key] = 0;
     end
+    aim_scrub_last[c] = cycle;
     line = line_at(c, rank, bank, ROW_SCRUB, col);
     if (aim_injected.exists(line) && !(aim_last_wr.exists(key) && aim_last_wr[key] > aim_injected[line]))
       aim_errors_scrubbed++;
@@ -93,7 +97,12 @@
               key = track_key(c, rank, bank, ROW_SCRUB, col);
               if (kind == int'(`KMC_CMD_WR)) begin
                 aim_last_wr[key] = cycle;
-                if (aim_race_rd.exists(key)) aim_race_writes[key]++;
+                if (aim_race_rd.exists(key)) begin
+                  aim_race_writes[key]++;
+                  if (aim_race_writes[key] == 2)
+                    $display("[%0d] channel %0d rank %0d bank %0d column %0d: two WRs after the scrub RD at %0d, write accepted at %0d, scrub RD of the line before at %0d",
+                             cycle, c, rank, bank, col, aim_race_rd[key], aim_write_accept[key], aim_race_before[key]);
+                end
               end else if (kind == int'(`KMC_CMD_RD)) begin
                 aim_scrub_read(c, rank, bank, col);
               end
@@ -193,6 +202,7 @@
       aim_rank[c] = 0;
       aim_bank[c] = 0;
       aim_col[c] = 0;
+      aim_scrub_last[c] = -1;
     end
     aim_scrub_watch = 1'b1;
     u_fw.read_reg(REG_CNT_SCRUB_CORR, corrected_before);
