@@ -1008,8 +1008,10 @@ column 0 of the first row.
 
 One scrub is in flight per channel. A scrub starts once ECC_CTRL 31:8
 cycles have passed since the previous one started and the previous one has
-finished, so the interval is the least number of cycles between two scrub
-reads of a channel (0 gives back-to-back scrubs). Clearing scrub_enable
+finished, so the interval is the least number of cycles between the starts
+of two scrubs of a channel (0 gives back-to-back scrubs). Two scrub reads
+on the bus can be closer than the interval when the earlier one waited in
+the queue. Clearing scrub_enable
 stops new scrubs, and a scrub already started runs to its end.
 
 Each scrub costs one RD on the data bus, plus a check-byte fill when its

@@ -281,8 +281,8 @@ those named at the start of a line below.
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - `top_er2` fails at seed 264 since the scheduler pick pipeline, because its stimulus reaches an interval that meets a refresh at debt 1 three times against the four it requires (every model check passes); top_er2_2 runs the same test at seed 364.
-- top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race.
-- top_sr6 does not exercise the interval term of the scrub bound, because its 48-cycle interval does not hold the scrubber back under its load, and the bound is not proved.
+- top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
+- The scrub bound is not proved; top_sr6 does not exercise its interval term (its 48-cycle interval does not hold the scrubber back), which top_sr6_interval does at a 1024-cycle interval.
 - The ECC rules are stricter than the ordering models, because partial-word writes never merge, an entry with a read-modify-write is never forwarded from, and new check bytes wait for every earlier read rather than reads of the same line.
 - The immediate-assertion forms of the checkers in `dv/checkers`, among them those of kmc_pwr and kmc_ecc, have not been run in SymbiYosys, only the property modules of `dv/formal`.
 - The formal proofs leave out the column relations, the mode-register relations, tpbR2act, tpbR2pbR, tXP and tXSR, which simulation checks, and the reachability bound is proved only for the share of kmc_pwr_channel.
