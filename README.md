@@ -282,6 +282,7 @@ those named at the start of a line below.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - `top_er2` fails at seed 264 since the scheduler pick pipeline, because its stimulus reaches an interval that meets a refresh at debt 1 three times against the four it requires (every model check passes); top_er2_2 runs the same test at seed 364.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
+- top_sr1_aimed only reports a raced scrub line whose write-back still reached the bus (about one in 106, data correct), because the specification allows that for a write that arrives between the write-back entry and the scrub read and bounds no such window.
 - The scrub bound is not proved; top_sr6 does not exercise its interval term (its 48-cycle interval does not hold the scrubber back), which top_sr6_interval does at a 1024-cycle interval.
 - The ECC rules are stricter than the ordering models, because partial-word writes never merge, an entry with a read-modify-write is never forwarded from, and new check bytes wait for every earlier read rather than reads of the same line.
 - The immediate-assertion forms of the checkers in `dv/checkers`, among them those of kmc_pwr and kmc_ecc, have not been run in SymbiYosys, only the property modules of `dv/formal`.
