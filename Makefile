@@ -135,8 +135,7 @@ UNIT_FULL      := $(filter-out %_single $(COVER_NO_RTL),$(UNIT_TESTS))
 cover_data = $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(1)))
 
 # The instrumented top-level models are compiled at -Og like the normal
-# ones. At -O0 they build in about two thirds of the time, but the tests run
-# about ten times slower and the run no longer fits in an evening.
+# ones. At -O0 they build faster, but the tests run about ten times slower.
 COVER_MAKE     := BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" TB_OPT=-Og
 
 define cover_merge

@@ -285,6 +285,24 @@ top_apb_errors: $(TB_FULL)
 top_apb_errors_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=apb_errors +seed=312 +verilator+seed+312 $(TB_RUN))
 
+# SET 1 REFRESH AND TRAINING CORNERS
+TOP_TESTS += top_set1_refresh top_set1_refresh_single top_train_idle top_train_idle_single
+TOP_TESTS += top_train_timeout_single
+
+.PHONY: top_set1_refresh top_set1_refresh_single top_train_idle top_train_idle_single
+.PHONY: top_train_timeout_single
+
+top_set1_refresh: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=set1_refresh +seed=321 +verilator+seed+321 $(TB_RUN))
+top_set1_refresh_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=set1_refresh +seed=322 +verilator+seed+322 $(TB_RUN))
+top_train_idle: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=train_idle +seed=323 +verilator+seed+323 $(TB_RUN))
+top_train_idle_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=train_idle +seed=324 +verilator+seed+324 $(TB_RUN))
+top_train_timeout_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=train_timeout +seed=325 +verilator+seed+325 $(TB_RUN))
+
 # LIVE CHANGES AND REVIEW ROWS
 TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
 TOP_TESTS += top_er1 top_er2 top_ref_ranks_same_cycle

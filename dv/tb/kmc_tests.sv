@@ -1366,7 +1366,7 @@
              "dr10", "sr1", "dr11", "sr2", "sr4", "sr5", "sr6", "perf_seq_ecc", "perf_random_ecc",
              "perf_mix_ecc", "reset_traffic", "reset_switch", "reset_train", "reset_sr", "reset_first",
              "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw", "gls_mix",
-             "apb_errors",
+             "apb_errors", "set1_refresh", "train_idle", "train_timeout",
              "live_changes", "live_cap_zero", "er1", "er2", "ref_ranks_same_cycle"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
