@@ -227,20 +227,23 @@ unknowns traced are in `doc/verification.rst`.
 ### Coverage
 
 `make coverage` runs every test of `make test` and `make perf` on
-instrumented testbenches of both builds and reports line, branch and toggle
-coverage per module with `dv/coverage.py`, together with the cover points
-of `dv/cover`. It has not run to its end, because the instrumented tests
-run about ten times slower than the normal ones. The figures below come
-from the 64 tests that had run.
+instrumented testbenches of both builds (C++ at `-Og`) and reports line,
+branch and toggle coverage per module with `dv/coverage.py`, together with
+the cover points of `dv/cover`. The last run went to its end in 1 h 58 min
+at `JOBS=3` on a loaded machine, on the tree before the scheduler pick
+pipeline, the pinned merge writes and the ECC log flag. It fails its own
+check, because top_set1_refresh and top_set1_refresh_single abort (see
+Known issues) and leave no data, and one cover point per build is not hit.
 
-| build | lines and branches | toggles | cover points not yet hit |
-|---|---|---|---|
-| full | 99.4% | 94.7% | 20 |
-| single | 99.5% lines, 99.6% branches | 87.9% | 6 |
+| build | lines | branches | modules under 90% | cover points not hit |
+|---|---|---|---|---|
+| full | 514/516 (99.6%) | 1049/1050 (99.9%) | none | `kmc_dp_cover.read_forward_poisoned` |
+| single | 446/446 (100%) | 797/799 (99.7%) | none | `kmc_bank_cover.refp2b_set1` |
 
-Every module was at or above 90% of lines and branches except
-kmc_channel_queues in the full build, with one of two branches (the scrub
-write-back merge) reached only by scrub tests that had not yet run.
+The lowest modules are kmc_ecc_scrub at 90.0% of lines (full) and
+kmc_pwr_channel at 97.4% of branches (both builds). Toggle coverage has no
+target. Its lowest modules are kmc_ecc_enc at 47.9% (full) and
+kmc_cmdq_age at 55.4% (single).
 
 ### CI time
 
@@ -277,7 +280,10 @@ those named at the start of a line below.
 - sched_unit fails at seed 4 (not a seed of the suite), where a capped write waits more than 3,000 cycles in the MR4 write-stream phase.
 - `.ci/run` misses its 60-minute target on two cores and its target of about 15 minutes on eight (44 min 40 s), because it needs about 7,900 s of CPU time.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
-- `make coverage` has not run to its end, so there is no final coverage figure, and on the single build nothing yet reaches the training time-out, a full or closed read queue, or timing set 1 with all-bank and per-2-bank refresh.
+- `top_set1_refresh` aborts on `a_debt_ceiling` of the refresh checker about 150 cycles after a switch from timing set 1 with all-bank refresh back to set 0 with per-bank refresh (postponement and pull-in 6), not yet analysed as a design or checker fault.
+- `top_set1_refresh_single` aborts the same way, so the per-2-bank half of the test and its cover point `kmc_bank_cover.refp2b_set1` are not reached.
+- No test forwards a read from a poisoned write entry, so `kmc_dp_cover.read_forward_poisoned` is not hit in the full build.
+- `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - `top_er2` fails at seed 264 since the scheduler pick pipeline, because its stimulus reaches an interval that meets a refresh at debt 1 three times against the four it requires (every model check passes); top_er2_2 runs the same test at seed 364.
