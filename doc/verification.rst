@@ -528,8 +528,9 @@ Flow
        equivalent and 2 waived
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
-     - partial. Not run to its end (64 tests on both builds), and the
-       target is not a stage
+     - run to its end, outside ``make ci``. Every module is at or above
+       90% of lines and branches on both builds, and one cover point per
+       build is not hit (see the README)
    * - Murphi ordering models
      - ``make model``
      - outside ``make ci``, as required
