@@ -280,7 +280,7 @@ those named at the start of a line below.
 - sched_unit fails at seed 4 (not a seed of the suite), where a capped write waits more than 3,000 cycles in the MR4 write-stream phase.
 - `.ci/run` misses its 60-minute target on two cores and its target of about 15 minutes on eight (44 min 40 s), because it needs about 7,900 s of CPU time.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
-- `top_set1_refresh` aborts on `a_debt_ceiling` of the refresh checker about 150 cycles after a switch from timing set 1 with all-bank refresh back to set 0 with per-bank refresh (postponement and pull-in 6), not yet analysed as a design or checker fault.
+- `top_set1_refresh` aborts on `a_debt_ceiling` of the refresh checker: a switch started right after the return to per-bank refresh holds an urgent per-bank refresh behind its PREA and pre-routine MRWs for 78 cycles against the checker's 60 at debt 15. The specification bounds no wait in that window (urgent refresh is served until SRE), so either the checker must pause over the switch hold or the switch must pay urgent refresh first; the bank deadline holds and the data check passes.
 - `top_set1_refresh_single` aborts the same way, so the per-2-bank half of the test and its cover point `kmc_bank_cover.refp2b_set1` are not reached.
 - No test forwards a read from a poisoned write entry, so `kmc_dp_cover.read_forward_poisoned` is not hit in the full build.
 - `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
