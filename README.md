@@ -127,10 +127,10 @@ task fails the target.
 
 | make target | size | engine | properties | time |
 |---|---|---|---|---|
-| `formal-kmc_bank` | rank 0, banks 0 and 1, timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 174 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every kmc_bank property on the PHY slots of the loop | 223 s |
-| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant | 19 s |
-| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 155 s |
+| `formal-kmc_bank` | rank 0, banks 0 and 1, timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 103 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every kmc_bank property on the PHY slots of the loop | 171 s |
+| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant | 17 s |
+| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 107 s |
 
 Times are wall times from the last `make ci`. Harnesses, assumptions and
 what the proofs leave out are in `doc/verification.rst`.
@@ -140,14 +140,14 @@ what the proofs leave out are in `doc/verification.rst`.
 `make mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv`
 (drawn with `dv/mutants/draw.sh` over every unit) to a copy of the tree and
 runs its smallest killing test, which may be a proof (`formal-kmc_bank` for
-row 66, the activate window one tick loose). The table has 45 rows, 28 in
-control and 17 in data logic. Rows 62 to 64 (channel and top-level wiring)
+row 66, the activate window one tick loose). The table has 46 rows, 27 in
+control and 19 in data logic. Rows 62 to 64 (channel and top-level wiring)
 are killed by top_bursts_single, each on a single-build testbench of its
-own, in 541 to 634 s of the 900 s limit.
+own, in 446 to 513 s of the 900 s limit.
 
 | result in the last `make ci` | rows |
 |---|---|
-| killed | 36 |
+| killed | 37 |
 | survived, proved equivalent by a SymbiYosys miter (`make equiv`, rerun by `make mutants`) | 7 |
 | waived, with the reason in the table | 2 |
 
@@ -247,15 +247,15 @@ kmc_cmdq_age at 55.4% (single).
 
 ### CI time
 
-A clean-clone `.ci/run` of this tree (`make ci JOBS=8`) took 44 min 40 s
-and 9,736 s of CPU time in all.
+A clean-clone `.ci/run` of this tree (`make ci JOBS=8`) took 29 min 26 s
+and 8,572 s of CPU time in all, beside one synthesis run.
 
-| stage | wall |
-|---|---|
-| static (`lint`, `elab`) | 261 s |
-| `test` | 1,340 s |
-| `formal` | 223 s |
-| `mutants` | 856 s |
+| stage | wall | CPU |
+|---|---|---|
+| static (`lint`, `elab`) | 132 s | 249 s |
+| `test` (127 passed, 3 known failures) | 948 s | 4,827 s |
+| `formal` | 171 s | 554 s |
+| `mutants` | 515 s | 2,942 s |
 
 ## Known issues
 
@@ -278,7 +278,7 @@ those named at the start of a line below.
 - An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
 - With both age caps at 0, reads can wait as long as ready writes keep coming (the first round of top_live_cap_zero takes 20,074 cycles to drain), because no bound is specified for that setting.
 - sched_unit fails at seed 4 (not a seed of the suite), where a capped write waits more than 3,000 cycles in the MR4 write-stream phase.
-- `.ci/run` misses its 60-minute target on two cores and its target of about 15 minutes on eight (44 min 40 s), because it needs about 7,900 s of CPU time.
+- `.ci/run` was not measured on two cores with nothing else running, and needs 8,572 s of CPU time, so it cannot fit 60 minutes on two cores; on eight cores it took 29 min 26 s against about 15.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - `top_set1_refresh` aborts on `a_debt_ceiling` of the refresh checker: a switch started right after the return to per-bank refresh holds an urgent per-bank refresh behind its PREA and pre-routine MRWs for 78 cycles against the checker's 60 at debt 15. The specification bounds no wait in that window (urgent refresh is served until SRE), so either the checker must pause over the switch hold or the switch must pay urgent refresh first; the bank deadline holds and the data check passes.
 - `top_set1_refresh_single` aborts the same way, so the per-2-bank half of the test and its cover point `kmc_bank_cover.refp2b_set1` are not reached.
