@@ -102,15 +102,15 @@ ECC, check-byte transfers count as bus time.
 | idle AR accept to ACT on the PHY | at most 6 cycles | 6 | `top_latency`, `top_latency_single`, `top_latency_ecc` |
 | PHY read data to R beat, no ECC | at most 4 cycles | 4 | `top_latency`, `top_latency_single` |
 | PHY read data to R beat, ECC | at most 6 cycles | 6 | `top_latency_ecc` |
-| sequential 64-byte reads | 90% | 96.7% | `top_perf_seq` |
-| sequential 64-byte reads, all-bank refresh | 90% | 96.2% | `top_perf_seq_ab` |
-| sequential 64-byte reads, ECC | 90% | 91.9% | `top_perf_seq_ecc` |
+| sequential 64-byte reads | 90% | 96.1% | `top_perf_seq` |
+| sequential 64-byte reads, all-bank refresh | 90% | 96.9% | `top_perf_seq_ab` |
+| sequential 64-byte reads, ECC | 90% | 91.1% | `top_perf_seq_ecc` |
 | random reads over all banks of both ranks | 65% | 86.1% | `top_perf_random` |
 | random reads, all-bank refresh | 65% | 79.6% | `top_perf_random_ab` |
 | random reads, ECC | 65% | 66.1% | `top_perf_random_ecc` |
-| random 2:1 read/write mix | 55% | 73.1% | `top_perf_mix` |
-| random 2:1 read/write mix, all-bank refresh | 55% | 67.3% | `top_perf_mix_ab` |
-| random 2:1 read/write mix, ECC | 55% | 57.0% | `top_perf_mix_ecc` |
+| random 2:1 read/write mix | 55% | 73.2% | `top_perf_mix` |
+| random 2:1 read/write mix, all-bank refresh | 55% | 67.7% | `top_perf_mix_ab` |
+| random 2:1 read/write mix, ECC | 55% | 56.3% | `top_perf_mix_ecc` |
 | frequency switch cost beyond PHY lock and tXSR | at most 600 cycles | 120 | `top_switch_cost` |
 | AR accept to ACT with the rank in power-down | none stated | 10 | `top_latency_pd` |
 
