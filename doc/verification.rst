@@ -115,7 +115,7 @@ Units
        merging
      - cmdq_full, cmdq_single, top_same_line, top_dr2, top_dr3
      - unit reference of line versions, transaction model on forwarded and
-       merged data. cmdq_full_ecc fails (known issue)
+       merged data
    * - kmc_sched: first-ready oldest-first, age caps, bank groups,
        watermark turnaround
      - sched_unit, formal kmc_sched, top_dr4, top_live_cap_zero, top_perf_*
@@ -874,18 +874,22 @@ compare.
   at 30% clock tree synthesis hit the buffer limit of the flow. The second
   layout of kmc_init, with the registered store read, was stopped in
   detailed routing, so the README gives the first layout.
-* A pick pipeline of kmc_sched split into submodules, with the bank flags
-  looked up a cycle ahead, was synthesized in two attempts. It reached
-  -293.4 ps at WC with 70,774 cells and held every latency and utilization
-  target except random reads with ECC, which fell to 64.4%. kmc_sched.v
-  stays unsplit at about 780 lines.
-* A registered ``pin_wr_valid`` in kmc_cmdq was tried and taken out,
-  because ``a_pin_kept`` failed with the early check-byte lookup in
-  top_ecc_random at seed 161.
-* ``make coverage`` builds its instrumented testbenches in ``build/cover``
-  with the C++ at ``-O0``. The full build took 665 s and the single build
-  462 s to build, with at most 1.4 GB per process, and the tests run about
-  ten times slower than at ``-Og``.
+* The pick pipeline of kmc_sched first reached -293.4 ps at WC but let
+  random reads with ECC fall to 64.4%, because the idle-bank ACT bypass
+  waited for banks whose entries were not ready. With that fixed it held
+  every target at -330.9 ps, and a second attempt on the path from the
+  queue inputs reached -299.1 ps.
+* A registered ``pin_wr_valid`` in kmc_cmdq first failed ``a_pin_kept``
+  with the early check-byte lookup (top_ecc_random, seed 161). It holds
+  since every port write is pinned in G + 1 and kmc_ecc skips the
+  write-back launch of a line looked up the cycle before.
+* ``make coverage`` builds its instrumented testbenches at ``-Og``. On
+  the loaded machine they took 23 and 21 minutes to build with at most
+  2.2 GB per process, and the instrumented tests ran six to seven times
+  slower than the normal ones.
+* The mutant stage once failed on a full build disk (empty status files).
+  The runner now removes each copy's build folder after its result, and
+  ``.ci/run`` stops when less than 25 GB is free.
 
 Tests outside make ci
 ---------------------
