@@ -284,6 +284,7 @@ those named at the start of a line below.
 - `top_set1_refresh_single` aborts the same way, so the per-2-bank half of the test and its cover point `kmc_bank_cover.refp2b_set1` are not reached.
 - No test forwards a read from a poisoned write entry, so `kmc_dp_cover.read_forward_poisoned` is not hit in the full build.
 - `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
+- Some logic is written twice and not yet shared: the read and write candidate selects of kmc_sched (as in `kmc_sched.v` 381 to 400 and 461 to 480), the kmc_dp unit testbench harnesses, the two kmc_dut wrappers of the testbench and several hand-written FIFO pointers in the datapath (found by the duplicates scan and by reading).
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - `top_er2` fails at seed 264 since the scheduler pick pipeline, because its stimulus reaches an interval that meets a refresh at debt 1 three times against the four it requires (every model check passes); top_er2_2 runs the same test at seed 364.
