@@ -167,10 +167,10 @@ placement. `make synth UNIT=kmc_single` runs the whole single build and
 | kmc_ref (before the per-rank postponed events) | 11,930 | 1,345 | 0 | +69.9 ps | +69.6 ps | +672.4 ps | +46.4 ps |
 | kmc_init | 20,961 | 2,894 | 0 | +612.8 ps | +98.2 ps | +926.8 ps | +50.9 ps |
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
-| kmc_csr | 19,793 | 2,585 | 0 | +531.4 ps | +88.2 ps | +964.7 ps | +48.2 ps |
+| kmc_csr (before the error-log submodule and the decode-error count change) | 19,793 | 2,585 | 0 | +531.4 ps | +88.2 ps | +964.7 ps | +48.2 ps |
 | kmc_bank (before its split and the closed-bank swap) | 27,075 | 3,704 | 0 | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
 | kmc_cmdq | 98,965 | 14,853 | 0 | -10.8 ps | +69.6 ps | +405.6 ps | +37.6 ps |
-| kmc_ecc | 57,445 | 8,614 | 4 | +123.7 ps | +69.6 ps | +450.3 ps | +49.5 ps |
+| kmc_ecc (before the pin drop and the write-back launch skip) | 57,445 | 8,614 | 4 | +123.7 ps | +69.6 ps | +450.3 ps | +49.5 ps |
 | kmc_sched (pick pipeline) | 73,701 | 8,009 | 0 | -299.1 ps | +88.2 ps | +493.9 ps | +49.3 ps |
 
 kmc_ecc holds each channel's check-byte cache in four fakeregfile_64x64
