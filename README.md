@@ -274,7 +274,7 @@ those named at the start of a line below.
 - Some field positions are literals (kmc_pwr, kmc_csr_apb, kmc_dp_ecc, kmc_ecc, kmc_ecc_scrub), and some payload registers have no reset (pointers of the read reorder buffer and W line buffer, split state, the tags of kmc_ecc) because reset valid bits mask them.
 - Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its postponed-event change), kmc_init and kmc_csr have been laid out, because neither build fits the memory of our machine as one layout and the other units have not been run.
 - kmc_init misses setup after layout by -10.0 ps at WC, a figure of the layout before its store read was registered, because the second layout was stopped in detailed routing.
-- kmc_axi_port_rob and kmc_dp_write stop in clock tree synthesis of their first layout (`make pnr`), because hold repair into the write data pins of their register-file macros (-56 ps at worst in kmc_axi_port_rob) reaches the flow's buffer limit after 3,397 and 7,000 hold buffers.
+- kmc_axi_port_rob and kmc_dp_write stop in clock tree synthesis of their first layout (`make pnr`), because hold repair reaches the flow's buffer limit after 3,397 and 7,000 hold buffers, with -56 ps left at the write data pins of a register-file macro in kmc_axi_port_rob and -141 ps at `int_done_slot` in kmc_dp_write.
 - kmc_bank has no layout, because global routing overflowed next to its 2,513 pins at 50% utilization and clock tree synthesis hit the buffer limit of the flow at 30%.
 - An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
 - With both age caps at 0, reads can wait as long as ready writes keep coming (the first round of top_live_cap_zero takes 20,074 cycles to drain), because no bound is specified for that setting.
