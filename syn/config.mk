@@ -35,3 +35,8 @@ export PLACE_DENSITY       = 0.60
 # core perimeter holds at the default spacing of two tracks, so pins are
 # placed one track apart.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+
+# Hold repair may add more buffers than the flow's default limit, see
+# syn/repair_limit.tcl.
+export PRE_CTS_TCL          = $(KMC_ROOT)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KMC_ROOT)/syn/repair_limit.tcl
