@@ -379,9 +379,9 @@ DP_LONG_RL_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/k
                       rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
                       dv/unit/dp/tb_kmc_dp_rl.sv
 
-$(BUILD)/dp_long_rl/tb_kmc_dp_long_rl: $(DP_LONG_RL_SOURCES)
+$(BUILD)/dp_long_rl/tb_kmc_dp_long_rl: $(DP_LONG_RL_SOURCES) dv/unit/dp/kmc_dp_tb.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_rl -Mdir $(@D) \
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_rl -Idv/unit/dp -Mdir $(@D) \
 	  -GREADS=70 -GREAD_LATENCY=150 -GLATENCY_SPREAD=0 -GMIN_IN_FLIGHT=70 -GPATTERN_BYTE=90 \
 	  -o tb_kmc_dp_long_rl $(DP_LONG_RL_SOURCES)
 

@@ -5,7 +5,7 @@ DP_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rm
 unit_dp:
 	@mkdir -p $(BUILD)/dp
 	@rm -f $(BUILD)/dp/tb_kmc_dp
-	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp -Mdir $(BUILD)/dp \
+	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp -Idv/unit/dp -Mdir $(BUILD)/dp \
 	  -o tb_kmc_dp $(DP_SOURCES) > $(BUILD)/dp/build.log 2>&1
 	$(call run_test,unit_dp,$(BUILD)/dp/tb_kmc_dp +verilator+rand+reset+2 +verilator+seed+11 +seed=11)
 
@@ -18,9 +18,9 @@ DP_RL_BOUND_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/
 
 .PHONY: unit_dp_rl_bound
 
-$(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound: $(DP_RL_BOUND_SOURCES)
+$(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound: $(DP_RL_BOUND_SOURCES) dv/unit/dp/kmc_dp_tb.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_rl -Mdir $(@D) \
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_rl -Idv/unit/dp -Mdir $(@D) \
 	  -o tb_kmc_dp_rl_bound $(DP_RL_BOUND_SOURCES)
 
 unit_dp_rl_bound: $(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound
@@ -36,9 +36,9 @@ DP_ECC_LOG_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/k
 .PHONY: unit_dp_ecc_log
 
 $(BUILD)/dp_ecc_log/tb_kmc_dp_ecc_log: $(DP_ECC_LOG_SOURCES) rtl/kmc_defs.vh dv/model/kmc_secded.c \
-                                       dv/model/kmc_secded.h
+                                       dv/model/kmc_secded.h dv/unit/dp/kmc_dp_tb.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_ecc_log -Mdir $(@D) \
+	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_ecc_log -Idv/unit/dp -Mdir $(@D) \
 	  -o tb_kmc_dp_ecc_log $(DP_ECC_LOG_SOURCES) $(CURDIR)/dv/model/kmc_secded.c
 
 unit_dp_ecc_log: $(BUILD)/dp_ecc_log/tb_kmc_dp_ecc_log
