@@ -191,16 +191,7 @@ module tb_kmc_dp;
   int fwd_rate;
   int phy_gap_rate;
 
-  function automatic void fail(string what);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, what);
-    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) fail(what);
-  endfunction
+  `include "kmc_check.svh"
 
   function automatic logic [LINE_W-1:0] random_line();
     logic [LINE_W-1:0] line;

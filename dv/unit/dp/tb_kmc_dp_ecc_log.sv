@@ -138,16 +138,7 @@ module tb_kmc_dp_ecc_log;
   int beats_several = 0;
   int beats_one = 0;
 
-  function automatic void fail(string what);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, what);
-    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) fail(what);
-  endfunction
+  `include "kmc_check.svh"
 
   // A line whose words carry the given faults, with results from the
   // reference decoder

@@ -36,7 +36,8 @@ DP_ECC_LOG_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/k
 .PHONY: unit_dp_ecc_log
 
 $(BUILD)/dp_ecc_log/tb_kmc_dp_ecc_log: $(DP_ECC_LOG_SOURCES) rtl/kmc_defs.vh dv/model/kmc_secded.c \
-                                       dv/model/kmc_secded.h dv/unit/dp/kmc_dp_tb.svh
+                                       dv/model/kmc_secded.h dv/unit/dp/kmc_dp_tb.svh \
+                                       dv/tb/kmc_check.svh
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_dp_ecc_log -Idv/unit/dp -Mdir $(@D) \
 	  -o tb_kmc_dp_ecc_log $(DP_ECC_LOG_SOURCES) $(CURDIR)/dv/model/kmc_secded.c

@@ -163,16 +163,7 @@ module tb_kmc_pwr #(
   longint checks = 0;
   int errors = 0;
 
-  function automatic void fail(string what);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, what);
-    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) fail(what);
-  endfunction
+  `include "kmc_check.svh"
 
   // =====================================================================
   // SETTINGS OF THE RUN

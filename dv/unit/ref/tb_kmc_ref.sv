@@ -397,16 +397,7 @@ module tb_kmc_ref;
   int count_fast;
   bit deadline_check;  // off only while the grants are slower than the rule allows
 
-  function automatic void fail(string what);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, what);
-    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) fail(what);
-  endfunction
+  `include "kmc_check.svh"
 
   task automatic check_outputs();
     for (int r = 0; r < RANKS; r++) begin
