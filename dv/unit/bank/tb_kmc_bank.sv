@@ -128,38 +128,11 @@ module tb_kmc_bank;
     endtask
 
     // TIMING SETS
-    function automatic logic [`KMC_TSET_W-1:0] make_set(int short_max, int long_max);
-        logic [`KMC_TSET_W-1:0] set = '0;
-        int ccds = 4 + $urandom_range(0, short_max > 4 ? short_max - 4 : 0);
-        int wtrs = $urandom_range(0, short_max);
-        int rrd = $urandom_range(0, short_max);
-        int pbr2act = $urandom_range(0, short_max);
-        set[`KMC_T_RCD] = $urandom_range(0, short_max);
-        set[`KMC_T_RPPB] = $urandom_range(0, short_max);
-        set[`KMC_T_RPAB] = $urandom_range(0, short_max);
-        set[`KMC_T_RAS] = $urandom_range(0, short_max);
-        set[`KMC_T_RRD] = rrd;
-        set[`KMC_T_RC] = rrd + $urandom_range(0, short_max);
-        set[`KMC_T_FAW] = $urandom_range(0, 4 * short_max);
-        set[`KMC_T_RTP] = $urandom_range(0, short_max);
-        set[`KMC_T_CCDS] = ccds;
-        set[`KMC_T_CCDL] = ccds + $urandom_range(0, 2);
-        set[`KMC_T_WTRS] = wtrs;
-        set[`KMC_T_WTRL] = wtrs + $urandom_range(0, short_max);
-        set[`KMC_T_WR] = $urandom_range(0, short_max);
-        set[`KMC_T_RTW] = $urandom_range(0, short_max);
-        set[`KMC_T_CCDR] = $urandom_range(0, short_max);
-        set[`KMC_T_MRD] = $urandom_range(0, short_max);
-        set[`KMC_T_MRW] = $urandom_range(0, short_max);
-        set[`KMC_T_MRR] = $urandom_range(0, short_max);
-        set[`KMC_T_XP] = $urandom_range(0, short_max);
-        set[`KMC_T_CKE] = $urandom_range(0, short_max);
-        set[`KMC_T_RFCAB] = $urandom_range(0, long_max);
-        set[`KMC_T_PBR2ACT] = pbr2act;
-        set[`KMC_T_RFCPB] = pbr2act + $urandom_range(0, long_max);
-        set[`KMC_T_XSR] = $urandom_range(0, long_max);
-        set[`KMC_T_SR] = $urandom_range(0, long_max);
-        set[`KMC_T_PBR2PBR] = $urandom_range(0, short_max);
+    `include "kmc_timing_set.svh"
+
+    // Bank sets also carry the write and read latencies
+    function automatic logic [`KMC_TSET_W-1:0] bank_set(int short_max, int long_max);
+        logic [`KMC_TSET_W-1:0] set = make_set(short_max, long_max);
         set[`KMC_T_WL] = 8'd4;
         set[`KMC_T_RL] = 8'd6;
         return set;
@@ -447,8 +420,8 @@ module tb_kmc_bank;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         void'($urandom(seed));
         default_weights();
-        set0 = make_set(6, 12);
-        set1 = make_set(40, 300);
+        set0 = bank_set(6, 12);
+        set1 = bank_set(40, 300);
         next_reset = 1'b1;
         run(4);
         next_reset = 1'b0;
@@ -472,7 +445,7 @@ module tb_kmc_bank;
         swap_sets(200);
         if (timing_sel !== 1'b1) fail("timing_sel did not move to set 1");
         run(30000);
-        set0 = make_set(10, 40);
+        set0 = bank_set(10, 40);
         swap_sets(200);
         if (timing_sel !== 1'b0) fail("timing_sel did not move back to set 0");
         run(20000);

@@ -300,40 +300,7 @@ module tb_kmc_sched;
     longint pre_cycle[NR][NBR];
     longint rd_cycle_bank[NR][NBR];
 
-    function automatic logic [`KMC_TSET_W-1:0] make_set(int short_max, int long_max);
-        logic [`KMC_TSET_W-1:0] set = '0;
-        int ccds = 4 + $urandom_range(0, short_max > 4 ? short_max - 4 : 0);
-        int wtrs = $urandom_range(0, short_max);
-        int rrd = $urandom_range(0, short_max);
-        int pbr2act = $urandom_range(0, short_max);
-        set[`KMC_T_RCD] = $urandom_range(0, short_max);
-        set[`KMC_T_RPPB] = $urandom_range(0, short_max);
-        set[`KMC_T_RPAB] = $urandom_range(0, short_max);
-        set[`KMC_T_RAS] = $urandom_range(0, short_max);
-        set[`KMC_T_RRD] = rrd;
-        set[`KMC_T_RC] = rrd + $urandom_range(0, short_max);
-        set[`KMC_T_FAW] = $urandom_range(0, 4 * short_max);
-        set[`KMC_T_RTP] = $urandom_range(0, short_max);
-        set[`KMC_T_CCDS] = ccds;
-        set[`KMC_T_CCDL] = ccds + $urandom_range(0, 2);
-        set[`KMC_T_WTRS] = wtrs;
-        set[`KMC_T_WTRL] = wtrs + $urandom_range(0, short_max);
-        set[`KMC_T_WR] = $urandom_range(0, short_max);
-        set[`KMC_T_RTW] = $urandom_range(0, short_max);
-        set[`KMC_T_CCDR] = $urandom_range(0, short_max);
-        set[`KMC_T_MRD] = $urandom_range(0, short_max);
-        set[`KMC_T_MRW] = $urandom_range(0, short_max);
-        set[`KMC_T_MRR] = $urandom_range(0, short_max);
-        set[`KMC_T_XP] = $urandom_range(0, short_max);
-        set[`KMC_T_CKE] = $urandom_range(0, short_max);
-        set[`KMC_T_RFCAB] = $urandom_range(0, long_max);
-        set[`KMC_T_PBR2ACT] = pbr2act;
-        set[`KMC_T_RFCPB] = pbr2act + $urandom_range(0, long_max);
-        set[`KMC_T_XSR] = $urandom_range(0, long_max);
-        set[`KMC_T_SR] = $urandom_range(0, long_max);
-        set[`KMC_T_PBR2PBR] = $urandom_range(0, short_max);
-        return set;
-    endfunction
+    `include "kmc_timing_set.svh"
 
     // Smallest legal timings: every relation zero but the column spacing
     function automatic logic [`KMC_TSET_W-1:0] minimum_set();
