@@ -10,3 +10,10 @@
     checks++;
     if (!ok) fail(what);
   endfunction
+
+  // The message of CHECK is formatted only when the condition fails
+  `define CHECK(cond, what) \
+    begin \
+        checks++; \
+        if (!(cond)) fail(what); \
+    end

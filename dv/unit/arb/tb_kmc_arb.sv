@@ -38,17 +38,7 @@ module tb_kmc_arb #(
   int errors = 0;
   longint cycle = 0;
 
-  task automatic fail(input string what);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, what);
-    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
-  endtask
-
-  `define CHECK(cond, what) \
-    begin \
-        checks++; \
-        if (!(cond)) fail(what); \
-    end
+  `include "kmc_check.svh"
 
   // QOS SETTINGS
   typedef struct {

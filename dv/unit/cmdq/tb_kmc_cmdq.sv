@@ -136,17 +136,7 @@ module tb_kmc_cmdq #(
   int read_races_seen = 0;
   int waits_seen = 0;
 
-  task automatic fail(input string what);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, what);
-    if (errors > 20) $fatal(1, "TEST FAILED: too many errors");
-  endtask
-
-  `define CHECK(cond, what) \
-    begin \
-        checks++; \
-        if (!(cond)) fail(what); \
-    end
+  `include "kmc_check.svh"
 
   // LINES
   // Keys below NL are data lines. Key NL + k is the check-byte line (line column 28) of the

@@ -5,12 +5,12 @@ CMDQ_SOURCES := rtl/kmc_cmdq_hit.v rtl/kmc_cmdq_age.v rtl/kmc_cmdq_rd_cam.v rtl/
 
 # Loops over the 64 entries are kept rolled, which cuts the C++ build from
 # minutes to about one.
-$(BUILD)/cmdq/full/Vtb_kmc_cmdq: $(CMDQ_SOURCES) rtl/kmc_defs.vh
+$(BUILD)/cmdq/full/Vtb_kmc_cmdq: $(CMDQ_SOURCES) rtl/kmc_defs.vh dv/tb/kmc_check.svh
 	@mkdir -p $(BUILD)/cmdq/full
 	$(VERILATOR) $(SIMFLAGS) --unroll-count 4 --top-module tb_kmc_cmdq -Mdir $(BUILD)/cmdq/full \
 	  -GECC_PRESENT=1 $(CMDQ_SOURCES)
 
-$(BUILD)/cmdq/single/Vtb_kmc_cmdq: $(CMDQ_SOURCES) rtl/kmc_defs.vh
+$(BUILD)/cmdq/single/Vtb_kmc_cmdq: $(CMDQ_SOURCES) rtl/kmc_defs.vh dv/tb/kmc_check.svh
 	@mkdir -p $(BUILD)/cmdq/single
 	$(VERILATOR) $(SIMFLAGS) --unroll-count 4 --top-module tb_kmc_cmdq -Mdir $(BUILD)/cmdq/single \
 	  -GECC_PRESENT=0 $(CMDQ_SOURCES)
