@@ -262,11 +262,11 @@ GLS_DEPENDS := $(GLS_SOURCES) syn/gls/kmc_gls_ports.vh $(GLS_DIR)/kmc_gls_flops.
 GLS_SEEDS   := 1 2 3
 GLS_IVERILOG = iverilog -g2012 -s kmc_gls_tb -Irtl -Isyn/gls -I$(GLS_DIR)
 
-$(GLS_TRACER): $(TB_DEPENDS) dv/tb/kmc_tests_trace.sv $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv \
+$(GLS_TRACER): $(TB_DEPENDS) dv/tb/kmc_tests_trace.sv $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut.sv \
 	  syn/gls/kmc_gls_trace.sv syn/gls/kmc_gls_ports.vh
 	mkdir -p $(GLS_DIR)
-	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 -Isyn/gls \
-	  -Mdir $(GLS_DIR)/tb_trace -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut_single.sv $(TB_SOURCES) \
+	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 +define+KMC_DUT_SINGLE -Isyn/gls \
+	  -Mdir $(GLS_DIR)/tb_trace -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut.sv $(TB_SOURCES) \
 	  $(COVER_SINGLE) syn/gls/kmc_gls_trace.sv
 
 $(GLS_NETLIST):

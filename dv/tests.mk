@@ -21,15 +21,15 @@ TB_RUN     := +verilator+rand+reset+2 +verilator+quiet
 
 rtl_list = $(wildcard $(shell grep -v '^+' rtl/kmc_$(1).f))
 
-$(TB_FULL): $(TB_DEPENDS) $(COVER_FULL) $(call rtl_list,full) rtl/kmc_full.f dv/tb/kmc_dut_full.sv
+$(TB_FULL): $(TB_DEPENDS) $(COVER_FULL) $(call rtl_list,full) rtl/kmc_full.f dv/tb/kmc_dut.sv dv/tb/kmc_dut_macros.svh
 	@mkdir -p $(BUILD)/tb_full
 	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=4 -GNUM_CHANNELS=2 -GECC_PRESENT=1 \
-	  -Mdir $(BUILD)/tb_full -o Vtb_top -f rtl/kmc_full.f dv/tb/kmc_dut_full.sv $(TB_SOURCES) $(COVER_FULL)
+	  -Mdir $(BUILD)/tb_full -o Vtb_top -f rtl/kmc_full.f dv/tb/kmc_dut.sv $(TB_SOURCES) $(COVER_FULL)
 
-$(TB_SINGLE): $(TB_DEPENDS) $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut_single.sv
+$(TB_SINGLE): $(TB_DEPENDS) $(COVER_SINGLE) $(call rtl_list,single) rtl/kmc_single.f dv/tb/kmc_dut.sv dv/tb/kmc_dut_macros.svh
 	@mkdir -p $(BUILD)/tb_single
-	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 \
-	  -Mdir $(BUILD)/tb_single -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut_single.sv $(TB_SOURCES) $(COVER_SINGLE)
+	$(VERILATOR) $(TB_FLAGS) -GNUM_PORTS=1 -GNUM_CHANNELS=1 -GECC_PRESENT=0 +define+KMC_DUT_SINGLE \
+	  -Mdir $(BUILD)/tb_single -o Vtb_top -f rtl/kmc_single.f dv/tb/kmc_dut.sv $(TB_SOURCES) $(COVER_SINGLE)
 
 # TESTS
 TOP_TESTS += top_bursts top_bursts_single top_split_id top_same_line top_same_line_single

@@ -1,4 +1,4 @@
-// Testbench view of the single-channel build with flat port vectors.
+// Testbench view of either build with flat port vectors.
 `include "kmc_defs.vh"
 `include "kmc_dut_macros.svh"
 
@@ -89,8 +89,13 @@ module kmc_dut #(
     input  wire [NUM_CHANNELS-1:0]                        phy_ready
 );
 
-
+    // The single build is picked by +define+KMC_DUT_SINGLE, so that the
+    // hierarchy below u_dut.u_build is the same in both testbenches.
+`ifdef KMC_DUT_SINGLE
     kmc_single u_build (
+`else
+    kmc_full u_build (
+`endif
         .clk        (clk),
         .rst_n      (rst_n),
         .irq        (irq),
@@ -104,8 +109,17 @@ module kmc_dut #(
         .apb_prdata (apb_prdata),
         .apb_pready (apb_pready),
         .apb_pslverr(apb_pslverr),
+`ifdef KMC_DUT_SINGLE
         `KMC_DUT_AXI(0)
         `KMC_DUT_PHY(0)
+`else
+        `KMC_DUT_AXI(0)
+        `KMC_DUT_AXI(1)
+        `KMC_DUT_AXI(2)
+        `KMC_DUT_AXI(3)
+        `KMC_DUT_PHY(0),
+        `KMC_DUT_PHY(1)
+`endif
     );
 
 endmodule
