@@ -1,6 +1,19 @@
 `ifndef KMC_DP_TB_SVH
 `define KMC_DP_TB_SVH
 
+// READ SIGNALS
+`define KMC_DP_READ_SIGNALS \
+  logic rd_issue_valid; \
+  logic [`KMC_CTAG_W-1:0] rd_issue_ctag; \
+  logic ret_valid; \
+  logic [`KMC_PORT_W-1:0] ret_port; \
+  logic [`KMC_TAG_W-1:0] ret_tag; \
+  logic ret_beat; \
+  logic [`KMC_RESP_W-1:0] ret_resp; \
+  logic [`KMC_DATA_W-1:0] ret_data; \
+  logic phy_rd_valid; \
+  logic [`KMC_DATA_W-1:0] phy_rd_data;
+
 // READ ISSUE AND RETURN
 // A group ends without a comma, so the instance puts one between groups.
 `define KMC_DP_READ_PORTS \

@@ -28,9 +28,7 @@ module tb_kmc_dp;
   logic [`KMC_WRQ_IDX_W-1:0] wr_issue_slot;
   logic wr_done_valid;
   logic [`KMC_WRQ_IDX_W-1:0] wr_done_slot;
-  logic rd_issue_valid;
   logic rd_issue_mrr;
-  logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
   logic fwd_valid;
   logic [`KMC_WRQ_IDX_W-1:0] fwd_slot;
   logic [`KMC_RDQ_IDX_W-1:0] fwd_entry;
@@ -38,20 +36,13 @@ module tb_kmc_dp;
   logic fwd_done_valid;
   logic [`KMC_WRQ_IDX_W-1:0] fwd_done_slot;
   logic [`KMC_RDQ_IDX_W-1:0] fwd_done_entry;
-  logic ret_valid;
-  logic [`KMC_PORT_W-1:0] ret_port;
-  logic [`KMC_TAG_W-1:0] ret_tag;
-  logic ret_beat;
-  logic [`KMC_RESP_W-1:0] ret_resp;
-  logic [`KMC_DATA_W-1:0] ret_data;
   logic mrr_valid;
   logic [`KMC_CTAG_W-1:0] mrr_ctag;
   logic [`KMC_MRD_W-1:0] mrr_data;
   logic phy_wr_valid;
   logic [`KMC_DATA_W-1:0] phy_wr_data;
   logic [`KMC_STRB_W-1:0] phy_wr_mask;
-  logic phy_rd_valid;
-  logic [`KMC_DATA_W-1:0] phy_rd_data;
+  `KMC_DP_READ_SIGNALS
 
   always #5 clk = ~clk;
 

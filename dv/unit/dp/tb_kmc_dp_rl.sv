@@ -21,16 +21,7 @@ module tb_kmc_dp_rl #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic rd_issue_valid;
-  logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
-  logic ret_valid;
-  logic [`KMC_PORT_W-1:0] ret_port;
-  logic [`KMC_TAG_W-1:0] ret_tag;
-  logic ret_beat;
-  logic [`KMC_RESP_W-1:0] ret_resp;
-  logic [`KMC_DATA_W-1:0] ret_data;
-  logic phy_rd_valid;
-  logic [`KMC_DATA_W-1:0] phy_rd_data;
+  `KMC_DP_READ_SIGNALS
 
   always #5 clk = ~clk;
 
