@@ -19,7 +19,7 @@ ECC_CACHE_SOURCES := rtl/fakeregfile_64x64.v rtl/kmc_ram_1r1w.v rtl/kmc_ecc_scru
 unit_ecc_cache: dv/model/kmc_secded.c dv/model/kmc_secded.h
 	@mkdir -p $(BUILD)/ecc_cache
 	@rm -f $(BUILD)/ecc_cache/tb_kmc_ecc_cache
-	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_ecc_cache -Mdir $(BUILD)/ecc_cache \
+	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_ecc_cache -Idv/unit/ecc -Mdir $(BUILD)/ecc_cache \
 	  -o tb_kmc_ecc_cache $(ECC_CACHE_SOURCES) $(CURDIR)/dv/model/kmc_secded.c \
 	  > $(BUILD)/ecc_cache/build.log 2>&1
 	$(call run_test,unit_ecc_cache,$(BUILD)/ecc_cache/tb_kmc_ecc_cache +verilator+rand+reset+2 +verilator+seed+32 +seed=32)
@@ -33,6 +33,6 @@ ECC_SCRUB_SOURCES := rtl/fakeregfile_64x64.v rtl/kmc_ram_1r1w.v rtl/kmc_ecc_scru
 unit_ecc_scrub:
 	@mkdir -p $(BUILD)/ecc_scrub
 	@rm -f $(BUILD)/ecc_scrub/tb_kmc_ecc_scrub
-	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_ecc_scrub -Mdir $(BUILD)/ecc_scrub \
+	-@$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_kmc_ecc_scrub -Idv/unit/ecc -Mdir $(BUILD)/ecc_scrub \
 	  -o tb_kmc_ecc_scrub $(ECC_SCRUB_SOURCES) > $(BUILD)/ecc_scrub/build.log 2>&1
 	$(call run_test,unit_ecc_scrub,$(BUILD)/ecc_scrub/tb_kmc_ecc_scrub +verilator+rand+reset+2 +verilator+seed+33 +seed=33)
