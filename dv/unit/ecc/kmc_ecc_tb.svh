@@ -65,4 +65,15 @@
   logic [7:0] upd_words = '0; \
   logic upd_ready;
 
+// CHECKS
+// The testbench declares checks and errors.
+`define CHECK(cond, what) \
+  begin \
+    checks++; \
+    if (!(cond)) begin \
+      errors++; \
+      $display("ERROR %0t: %s", $time, what); \
+    end \
+  end
+
 `endif

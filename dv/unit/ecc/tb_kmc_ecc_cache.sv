@@ -38,15 +38,6 @@ module tb_kmc_ecc_cache;
   int checks = 0;
   int write_backs = 0;
 
-  `define CHECK(cond, what) \
-    begin \
-      checks++; \
-      if (!(cond)) begin \
-        errors++; \
-        $display("ERROR %0t: %s", $time, what); \
-      end \
-    end
-
   // REFERENCE OF EVERY CHECK-BYTE LINE
   // The DRAM image of a line, and the bytes the cache must hold newer than it
   typedef struct {

@@ -56,15 +56,6 @@ module tb_kmc_ecc_scrub;
   int errors = 0;
   int checks = 0;
 
-  `define CHECK(cond, what) \
-    begin \
-      checks++; \
-      if (!(cond)) begin \
-        errors++; \
-        $display("ERROR %0t: %s", $time, what); \
-      end \
-    end
-
   typedef struct {
     int rank;
     int bank;
