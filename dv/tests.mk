@@ -420,3 +420,15 @@ $(BUILD)/csr_store_race/tb_kmc_csr_store_race: $(CSR_STORE_RACE_SOURCES) rtl/kmc
 
 csr_store_race: $(BUILD)/csr_store_race/tb_kmc_csr_store_race
 	$(call run_test,$@,$< +verilator+rand+reset+2 +verilator+seed+33)
+
+# READS FORWARDED FROM POISONED WRITES
+TOP_TESTS += top_forward_poison top_forward_poison_2
+
+.PHONY: top_forward_poison top_forward_poison_2
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_poison.sv
+
+top_forward_poison: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=forward_poison +seed=341 +verilator+seed+341 $(TB_RUN))
+top_forward_poison_2: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=forward_poison +seed=342 +verilator+seed+342 $(TB_RUN))

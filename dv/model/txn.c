@@ -17,7 +17,7 @@ enum { BURST_FIXED = 0, BURST_INCR = 1, BURST_WRAP = 2 };
 enum { RESP_OKAY = 0, RESP_EXOKAY = 1, RESP_SLVERR = 2, RESP_DECERR = 3 };
 enum { UNWRITTEN_ANY = 0, UNWRITTEN_CONSTANT = 1, UNWRITTEN_PATTERN = 2 };
 
-enum { STRB_FULL = 0, STRB_RANDOM = 1, STRB_SPARSE = 2, STRB_MIXED = 3, STRB_LANE_SET = 16 };
+enum { STRB_FULL = 0, STRB_RANDOM = 1, STRB_SPARSE = 2, STRB_MIXED = 3, STRB_LANE_SET = 16, STRB_HOLE = 64 };
 enum { STAT_READ_BEATS, STAT_WRITE_BEATS, STAT_READ_DECERR, STAT_WRITE_DECERR, STAT_ECC_SLVERR,
        STAT_READS, STAT_WRITES, STAT_ECC_INJECTED, STAT_ECC_SLVERR_SURE, STAT_ECC_SLVERR_MAYBE,
        STAT_ECC_OKAY_MAYBE, STAT_COUNT };
@@ -515,6 +515,9 @@ int txn_write_new(int port, int id, long long addr, int len, int size, int burst
         int mode = strb_mode == STRB_MIXED ? (int)(txn_rand() % 3) : strb_mode;
         if (mode == STRB_RANDOM) pick = txn_rand();
         else if (mode == STRB_SPARSE) pick = txn_rand() & txn_rand() & txn_rand();
+        else if (mode >= STRB_HOLE && (a & BUS_BYTES) == ((unsigned)(mode - STRB_HOLE) & BUS_BYTES))
+            pick = ~(1u << ((mode - STRB_HOLE) % BUS_BYTES));
+        else if (mode >= STRB_HOLE) pick = ~0u;
         else if (mode >= STRB_LANE_SET) pick = 0x11111111u << (mode - STRB_LANE_SET) % 4;
         else pick = ~0u;
         w->strb[i] = lanes & pick;

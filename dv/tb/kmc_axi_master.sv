@@ -49,6 +49,7 @@ package kmc_axi_pkg;
   localparam int STRB_SPARSE = 2;
   localparam int STRB_MIXED = 3;
   localparam int STRB_LANE_SET = 16;  // plus k: every fourth byte from byte k
+  localparam int STRB_HOLE = 64;  // plus k: every byte but byte k of the line
 
   typedef struct {
     int          handle;
