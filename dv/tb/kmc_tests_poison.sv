@@ -6,9 +6,12 @@
   // reads of other rows keep the scheduler off writes, so it can be forwarded.
   // A read that reaches the command queue after the write was picked reads the
   // DRAM instead. Both must return SLVERR on the poisoned beat only, and they
-  // differ in what they count and log.
+  // differ in what they count and log. A few more lines get a full write of
+  // the poisoned beat between B and the read, which must clear the poison
+  // whether it merges or takes its own entry.
   localparam int POISON_ROUNDS = 4;
   localparam int POISON_LINES = 12;  // per round, below the write high watermark
+  localparam int POISON_OVERWRITES = 4;  // per round, after the poisoned lines
   localparam int POISON_FIRST_ROW = ROW_COLD + 1000;
   localparam bit [11:0] REG_CNT_ECC_POISON = 12'h400 + 12'(4 * 16);
   localparam bit [31:0] ERR_INFO_CLEAR = 32'hC000_0000;
@@ -48,12 +51,14 @@
     int forwarded;
     int from_dram;
     int tried;
+    int overwrites_forwarded;
     ecc_boot();
     u_fw.set_sched(28, 20, 0, 400, 0);
     ecc_track = 1'b1;
     forwarded = 0;
     from_dram = 0;
     tried = 0;
+    overwrites_forwarded = 0;
     background = line_traffic(line_at(0, 0, 0, ROW_FAR, 0), 8192, 100);
 
     /* verilator unroll_disable */
@@ -66,12 +71,12 @@
       // Errors go in while no transaction is open
       ecc_quiet();
       /* verilator unroll_disable */
-      for (int i = 0; i < POISON_LINES; i++) begin
+      for (int i = 0; i < POISON_LINES + POISON_OVERWRITES; i++) begin
         longint line;
         int hole;
         bit done;
         line = line_at(i % NUM_CHANNELS, range(0, 1), range(0, 15),
-                       POISON_FIRST_ROW + POISON_LINES * round + i, random_data_col());
+                       POISON_FIRST_ROW + (POISON_LINES + POISON_OVERWRITES) * round + i, random_data_col());
         hole = range(0, 63);
         inject(line, hole / 8, FLIP_DATA2, 1'b1, done);
         if (!done) begin
@@ -94,12 +99,14 @@
         int word;
         int h;
         int waited;
+        bit poisoned;
         bit from_queue;
         bit [31:0] irq_status;
         string what;
         key = key_of(lines[i]);
         channel = channel_of(lines[i]);
         word = words[i] / 8;
+        poisoned = i < POISON_LINES;
         what = $sformatf("line 0x%010x word %0d", lines[i], word);
         u_fw.write_reg(`KMC_REG_ECC_ERR_INFO, ERR_INFO_CLEAR);
         read_counters(corr_unused, uncorr_before);
@@ -109,43 +116,56 @@
         wait_write(h, "write over a double-bit error");
         if (!track_aw.exists(key) || !track_last_rd.exists(key) || track_last_rd[key] < track_aw[key])
           tb_error($sformatf("%s: no read-modify-write RD between AW and B", what));
+        if (!poisoned) begin
+          h = queue_write(0, 1, lines[i] + longint'(words[i] & 32), 1, 5, BURST_INCR, STRB_FULL);
+          wait_write(h, "full write of a poisoned beat");
+        end
         poison_seen = poison_forward_cycles;
         queue_read(0, 2, lines[i], 2, 5, BURST_INCR);
         u_fw.write_reg(`KMC_REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORRECTED));
         wait_port_idle(0, WAIT_LIMIT, "read of a poisoned line", waited);
         idle(4);
-        tried++;
 
         // No RD of the line after AR means the read was answered from the queue
         from_queue = track_ar.exists(key) && track_last_rd[key] < track_ar[key];
-        if (from_queue) forwarded++;
+        if (!poisoned) overwrites_forwarded += int'(from_queue);
+        else if (from_queue) forwarded++;
         else from_dram++;
-        if (from_queue && poison_forward_cycles[channel] == poison_seen[channel])
+        tried += int'(poisoned);
+        if (poisoned && from_queue && poison_forward_cycles[channel] == poison_seen[channel])
           tb_error($sformatf("%s: read served without an RD, but kmc_dp returned no poisoned forward", what));
-        if (!from_queue && poison_forward_cycles[channel] != poison_seen[channel])
-          tb_error($sformatf("%s: RD issued for the read, yet kmc_dp returned a poisoned forward", what));
+        if ((!poisoned || !from_queue) && poison_forward_cycles[channel] != poison_seen[channel])
+          tb_error($sformatf("%s: kmc_dp returned a poisoned forward for a read %s", what,
+                             poisoned ? "that issued an RD" : "after a full overwrite"));
 
-        // A forwarded beat is not decoded, so only a DRAM read counts and logs again
+        // A forwarded beat is not decoded, so only a DRAM read of poison counts and logs again
         read_counters(corr_unused, uncorr_after);
-        check_counter_delta({what, " CNT_ECC_UNCORR"}, uncorr_before, uncorr_after, from_queue ? 1 : 2);
-        check_log(lines[i], word, !from_queue, what);
+        check_counter_delta({what, " CNT_ECC_UNCORR"}, uncorr_before, uncorr_after,
+                            poisoned && !from_queue ? 2 : 1);
+        check_log(lines[i], word, poisoned && !from_queue, what);
         u_fw.read_reg(`KMC_REG_IRQ_STATUS, irq_status);
-        if (irq_status[IRQ_ECC_UNCORRECTED] == from_queue)
-          tb_error($sformatf("%s: IRQ_STATUS 0x%08x after a read %s", what, irq_status,
-                             from_queue ? "forwarded from the queue" : "from the DRAM"));
+        if (irq_status[IRQ_ECC_UNCORRECTED] != (poisoned && !from_queue))
+          tb_error($sformatf("%s: IRQ_STATUS 0x%08x after a read %s%s", what, irq_status,
+                             from_queue ? "forwarded from the queue" : "from the DRAM",
+                             poisoned ? "" : " of an overwritten word"));
         u_fw.write_reg(`KMC_REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORRECTED));
       end
 
-      // Every poisoned line reaches the DRAM and reads back uncorrectable
+      // Every poisoned line reaches the DRAM and reads back uncorrectable. An
+      // overwritten line is written poisoned only if its full write took an
+      // entry of its own.
       ecc_quiet();
       u_fw.read_reg(REG_CNT_ECC_POISON, poison_after);
-      check_counter_delta("CNT_ECC_POISON", poison_before, poison_after, lines.size());
+      if (poison_after - poison_before < 32'(POISON_LINES) ||
+          poison_after - poison_before > 32'(lines.size()))
+        tb_error($sformatf("CNT_ECC_POISON advanced by %0d, expected %0d to %0d", poison_after - poison_before,
+                           POISON_LINES, lines.size()));
       read_counters(corr_unused, uncorr_before);
       foreach (lines[i]) queue_read(1, 3, lines[i], 2, 5, BURST_INCR);
       drain();
       idle(10);
       read_counters(corr_unused, uncorr_after);
-      check_counter_delta("CNT_ECC_UNCORR after the DRAM reads", uncorr_before, uncorr_after, lines.size());
+      check_counter_delta("CNT_ECC_UNCORR after the DRAM reads", uncorr_before, uncorr_after, POISON_LINES);
       u_fw.write_reg(`KMC_REG_ECC_ERR_INFO, ERR_INFO_CLEAR);
       u_fw.write_reg(`KMC_REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORRECTED));
       $display("[%0d] round %0d: %0d of %0d reads forwarded so far", cycle, round, forwarded, tried);
@@ -153,6 +173,8 @@
 
     $display("[%0d] FORWARD_POISON %0d reads forwarded from a poisoned write, %0d from the DRAM, poisoned forward cycles %0d",
              cycle, forwarded, from_dram, poison_forward_cycles.sum());
+    $display("[%0d] FORWARD_POISON %0d of %0d reads after a full overwrite answered from the queue", cycle,
+             overwrites_forwarded, POISON_ROUNDS * POISON_OVERWRITES);
     if (forwarded == 0) tb_error("no read was forwarded from a poisoned write");
   endtask
 
