@@ -100,10 +100,10 @@ does not pass yet, and the row says so.
      - A poisoned word is hidden by a later forward or merge.
      - high
      - Poison bit per word in the write entry and slot. Partial-word writes
-       never merge and an entry with a read-modify-write is never forwarded
-       from, so a poisoned word reaches later reads and writes only through
-       DRAM.
-     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors
+       never merge, and a read is forwarded from an entry with a
+       read-modify-write only after its merge, with SLVERR on a beat that
+       holds a poisoned word.
+     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors, top_forward_poison
    * - DR-13
      - After traffic a bank stays open or the rank is in power-down, so AR
        to ACT takes 11 to 17 cycles.

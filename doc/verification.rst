@@ -990,9 +990,11 @@ Design review rows
      - audit of at least 256 stored check bytes, transaction model on both
        halves after evictions
    * - DR-12
-     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors
+     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors, top_forward_poison
      - SLVERR of the poisoned word, CNT_ECC_UNCORR and ECC_ERR_INFO, reads
-       and partial writes queued behind the poisoned write
+       and partial writes queued behind the poisoned write, and reads
+       forwarded from a merged entry with a poisoned word (SLVERR on that
+       beat, no count, log or interrupt; the test fails if none is forwarded)
    * - DR-13
      - sched_unit, top_latency, top_latency_pd
      - metric ``idle_ar_to_act``, a PRE of the sampled bank after the idle

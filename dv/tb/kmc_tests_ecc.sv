@@ -501,13 +501,11 @@
   // TOP_ECC_RMW_DOUBLE: PARTIAL WRITE OVER A DOUBLE-BIT ERROR (DR-12)
   // Reads of other rows keep the column direction on reads, so the poisoned
   // write stays queued while a read of its line and a partial write over the
-  // poisoned word arrive. Neither can be served from the queued entry. An
-  // entry with a read-modify-write is never forwarded from, a write that
-  // writes part of a word never merges, and nothing merges into an entry
-  // whose read-modify-write is outstanding (Ordering and hazards, sections
-  // Inline ECC and Decisions). Both therefore wait for the poisoned write to
-  // reach the DRAM, and the read and the second read-modify-write find the
-  // poison there.
+  // poisoned word arrive. A write that writes part of a word never merges,
+  // and nothing merges into an entry whose read-modify-write is outstanding
+  // (Ordering and hazards, sections Inline ECC and Decisions), so the second
+  // read-modify-write finds the poison in DRAM. The read finds it either
+  // forwarded from the merged entry or in DRAM, with SLVERR on that beat.
   localparam longint INSERT_MARGIN = 16;
 
   task automatic test_ecc_rmw_double();

@@ -283,7 +283,6 @@ those named at the start of a line below.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - `top_set1_refresh` aborts on `a_debt_ceiling` of the refresh checker: a switch started right after the return to per-bank refresh holds an urgent per-bank refresh behind its PREA and pre-routine MRWs for 78 cycles against the checker's 60 at debt 15. The specification bounds no wait in that window (urgent refresh is served until SRE), so either the checker must pause over the switch hold or the switch must pay urgent refresh first; the bank deadline holds and the data check passes.
 - `top_set1_refresh_single` aborts the same way, so the per-2-bank half of the test and its cover point `kmc_bank_cover.refp2b_set1` are not reached.
-- No test forwards a read from a poisoned write entry, so `kmc_dp_cover.read_forward_poisoned` is not hit in the full build.
 - `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
 - Some logic is written twice and not yet shared: the read and write candidate selects of kmc_sched (as in `kmc_sched.v` 381 to 400 and 461 to 480), the kmc_dp unit testbench harnesses, the two kmc_dut wrappers of the testbench and several hand-written FIFO pointers in the datapath (found by the duplicates scan and by reading).
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
@@ -292,7 +291,7 @@ those named at the start of a line below.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
 - top_sr1_aimed only reports a raced scrub line whose write-back still reached the bus (about one in 106, data correct), because the specification allows that for a write that arrives between the write-back entry and the scrub read and bounds no such window.
 - The scrub bound is not proved; top_sr6 does not exercise its interval term (its 48-cycle interval does not hold the scrubber back), which top_sr6_interval does at a 1024-cycle interval.
-- The ECC rules are stricter than the ordering models, because partial-word writes never merge, an entry with a read-modify-write is never forwarded from, and new check bytes wait for every earlier read rather than reads of the same line.
+- The ECC rules are stricter than the ordering models, because partial-word writes never merge, an entry with a read-modify-write is not forwarded from before its merge, and new check bytes wait for every earlier read rather than reads of the same line.
 - The immediate-assertion forms of the checkers in `dv/checkers`, among them those of kmc_pwr and kmc_ecc, have not been run in SymbiYosys, only the property modules of `dv/formal`.
 - The formal proofs leave out the column relations, the mode-register relations, tpbR2act, tpbR2pbR, tXP and tXSR, which simulation checks, and the reachability bound is proved only for the share of kmc_pwr_channel.
 - The 16-tick margin in the refresh rule of the specification matches the slack of the refresh checker and has not been proved.
