@@ -490,6 +490,7 @@ module tb_kmc_pwr #(
   bit refused_due;
   bit trace;
   bit owed_paid[NC][NR];
+  bit due_paid[NC][NR];
   bit [NC-1:0] hold_last;
 
   // Jobs as seen through hold, the routines and the PHY handshakes
@@ -530,6 +531,8 @@ module tb_kmc_pwr #(
       for (int r = 0; r < NR; r++) begin
         if (job == NO_JOB) owed_paid[c][r] = 0;
         else if (!ref_owed[c*NR+r]) owed_paid[c][r] = 1;
+        if (job == NO_JOB) due_paid[c][r] = 0;
+        else if (!ref_due[c*NR+r]) due_paid[c][r] = 1;
       end
     if (job != NO_JOB) begin
       check(hold == job_channels || (job == SWITCH_JOB && routines_done == 2 && hold == '0) ||
@@ -606,7 +609,10 @@ module tb_kmc_pwr #(
                 check(step_ready == '1, "SRX before the refresh step of the new set is ready");
               end
             end
-            `KMC_CMD_PREA: check(routines_done == 0, "PREA after the pre routine");
+            `KMC_CMD_PREA: begin
+              check(routines_done == 0, "PREA after the pre routine");
+              check(due_paid[c][r], "switch PREA before the urgent refresh was paid");
+            end
             `KMC_CMD_PDX: check(routines_done == 0, "PDX late in a switch");
             default: fail($sformatf("command %0d in a switch", kind));
           endcase
