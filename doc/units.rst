@@ -534,8 +534,8 @@ each channel of the job reports it done.
 state    done when
 =======  ==============================================================
 WAKE     every rank awake and ``rank_ready``, data drained, own command
-         port idle, no ``ref_due``, and for training no ``ref_owed``
-CLOSE    a PREA taken for every rank
+         port idle, and for training no ``ref_owed``
+CLOSE    a PREA taken for every rank, then no ``ref_due``
 RUN      ``init_busy`` seen high (``run_req`` is high until then)
 ROUTINE  ``init_busy`` low again
 SLEEP    every rank in self-refresh (SRE once its ``ref_due`` is low)
@@ -553,13 +553,13 @@ the step is unused. A switch runs WAKE, CLOSE, the pre routine, SLEEP,
 FREQ, SWAP, EXIT, the post routine and RESUME. A training job runs WAKE,
 CLOSE and its routine, and then returns to IDLE.
 
-WAKE waits for ``ref_due`` to fall on every rank of the channel, for
-switches as well as training. Maintenance wins the row pick over urgent
-refresh, so a refresh that turned urgent before the PREA would otherwise
-wait behind the PREA and every command of the routine. Urgent refresh is
-served under the hold, and SLEEP would pay the same refreshes before SRE,
-so a switch pays for them either way. A refresh that turns urgent after
-WAKE can still wait for the routine, and SRE waits for it.
+After its PREAs, CLOSE waits for ``ref_due`` to fall on every rank of the
+channel, in switches and training alike. Maintenance wins the row pick
+over urgent refresh, so a refresh that is urgent when the routine starts
+would otherwise wait for every command of the routine. Most of these
+refreshes would be paid in SLEEP before SRE anyway, and with every bank
+closed they need no precharge. A refresh that turns urgent during the
+routine still waits for it, and SRE then waits for that refresh.
 
 The cost count is set to one in the cycle after ``switch_start`` and grows
 by one in every cycle without a ``phy_freq_req`` high, until an ACT, RD or

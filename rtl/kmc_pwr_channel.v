@@ -15,8 +15,8 @@ module kmc_pwr_channel (
     input wire        wake,
 
     // JOB STEP OF THIS CHANNEL
-    input  wire job_wake,   // leave power-down and self-refresh, drain, pay urgent refresh
-    input  wire job_close,  // PREA to every rank
+    input  wire job_wake,   // leave power-down and self-refresh, drain
+    input  wire job_close,  // PREA to every rank, pay urgent refresh
     input  wire job_sleep,  // SRE to every rank
     input  wire job_exit,   // SRX to every rank
     input  wire job_keep,   // no command of our own
@@ -286,14 +286,13 @@ module kmc_pwr_channel (
 
   wire quiet = ~valid_reg;
 
-  // Wake also waits for the urgent refreshes of the channel. The PREA and
-  // the routine that follow hold the row pick, so an urgent refresh left
-  // behind them would wait for the whole routine.
+  // Close also waits for the urgent refreshes of the channel, because the
+  // routine that follows holds the row pick against them.
   wire urgent_paid = ~|ref_due;
 
   assign step_done = quiet & (
-        (job_wake & all_awake & all_ready & drained & urgent_paid & ~(job_pay & |ref_owed)) |
-        (job_close & &closed_reg) |
+        (job_wake & all_awake & all_ready & drained & ~(job_pay & |ref_owed)) |
+        (job_close & &closed_reg & urgent_paid) |
         (job_sleep & &rank_sr) |
         (job_exit & all_awake & exit_ready) |
         job_keep);

@@ -609,10 +609,7 @@ module tb_kmc_pwr #(
                 check(step_ready == '1, "SRX before the refresh step of the new set is ready");
               end
             end
-            `KMC_CMD_PREA: begin
-              check(routines_done == 0, "PREA after the pre routine");
-              check(due_paid[c][r], "switch PREA before the urgent refresh was paid");
-            end
+            `KMC_CMD_PREA: check(routines_done == 0, "PREA after the pre routine");
             `KMC_CMD_PDX: check(routines_done == 0, "PDX late in a switch");
             default: fail($sformatf("command %0d in a switch", kind));
           endcase
@@ -634,6 +631,7 @@ module tb_kmc_pwr #(
         `KMC_CMD_PREA: begin
           check(awake(c, r), "PREA to a sleeping rank");
           bank_open[c][r] = 0;
+          due_paid[c][r] = 0;
         end
         `KMC_CMD_PDE: begin
           check(awake(c, r) && !bank_open[c][r], "PDE with a bank open or asleep");
@@ -997,6 +995,8 @@ module tb_kmc_pwr #(
         check(usable(c, r), $sformatf("routine with channel %0d rank %0d not awake", c, r));
         check(!bank_open[c][r], $sformatf("routine with channel %0d rank %0d open", c, r));
         if (job == TRAIN_JOB) check(owed_paid[c][r], "training before the owed refresh was paid");
+        if (job == SWITCH_JOB && routines_done == 0)
+          check(due_paid[c][r], "pre routine before the urgent refresh after PREA was paid");
       end
     end
     if (job == TRAIN_JOB) begin
