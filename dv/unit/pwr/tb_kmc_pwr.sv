@@ -481,6 +481,7 @@ module tb_kmc_pwr #(
   bit refused_due;
   bit trace;
   bit owed_paid[NC][NR];
+  bit due_paid[NC][NR];
   bit [NC-1:0] hold_last;
 
   // Jobs as seen through hold, the routines and the PHY handshakes
@@ -521,6 +522,8 @@ module tb_kmc_pwr #(
       for (int r = 0; r < NR; r++) begin
         if (job == NO_JOB) owed_paid[c][r] = 0;
         else if (!ref_owed[c*NR+r]) owed_paid[c][r] = 1;
+        if (job == NO_JOB) due_paid[c][r] = 0;
+        else if (!ref_due[c*NR+r]) due_paid[c][r] = 1;
       end
     if (job != NO_JOB) begin
       check(hold == job_channels || (job == SWITCH_JOB && routines_done == 2 && hold == '0) ||
@@ -619,6 +622,7 @@ module tb_kmc_pwr #(
         `KMC_CMD_PREA: begin
           check(awake(c, r), "PREA to a sleeping rank");
           bank_open[c][r] = 0;
+          due_paid[c][r] = 0;
         end
         `KMC_CMD_PDE: begin
           check(awake(c, r) && !bank_open[c][r], "PDE with a bank open or asleep");
@@ -982,6 +986,8 @@ module tb_kmc_pwr #(
         check(usable(c, r), $sformatf("routine with channel %0d rank %0d not awake", c, r));
         check(!bank_open[c][r], $sformatf("routine with channel %0d rank %0d open", c, r));
         if (job == TRAIN_JOB) check(owed_paid[c][r], "training before the owed refresh was paid");
+        if (job == SWITCH_JOB && routines_done == 0)
+          check(due_paid[c][r], "pre routine before the urgent refresh after PREA was paid");
       end
     end
     if (job == TRAIN_JOB) begin
