@@ -281,8 +281,7 @@ those named at the start of a line below.
 - sched_unit fails at seed 4 (not a seed of the suite), where a capped write waits more than 3,000 cycles in the MR4 write-stream phase.
 - `.ci/run` was not measured on two cores with nothing else running, and needs 8,572 s of CPU time, so it cannot fit 60 minutes on two cores; on eight cores it took 29 min 26 s against about 15.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
-- `top_set1_refresh` aborts on `a_debt_ceiling` of the refresh checker: a switch started right after the return to per-bank refresh holds an urgent per-bank refresh behind its PREA and pre-routine MRWs for 78 cycles against the checker's 60 at debt 15. The specification bounds no wait in that window (urgent refresh is served until SRE), so either the checker must pause over the switch hold or the switch must pay urgent refresh first; the bank deadline holds and the data check passes.
-- `top_set1_refresh_single` aborts the same way, so the per-2-bank half of the test and its cover point `kmc_bank_cover.refp2b_set1` are not reached.
+- A switch that starts at a refresh debt far above the postponement limit, right after a switch that changed the refresh granularity, costs 745 cycles (full) and 693 (single build) against 600 in top_set1_refresh, because SRE waits for about ten urgent refreshes, which alone take about 600 cycles.
 - `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
 - Some logic is written twice and not yet shared: the read and write candidate selects of kmc_sched (as in `kmc_sched.v` 381 to 400 and 461 to 480), the kmc_dp unit testbench harnesses, the two kmc_dut wrappers of the testbench and several hand-written FIFO pointers in the datapath (found by the duplicates scan and by reading).
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
