@@ -263,14 +263,17 @@
   endtask
 
   // ER-2: A REFRESH INTERVAL AND A REFRESH IN ONE CYCLE
-  // At 4x the per-bank intervals of the fast point come every 70 cycles. Three loads put grants in the cycle of an interval:
+  // At 4x the per-bank intervals of the fast point come every 70 cycles. Five loads put grants in the cycle of an interval:
   //  * light traffic moves pull-ins about while debt is at or below 0,
   //  * with P = 2, moderate traffic delays the refresh owed at debt 1 by a varying time, and
   //    the ones still waiting when the next interval falls meet it,
   //  * row hits on every bank hold refresh off until debt is at P, and once the ports stop,
   //    refreshes every tpbR2pbR drift across the intervals while debt falls back to 0,
   //  * with the ports idle and L = 0, a COMMIT that raises L lets a pull-in go at once, and
-  //    the COMMIT is moved one cycle at a time across the next interval of channel 0 rank 0.
+  //    the COMMIT is moved one cycle at a time across the next interval of channel 0 rank 0,
+  //  * with the ports idle, periodic training of channel 0 holds the refresh owed after one
+  //    interval, because only urgent refresh is served during the routine, and the training
+  //    request is moved until that refresh is granted in the cycle of the next interval.
   localparam int ER2_LIGHT = 12000;
   localparam int ER2_MODERATE = 15000;
   localparam int ER2_HOLD = 2000;
@@ -280,6 +283,11 @@
   localparam int ER2_AIM_SPAN = 16;
   localparam int ER2_AIM_PASSES = 4;
   localparam int ER2_MEET_LEAST = 4;
+  localparam int ER2_OWED_TRIALS = 200;
+  localparam int ER2_OWED_MEETS = 24;  // aimed meets after which the trainings stop
+  localparam int ER2_OWED_SPAN = 70;  // leads tried, one interval at 4x
+  localparam int ER2_TRAIN_LATENCY = 80;  // hold a little over one interval
+  localparam int ER2_AFTER_TRAINING = 100;
 
   task automatic er2_light();
     traffic_t t;
@@ -360,6 +368,72 @@
     end
   endtask
 
+  // AIMED MEET AT DEBT 1
+  // The delay from the training request to the first refresh after resume is not stated, so
+  // the request is moved one cycle at a time until the held refresh meets the next interval.
+  // A lead that has worked moves only after two misses in a row.
+  task automatic er2_wait_carry(int lead);
+    int waited;
+    waited = 0;
+    while (carry_in[0][0] != lead && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 1000) tb_error($sformatf("ER-2: channel 0 rank 0 reached no cycle %0d before an interval", lead));
+  endtask
+
+  task automatic er2_aim_owed();
+    int latency_before;
+    int lead;
+    bit kept;
+    int trials;
+    int meets;
+    u_fw.write_reg(`KMC_REG_REF0, u_fw.ref_word(1'b1, 8, 0, 1'b0));
+    u_fw.commit();
+    latency_before = phy_train_latency;
+    phy_train_latency = ER2_TRAIN_LATENCY;
+    ->phy_update;
+    idle(30);
+    lead = 0;
+    kept = 1'b0;
+    trials = 0;
+    meets = 0;
+
+    /* verilator unroll_disable */
+    for (int trial = 0; trial < ER2_OWED_TRIALS && meets < ER2_OWED_MEETS; trial++) begin
+      longint met_before;
+      int waited;
+      trials++;
+      met_before = review_met[0][0];
+
+      // Training of channel 0 started lead cycles ahead of an interval
+      er2_wait_carry(lead);
+      phy_training_request[0] = 1'b1;
+      ->phy_update;
+      waited = 0;
+      while ((phy_train_phy_req[0] !== 1'b0 || waited < 2) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (phy_train_phy_req[0] !== 1'b0)
+        tb_error($sformatf("ER-2: train_phy_req still high %0d cycles after the request", waited));
+      idle(ER2_AFTER_TRAINING);
+
+      if (review_met[0][0] > met_before) begin
+        kept = 1'b1;
+        meets++;
+      end else begin
+        if (!kept) lead = (lead + 1) % ER2_OWED_SPAN;
+        kept = 1'b0;
+      end
+    end
+
+    phy_train_latency = latency_before;
+    ->phy_update;
+    $display("[%0d] ER-2: %0d trainings, %0d held refreshes met the next interval at debt 1 (lead %0d)", cycle,
+             trials, meets, lead);
+  endtask
+
   task automatic test_er2();
     u_fw.defaults(1'b0);
     u_fw.ref0 = u_fw.ref_word(1'b1, 8, 8, 1'b1);
@@ -375,6 +449,7 @@
     er2_moderate();
     er2_hold_release();
     er2_aim_pullin();
+    er2_aim_owed();
 
     // Intervals of four ranks at 4x leave no cycle clear of them, so the counters are read at 1x
     phy_mr4[0] = 0;
