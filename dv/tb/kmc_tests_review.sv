@@ -283,6 +283,7 @@
   localparam int ER2_AIM_SPAN = 16;
   localparam int ER2_AIM_PASSES = 4;
   localparam int ER2_MEET_LEAST = 4;
+  localparam int ER2_AIMED_LEAST = 20;  // debt-1 meets, most of them from the aimed training holds
   localparam int ER2_OWED_TRIALS = 200;
   localparam int ER2_OWED_MEETS = 24;  // aimed meets after which the trainings stop
   localparam int ER2_OWED_SPAN = 70;  // leads tried, one interval at 4x
@@ -462,9 +463,9 @@
 
     $display("[%0d] ER-2: interval and refresh in one cycle at debt 1: %0d, above 1: %0d, at 0: %0d, below 0: %0d",
              cycle, review_met_total(0), review_met_total(1), review_met_total(2), review_met_total(3));
-    if (review_met_total(0) < ER2_MEET_LEAST)
+    if (review_met_total(0) < ER2_AIMED_LEAST)
       tb_error($sformatf("ER-2: %0d intervals met a refresh at debt 1, at least %0d expected",
-                         review_met_total(0), ER2_MEET_LEAST));
+                         review_met_total(0), ER2_AIMED_LEAST));
     if (review_met_total(2) + review_met_total(3) < ER2_MEET_LEAST)
       tb_error($sformatf("ER-2: %0d intervals met a refresh at debt 0 or below, at least %0d expected",
                          review_met_total(2) + review_met_total(3), ER2_MEET_LEAST));
