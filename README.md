@@ -286,7 +286,6 @@ those named at the start of a line below.
 - Some logic is written twice and not yet shared: the read and write candidate selects of kmc_sched (as in `kmc_sched.v` 381 to 400 and 461 to 480), the kmc_dp unit testbench harnesses, the two kmc_dut wrappers of the testbench and several hand-written FIFO pointers in the datapath (found by the duplicates scan and by reading).
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
-- `top_er2` fails at seed 264 since the scheduler pick pipeline, because its stimulus reaches an interval that meets a refresh at debt 1 three times against the four it requires (every model check passes); top_er2_2 runs the same test at seed 364.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
 - top_sr1_aimed only reports a raced scrub line whose write-back still reached the bus (about one in 106, data correct), because the specification allows that for a write that arrives between the write-back entry and the scrub read and bounds no such window.
 - The scrub bound is not proved; top_sr6 does not exercise its interval term (its 48-cycle interval does not hold the scrubber back), which top_sr6_interval does at a 1024-cycle interval.
