@@ -112,7 +112,6 @@ module kmc_sched (
   localparam RDQ = `KMC_RDQ_DEPTH;
   localparam WRQ = `KMC_WRQ_DEPTH;
   localparam RI = `KMC_RDQ_IDX_W;
-  localparam WI = `KMC_WRQ_IDX_W;
   localparam NR = `KMC_RANKS;
   localparam NBR = `KMC_BANKS;
   localparam NB = NR * NBR;
@@ -345,155 +344,142 @@ module kmc_sched (
   // The masks of the pick being placed and the blocks of this cycle are
   // applied per entry by compare, so no per-bank vector is indexed here.
   wire [NR-1:0] urgent_live = ref_req & ref_urgent;
-  wire rd_col_cand_any;
-  wire rd_col_capped;
-  wire [RDQ-1:0] rd_col_win;
-  wire [RI-1:0] rd_col_index;
-  wire [RANK_W-1:0] rd_col_rank;
-  wire [BANK_W-1:0] rd_col_bank;
-  wire [LCOL_W-1:0] rd_col_lcol;
-  wire [CTAG_W-1:0] rd_col_ctag;
-  wire rd_row_any;
-  wire rd_row_capped;
-  wire rd_row_act;
-  wire [RANK_W-1:0] rd_row_rank;
-  wire [BANK_W-1:0] rd_row_bank;
-  wire [ROW_W-1:0] rd_row_row;
-  wire [RDQ-1:0] rd_fresh;
 
-  kmc_sched_queue #(
-      .DEPTH  (RDQ),
-      .INDEX_W(RI)
-  ) u_rd_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .valid        (rdq_valid),
-      .ready        (rdq_ready),
-      .hit          (rdq_hit),
-      .capped       (rdq_capped),
-      .urgent       (rdq_urgent),
-      .rank         (rdq_rank),
-      .bank         (rdq_bank),
-      .row          (rdq_row),
-      .lcol         (rdq_lcol),
-      .older        (rdq_older),
-      .col_ok_next  (rd_ok_next),
-      .act_ok_next  (act_ok_next),
-      .pre_ok_next  (pre_ok_next),
-      .cap_block    (cap_block),
-      .row_valid    (row_valid_reg),
-      .row_type     (row_type_reg),
-      .row_rank     (row_rank_reg),
-      .row_bank     (row_bank_reg),
-      .col_valid    (col_valid_reg),
-      .col_rank     (col_rank_reg),
-      .col_bank     (col_bank_reg),
-      .urgent_live  (urgent_live),
-      .ref_type     (ref_type),
-      .ref_bank     (ref_bank),
-      .maint_valid  (maint_valid),
-      .maint_type   (maint_type),
-      .maint_rank   (maint_rank),
-      .maint_bank   (maint_bank),
-      .mrr_urgent   (mrr_urgent),
-      .mrr_rank     (ref_mrr_rank),
-      .traffic_hold (traffic_hold),
-      .dir_match    (~dir_write_reg),
-      .col_any      (rd_col_cand_any),
-      .col_capped   (rd_col_capped),
-      .col_win      (rd_col_win),
-      .col_index    (rd_col_index),
-      .col_pick_rank(rd_col_rank),
-      .col_pick_bank(rd_col_bank),
-      .col_pick_lcol(rd_col_lcol),
-      .row_any      (rd_row_any),
-      .row_capped   (rd_row_capped),
-      .row_pick_act (rd_row_act),
-      .row_pick_rank(rd_row_rank),
-      .row_pick_bank(rd_row_bank),
-      .row_pick_row (rd_row_row),
-      .fresh        (rd_fresh)
-  );
+  // Both queues side by side, the read queue in the low part. The write
+  // queue picks with read-width indexes, so its top index bit is always 0.
+  localparam ENTRIES = RDQ + WRQ;
+
+  wire [ENTRIES-1:0] queue_valid = {wrq_valid, rdq_valid};
+  wire [ENTRIES-1:0] queue_ready = {wrq_ready, rdq_ready};
+  wire [ENTRIES-1:0] queue_hit = {wrq_hit, rdq_hit};
+  wire [ENTRIES-1:0] queue_capped = {wrq_capped, rdq_capped};
+  wire [ENTRIES-1:0] queue_urgent = {wrq_urgent, rdq_urgent};
+  wire [ENTRIES*RANK_W-1:0] queue_rank = {wrq_rank, rdq_rank};
+  wire [ENTRIES*BANK_W-1:0] queue_bank = {wrq_bank, rdq_bank};
+  wire [ENTRIES*ROW_W-1:0] queue_row = {wrq_row, rdq_row};
+  wire [ENTRIES*LCOL_W-1:0] queue_lcol = {wrq_lcol, rdq_lcol};
+  wire [RDQ*RDQ+WRQ*WRQ-1:0] queue_older = {wrq_older, rdq_older};
+  wire [2*NB-1:0] queue_col_ok_next = {wr_ok_next, rd_ok_next};
+  wire [1:0] queue_dir_match = {dir_write_reg, ~dir_write_reg};
+
+  wire [1:0] queue_col_any;
+  wire [1:0] queue_col_capped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENTRIES-1:0] queue_col_win;  // the write tag is the entry index
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*RI-1:0] queue_col_index;
+  wire [2*RANK_W-1:0] queue_col_rank;
+  wire [2*BANK_W-1:0] queue_col_bank;
+  wire [2*LCOL_W-1:0] queue_col_lcol;
+  wire [1:0] queue_row_any;
+  wire [1:0] queue_row_capped;
+  wire [1:0] queue_row_act;
+  wire [2*RANK_W-1:0] queue_row_rank;
+  wire [2*BANK_W-1:0] queue_row_bank;
+  wire [2*ROW_W-1:0] queue_row_row;
+  wire [ENTRIES-1:0] queue_fresh;
+
+  genvar q;
+  generate
+    for (q = 0; q < 2; q = q + 1) begin : g_queue
+      localparam DEPTH = (q == 0) ? RDQ : WRQ;
+      localparam FIRST = (q == 0) ? 0 : RDQ;
+      localparam OLDER_FIRST = (q == 0) ? 0 : RDQ * RDQ;
+
+      kmc_sched_queue #(
+          .DEPTH  (DEPTH),
+          .INDEX_W(RI)
+      ) u_queue (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .valid        (queue_valid[FIRST+:DEPTH]),
+          .ready        (queue_ready[FIRST+:DEPTH]),
+          .hit          (queue_hit[FIRST+:DEPTH]),
+          .capped       (queue_capped[FIRST+:DEPTH]),
+          .urgent       (queue_urgent[FIRST+:DEPTH]),
+          .rank         (queue_rank[FIRST*RANK_W+:DEPTH*RANK_W]),
+          .bank         (queue_bank[FIRST*BANK_W+:DEPTH*BANK_W]),
+          .row          (queue_row[FIRST*ROW_W+:DEPTH*ROW_W]),
+          .lcol         (queue_lcol[FIRST*LCOL_W+:DEPTH*LCOL_W]),
+          .older        (queue_older[OLDER_FIRST+:DEPTH*DEPTH]),
+          .col_ok_next  (queue_col_ok_next[q*NB+:NB]),
+          .act_ok_next  (act_ok_next),
+          .pre_ok_next  (pre_ok_next),
+          .cap_block    (cap_block),
+          .row_valid    (row_valid_reg),
+          .row_type     (row_type_reg),
+          .row_rank     (row_rank_reg),
+          .row_bank     (row_bank_reg),
+          .col_valid    (col_valid_reg),
+          .col_rank     (col_rank_reg),
+          .col_bank     (col_bank_reg),
+          .urgent_live  (urgent_live),
+          .ref_type     (ref_type),
+          .ref_bank     (ref_bank),
+          .maint_valid  (maint_valid),
+          .maint_type   (maint_type),
+          .maint_rank   (maint_rank),
+          .maint_bank   (maint_bank),
+          .mrr_urgent   (mrr_urgent),
+          .mrr_rank     (ref_mrr_rank),
+          .traffic_hold (traffic_hold),
+          .dir_match    (queue_dir_match[q]),
+          .col_any      (queue_col_any[q]),
+          .col_capped   (queue_col_capped[q]),
+          .col_win      (queue_col_win[FIRST+:DEPTH]),
+          .col_index    (queue_col_index[q*RI+:RI]),
+          .col_pick_rank(queue_col_rank[q*RANK_W+:RANK_W]),
+          .col_pick_bank(queue_col_bank[q*BANK_W+:BANK_W]),
+          .col_pick_lcol(queue_col_lcol[q*LCOL_W+:LCOL_W]),
+          .row_any      (queue_row_any[q]),
+          .row_capped   (queue_row_capped[q]),
+          .row_pick_act (queue_row_act[q]),
+          .row_pick_rank(queue_row_rank[q*RANK_W+:RANK_W]),
+          .row_pick_bank(queue_row_bank[q*BANK_W+:BANK_W]),
+          .row_pick_row (queue_row_row[q*ROW_W+:ROW_W]),
+          .fresh        (queue_fresh[FIRST+:DEPTH])
+      );
+    end
+  endgenerate
+
+  // READ AND WRITE PICKS
+  wire rd_col_cand_any = queue_col_any[0];
+  wire rd_col_capped = queue_col_capped[0];
+  wire [RI-1:0] rd_col_index = queue_col_index[0+:RI];
+  wire [RANK_W-1:0] rd_col_rank = queue_col_rank[0+:RANK_W];
+  wire [BANK_W-1:0] rd_col_bank = queue_col_bank[0+:BANK_W];
+  wire [LCOL_W-1:0] rd_col_lcol = queue_col_lcol[0+:LCOL_W];
+  wire rd_row_any = queue_row_any[0];
+  wire rd_row_capped = queue_row_capped[0];
+  wire rd_row_act = queue_row_act[0];
+  wire [RANK_W-1:0] rd_row_rank = queue_row_rank[0+:RANK_W];
+  wire [BANK_W-1:0] rd_row_bank = queue_row_bank[0+:BANK_W];
+  wire [ROW_W-1:0] rd_row_row = queue_row_row[0+:ROW_W];
+  wire [RDQ-1:0] rd_fresh = queue_fresh[0+:RDQ];
+  wire [CTAG_W-1:0] rd_col_ctag;
 
   kmc_sched_select #(
       .DEPTH(RDQ),
       .WIDTH(CTAG_W)
   ) u_rd_ctag_select (
-      .winner  (rd_col_win),
+      .winner  (queue_col_win[0+:RDQ]),
       .field   (rdq_ctag),
       .selected(rd_col_ctag)
   );
 
-  wire wr_col_cand_any;
-  wire wr_col_capped;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WRQ-1:0] wr_col_win;  // the write tag is the entry index
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [WI-1:0] wr_col_index;
-  wire [RANK_W-1:0] wr_col_rank;
-  wire [BANK_W-1:0] wr_col_bank;
-  wire [LCOL_W-1:0] wr_col_lcol;
-  wire wr_row_any;
-  wire wr_row_capped;
-  wire wr_row_act;
-  wire [RANK_W-1:0] wr_row_rank;
-  wire [BANK_W-1:0] wr_row_bank;
-  wire [ROW_W-1:0] wr_row_row;
-  wire [WRQ-1:0] wr_fresh;
-
-  kmc_sched_queue #(
-      .DEPTH  (WRQ),
-      .INDEX_W(WI)
-  ) u_wr_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .valid        (wrq_valid),
-      .ready        (wrq_ready),
-      .hit          (wrq_hit),
-      .capped       (wrq_capped),
-      .urgent       (wrq_urgent),
-      .rank         (wrq_rank),
-      .bank         (wrq_bank),
-      .row          (wrq_row),
-      .lcol         (wrq_lcol),
-      .older        (wrq_older),
-      .col_ok_next  (wr_ok_next),
-      .act_ok_next  (act_ok_next),
-      .pre_ok_next  (pre_ok_next),
-      .cap_block    (cap_block),
-      .row_valid    (row_valid_reg),
-      .row_type     (row_type_reg),
-      .row_rank     (row_rank_reg),
-      .row_bank     (row_bank_reg),
-      .col_valid    (col_valid_reg),
-      .col_rank     (col_rank_reg),
-      .col_bank     (col_bank_reg),
-      .urgent_live  (urgent_live),
-      .ref_type     (ref_type),
-      .ref_bank     (ref_bank),
-      .maint_valid  (maint_valid),
-      .maint_type   (maint_type),
-      .maint_rank   (maint_rank),
-      .maint_bank   (maint_bank),
-      .mrr_urgent   (mrr_urgent),
-      .mrr_rank     (ref_mrr_rank),
-      .traffic_hold (traffic_hold),
-      .dir_match    (dir_write_reg),
-      .col_any      (wr_col_cand_any),
-      .col_capped   (wr_col_capped),
-      .col_win      (wr_col_win),
-      .col_index    (wr_col_index),
-      .col_pick_rank(wr_col_rank),
-      .col_pick_bank(wr_col_bank),
-      .col_pick_lcol(wr_col_lcol),
-      .row_any      (wr_row_any),
-      .row_capped   (wr_row_capped),
-      .row_pick_act (wr_row_act),
-      .row_pick_rank(wr_row_rank),
-      .row_pick_bank(wr_row_bank),
-      .row_pick_row (wr_row_row),
-      .fresh        (wr_fresh)
-  );
+  wire wr_col_cand_any = queue_col_any[1];
+  wire wr_col_capped = queue_col_capped[1];
+  wire [RI-1:0] wr_col_index = queue_col_index[RI+:RI];
+  wire [RANK_W-1:0] wr_col_rank = queue_col_rank[RANK_W+:RANK_W];
+  wire [BANK_W-1:0] wr_col_bank = queue_col_bank[BANK_W+:BANK_W];
+  wire [LCOL_W-1:0] wr_col_lcol = queue_col_lcol[LCOL_W+:LCOL_W];
+  wire wr_row_any = queue_row_any[1];
+  wire wr_row_capped = queue_row_capped[1];
+  wire wr_row_act = queue_row_act[1];
+  wire [RANK_W-1:0] wr_row_rank = queue_row_rank[RANK_W+:RANK_W];
+  wire [BANK_W-1:0] wr_row_bank = queue_row_bank[BANK_W+:BANK_W];
+  wire [ROW_W-1:0] wr_row_row = queue_row_row[ROW_W+:ROW_W];
+  wire [WRQ-1:0] wr_fresh = queue_fresh[RDQ+:WRQ];
 
   // COLUMN PICK
   wire col_free = ~col_mask & ~traffic_hold & ~mrr_go & ~mrr_urgent & ~maint_mrr_block;
@@ -680,8 +666,8 @@ module kmc_sched (
       col_rank_reg      <= col_next_write ? wr_col_rank : rd_col_rank;
       col_bank_reg      <= col_next_write ? wr_col_bank : rd_col_bank;
       col_lcol_reg      <= col_next_write ? wr_col_lcol : rd_col_lcol;
-      col_ctag_reg      <= col_next_write ? {{(CTAG_W - WI) {1'b0}}, wr_col_index} : rd_col_ctag;
-      col_index_reg     <= col_next_write ? {{(RI - WI) {1'b0}}, wr_col_index} : rd_col_index;
+      col_ctag_reg      <= col_next_write ? {{(CTAG_W - RI) {1'b0}}, wr_col_index} : rd_col_ctag;
+      col_index_reg     <= col_next_write ? wr_col_index : rd_col_index;
       maint_ready_reg   <= maint_take;
       ref_grant_reg     <= ref_take;
       ref_mrr_grant_reg <= mrr_take;
