@@ -278,12 +278,12 @@ those named at the start of a line below.
 - kmc_bank has no layout, because global routing overflowed next to its 2,513 pins at 50% utilization and clock tree synthesis hit the buffer limit of the flow at 30%.
 - An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
 - With both age caps at 0, reads can wait as long as ready writes keep coming (the first round of top_live_cap_zero takes 20,074 cycles to drain), because no bound is specified for that setting.
-- sched_unit fails at seed 4 (not a seed of the suite), where a capped write waits more than 3,000 cycles in the MR4 write-stream phase.
+- sched_unit fails at seeds 4, 7, 16, 23, 24, 37 and 39 (not seeds of the suite), where both queues are full of capped entries in the MR4 write-stream phase and the longest wait reaches 4,619 cycles against the testbench's 3,000, because the specification bounds no wait of a capped entry and the scheduler keeps no age order across the two queues.
 - `.ci/run` was not measured on two cores with nothing else running, and needs 8,572 s of CPU time, so it cannot fit 60 minutes on two cores; on eight cores it took 29 min 26 s against about 15.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - A switch that starts at a refresh debt far above the postponement limit, right after a switch that changed the refresh granularity, costs 745 cycles (full) and 693 (single build) against 600 in top_set1_refresh, because SRE waits for about ten urgent refreshes, which alone take about 600 cycles.
 - `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
-- Some logic is written twice and not yet shared: the read and write candidate selects of kmc_sched (as in `kmc_sched.v` 381 to 400 and 461 to 480), the kmc_dp unit testbench harnesses, the two kmc_dut wrappers of the testbench and several hand-written FIFO pointers in the datapath (found by the duplicates scan and by reading).
+- Some logic is written twice and not yet shared: several hand-written FIFO pointers in the datapath, and port lists where two testbenches connect the same module (found by the duplicates scan and by reading).
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
