@@ -190,7 +190,7 @@ cover-merge-only:
 # The result file serves the mutant runner: FAIL only for a counterexample
 # or an unreached cover, NOBUILD when the design does not read, UNDECIDED
 # for the rest.
-FORMAL_UNITS := kmc_bank kmc_sched kmc_ref kmc_pwr_channel
+FORMAL_UNITS := kmc_bank kmc_bank_col kmc_bank_ranks kmc_sched kmc_ref kmc_pwr_channel
 
 formal: $(addprefix formal-,$(FORMAL_UNITS))
 

@@ -7,10 +7,12 @@ module kmc_bank_formal (
     input wire                   swap_req,
     input wire                   row_cmd_valid,
     input wire [ `KMC_CMD_W-1:0] row_cmd_type,
+    input wire [`KMC_RANK_W-1:0] row_cmd_rank_free,
     input wire                   row_cmd_bank_low,
     input wire [ `KMC_ROW_W-1:0] row_cmd_row,
     input wire                   col_cmd_valid,
     input wire                   col_cmd_write,
+    input wire [`KMC_RANK_W-1:0] col_cmd_rank_free,
     input wire                   col_cmd_bank_low,
     input wire [`KMC_LCOL_W-1:0] col_cmd_lcol,
     input wire [`KMC_CTAG_W-1:0] col_cmd_ctag
@@ -32,11 +34,29 @@ module kmc_bank_formal (
   wire started = rst_n;
 
   // REDUCED SIZE
-  // Rank 0 and banks 0 and 1 only, so the other banks never hold a token.
-  wire [`KMC_RANK_W-1:0] row_cmd_rank = {`KMC_RANK_W{1'b0}};
-  wire [`KMC_RANK_W-1:0] col_cmd_rank = {`KMC_RANK_W{1'b0}};
-  wire [BANK_W-1:0] row_cmd_bank = {{(BANK_W - 1) {1'b0}}, row_cmd_bank_low};
-  wire [BANK_W-1:0] col_cmd_bank = {{(BANK_W - 1) {1'b0}}, col_cmd_bank_low};
+  // Rank 0 and banks 0 and 4 only, so the other banks never hold a token.
+  // The two banks sit in bank groups 0 and 1, which gives the column
+  // relations a same-group and an other-group case. The rank proof takes
+  // bank 0 of both ranks instead, for the rank-to-rank relations, because
+  // both ranks with two banks each take several times as long.
+`ifdef KMC_RANK_PROOF
+  localparam RANKS_USED = 2;
+  localparam BANKS_USED = 1;
+  localparam [NB-1:0] TRACKED = 'h0001_0001;
+`else
+  localparam RANKS_USED = 1;
+  localparam BANKS_USED = 2;
+  localparam [NB-1:0] TRACKED = 'h11;
+`endif
+  localparam BANK_STRIDE = 4;
+  wire [`KMC_RANK_W-1:0] row_cmd_rank = RANKS_USED > 1 ? row_cmd_rank_free : {`KMC_RANK_W{1'b0}};
+  wire [`KMC_RANK_W-1:0] col_cmd_rank = RANKS_USED > 1 ? col_cmd_rank_free : {`KMC_RANK_W{1'b0}};
+  wire row_bank_bit = BANKS_USED > 1 ? row_cmd_bank_low : 1'b0;
+  wire col_bank_bit = BANKS_USED > 1 ? col_cmd_bank_low : 1'b0;
+  wire [BANK_W-1:0] row_cmd_bank = BANK_STRIDE * row_bank_bit;
+  wire [BANK_W-1:0] col_cmd_bank = BANK_STRIDE * col_bank_bit;
+  wire [`KMC_RANK_W+BANK_W-1:0] row_index = {row_cmd_rank, row_cmd_bank};
+  wire [`KMC_RANK_W+BANK_W-1:0] col_index = {col_cmd_rank, col_cmd_bank};
 
   wire swap_done;
   wire timing_sel;
@@ -130,9 +150,10 @@ module kmc_bank_formal (
   );
 
   kmc_bank_prop #(
-      .NUM_RANKS(1),
-      .NUM_BANKS(2),
-      .AGE_W    (6)
+      .NUM_RANKS  (RANKS_USED),
+      .NUM_BANKS  (BANKS_USED),
+      .AGE_W      (6),
+      .BANK_STRIDE(BANK_STRIDE)
   ) prop (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -150,8 +171,9 @@ module kmc_bank_formal (
   // rank in power-down or self-refresh.
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (bank_open[NB-1:2] == {(NB - 2) {1'b0}});
-      assert (!(rank_pd[0] || rank_sr[0]) || bank_open[1:0] == 2'b00);
+      assert ((bank_open & ~TRACKED) == {NB{1'b0}});
+      assert (!(rank_pd[0] || rank_sr[0]) || bank_open[`KMC_BANKS-1:0] == {`KMC_BANKS{1'b0}});
+      assert (!(rank_pd[1] || rank_sr[1]) || bank_open[NB-1:`KMC_BANKS] == {`KMC_BANKS{1'b0}});
     end
   end
 
@@ -171,18 +193,20 @@ module kmc_bank_formal (
   reg [NB-1:0] rd_q;
   reg [NB-1:0] wr_q;
   reg [NB-1:0] refpb_q;
-  reg prea_q;
-  reg refab_q;
-  reg mrw_q;
-  reg mrr_q;
-  reg pde_q;
-  reg pdx_q;
-  reg sre_q;
-  reg srx_q;
+  reg [NR-1:0] prea_q;
+  reg [NR-1:0] refab_q;
+  reg [NR-1:0] mrw_q;
+  reg [NR-1:0] mrr_q;
+  reg [NR-1:0] pde_q;
+  reg [NR-1:0] pdx_q;
+  reg [NR-1:0] sre_q;
+  reg [NR-1:0] srx_q;
   reg prev_row_valid;
   reg [`KMC_CMD_W-1:0] prev_row_type;
+  reg [`KMC_RANK_W-1:0] prev_row_rank;
   reg prev_row_bank;
   reg prev_col_valid;
+  reg [`KMC_RANK_W-1:0] prev_col_rank;
   reg prev_col_bank;
   reg [`KMC_TSET_W-1:0] prev_set0;
   reg [`KMC_TSET_W-1:0] prev_set1;
@@ -193,25 +217,27 @@ module kmc_bank_formal (
     rd_q <= rd_ok;
     wr_q <= wr_ok;
     refpb_q <= refpb_ok;
-    prea_q <= prea_ok[0];
-    refab_q <= refab_ok[0];
-    mrw_q <= mrw_ok[0];
-    mrr_q <= mrr_ok[0];
-    pde_q <= pde_ok[0];
-    pdx_q <= pdx_ok[0];
-    sre_q <= sre_ok[0];
-    srx_q <= srx_ok[0];
+    prea_q <= prea_ok;
+    refab_q <= refab_ok;
+    mrw_q <= mrw_ok;
+    mrr_q <= mrr_ok;
+    pde_q <= pde_ok;
+    pdx_q <= pdx_ok;
+    sre_q <= sre_ok;
+    srx_q <= srx_ok;
     prev_row_valid <= rst_n & row_cmd_valid;
     prev_row_type <= row_cmd_type;
-    prev_row_bank <= row_cmd_bank_low;
+    prev_row_rank <= row_cmd_rank;
+    prev_row_bank <= row_bank_bit;
     prev_col_valid <= rst_n & col_cmd_valid;
-    prev_col_bank <= col_cmd_bank_low;
+    prev_col_rank <= col_cmd_rank;
+    prev_col_bank <= col_bank_bit;
     prev_set0 <= timing_set0;
     prev_set1 <= timing_set1;
   end
 
   // PICK RULES OF THE SCHEDULER
-  // REFP2B to bank 0 or 1 also covers bank 8 or 9, so its scope meets
+  // REFP2B to bank 0 or 4 also covers bank 8 or 12, so its scope meets
   // another pick's exactly when the low bank bits match.
   wire row_act = row_cmd_type == `KMC_CMD_ACT;
   wire row_refbank = row_cmd_type == `KMC_CMD_REFPB || row_cmd_type == `KMC_CMD_REFP2B;
@@ -230,38 +256,46 @@ module kmc_bank_formal (
 
   always @(*) begin
     case (row_cmd_type)
-      `KMC_CMD_ACT:  row_flag = act_q[row_cmd_bank_low];
-      `KMC_CMD_PRE:  row_flag = pre_q[row_cmd_bank_low];
-      `KMC_CMD_PREA: row_flag = prea_q;
-      `KMC_CMD_REFAB: row_flag = refab_q;
-      `KMC_CMD_REFPB: row_flag = refpb_q[row_cmd_bank_low];
-      `KMC_CMD_REFP2B: row_flag = refpb_q[row_cmd_bank_low] && refpb_q[8+row_cmd_bank_low];
-      `KMC_CMD_PDE:  row_flag = pde_q;
-      `KMC_CMD_PDX:  row_flag = pdx_q;
-      `KMC_CMD_SRE:  row_flag = sre_q;
-      `KMC_CMD_SRX:  row_flag = srx_q;
-      `KMC_CMD_MRW:  row_flag = mrw_q;
-      `KMC_CMD_MRR:  row_flag = mrr_q;
+      `KMC_CMD_ACT:  row_flag = act_q[row_index];
+      `KMC_CMD_PRE:  row_flag = pre_q[row_index];
+      `KMC_CMD_PREA: row_flag = prea_q[row_cmd_rank];
+      `KMC_CMD_REFAB: row_flag = refab_q[row_cmd_rank];
+      `KMC_CMD_REFPB: row_flag = refpb_q[row_index];
+      `KMC_CMD_REFP2B: row_flag = refpb_q[row_index] && refpb_q[8+row_index];
+      `KMC_CMD_PDE:  row_flag = pde_q[row_cmd_rank];
+      `KMC_CMD_PDX:  row_flag = pdx_q[row_cmd_rank];
+      `KMC_CMD_SRE:  row_flag = sre_q[row_cmd_rank];
+      `KMC_CMD_SRX:  row_flag = srx_q[row_cmd_rank];
+      `KMC_CMD_MRW:  row_flag = mrw_q[row_cmd_rank];
+      `KMC_CMD_MRR:  row_flag = mrr_q[row_cmd_rank];
       default:       row_flag = 1'b0;
     endcase
   end
 
-  wire col_flag = col_cmd_write ? wr_q[col_cmd_bank_low] : rd_q[col_cmd_bank_low];
+  wire col_flag = col_cmd_write ? wr_q[col_index] : rd_q[col_index];
 
   // The flags of the previous cycle cannot see the pick placed then, so a
-  // pick also keeps clear of it, as the scheduler masks do.
-  wire row_clash = prev_row_valid && (prev_rankwide || row_rankwide || (prev_actlike && row_actlike) ||
-      (prev_bankop && prev_row_bank == row_cmd_bank_low));
-  wire row_after_col = prev_col_valid && (row_rankwide || (!row_rankwide && prev_col_bank == row_cmd_bank_low));
-  wire col_clash = prev_col_valid ||
-      (prev_row_valid && (prev_rankwide || (prev_bankop && prev_row_bank == col_cmd_bank_low)));
-  wire pair_clash = row_cmd_valid && col_cmd_valid &&
-      (row_act || row_rankwide || (row_bankop && row_cmd_bank_low == col_cmd_bank_low));
+  // pick also keeps clear of it, as the scheduler masks do. The masks are
+  // per rank, except that an MRR and a column pick never follow or share a
+  // cycle with each other, because both use the data bus.
+  wire row_mrr = row_cmd_type == `KMC_CMD_MRR;
+  wire prev_mrr = prev_row_valid && prev_row_type == `KMC_CMD_MRR;
+  wire row_clash = prev_row_valid && prev_row_rank == row_cmd_rank &&
+      (prev_rankwide || row_rankwide || (prev_actlike && row_actlike) ||
+       (prev_bankop && prev_row_bank == row_bank_bit));
+  wire row_after_col = prev_col_valid && prev_col_rank == row_cmd_rank &&
+      (row_rankwide || prev_col_bank == row_bank_bit);
+  wire mrr_clash = row_mrr && (prev_col_valid || prev_mrr);
+  wire col_clash = prev_col_valid || prev_mrr ||
+      (prev_row_valid && prev_row_rank == col_cmd_rank &&
+       (prev_rankwide || (prev_bankop && prev_row_bank == col_bank_bit)));
+  wire pair_clash = row_cmd_valid && col_cmd_valid && (row_act || row_mrr ||
+      (row_cmd_rank == col_cmd_rank && (row_rankwide || (row_bankop && row_bank_bit == col_bank_bit))));
 
   always @(posedge clk) begin
     if (rst_n) begin
       // A row pick is placed only under its ready flag, outside the mask
-      assume (!row_cmd_valid || (row_flag && !row_clash && !row_after_col));
+      assume (!row_cmd_valid || (row_flag && !row_clash && !row_after_col && !mrr_clash));
       // A column pick likewise, and never in the cycle after another
       assume (!col_cmd_valid || (col_flag && !col_clash));
       // ACT fills both ticks, and a row pick never shares its bank or rank
@@ -283,6 +317,12 @@ module kmc_bank_formal (
     assume (timing_set0[`KMC_T_RRD] <= SHORT_MAX && timing_set1[`KMC_T_RRD] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_FAW] <= FAW_MAX && timing_set1[`KMC_T_FAW] <= FAW_MAX);
     assume (timing_set0[`KMC_T_RTP] <= SHORT_MAX && timing_set1[`KMC_T_RTP] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_CCDS] <= SHORT_MAX && timing_set1[`KMC_T_CCDS] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_CCDL] <= SHORT_MAX && timing_set1[`KMC_T_CCDL] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_WTRS] <= SHORT_MAX && timing_set1[`KMC_T_WTRS] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_WTRL] <= SHORT_MAX && timing_set1[`KMC_T_WTRL] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_RTW] <= SHORT_MAX && timing_set1[`KMC_T_RTW] <= SHORT_MAX);
+    assume (timing_set0[`KMC_T_CCDR] <= SHORT_MAX && timing_set1[`KMC_T_CCDR] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_WR] <= SHORT_MAX && timing_set1[`KMC_T_WR] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_CKE] <= SHORT_MAX && timing_set1[`KMC_T_CKE] <= SHORT_MAX);
     assume (timing_set0[`KMC_T_XP] <= SHORT_MAX && timing_set1[`KMC_T_XP] <= SHORT_MAX);

@@ -3,13 +3,14 @@
 module kmc_bank_prop #(
     parameter int NUM_RANKS = `KMC_RANKS,
     parameter int NUM_BANKS = `KMC_BANKS,
-    parameter int AGE_W = 13
+    parameter int AGE_W = 13,
+    parameter int BANK_STRIDE = 1  // tracked bank b is DRAM bank b * BANK_STRIDE
 ) (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              swap_done,
     input logic [           `KMC_RANKS*`KMC_BANKS-1:0] bank_open,
-    // Only the row and refresh timing fields are read
+    // The latency, refresh interval and operating point fields are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [           `KMC_TSET_W-1:0] timing_active,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,12 +25,14 @@ module kmc_bank_prop #(
   localparam int WINDOW = 4;
   localparam int PAIR = `KMC_BANKS / 2;
   localparam int CMD_W = `KMC_CMD_W;
+  localparam int NG = 1 << `KMC_BG_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   // TIMING FIELDS
   // Ages are in ticks, so every field is widened to the age width.
   logic [AGE_W-1:0] t_rcd, t_rppb, t_rpab, t_ras, t_rc, t_rrd, t_faw, t_rtp, t_wr;
   logic [AGE_W-1:0] t_cke, t_xp, t_sr, t_xsr, t_rfcab, t_rfcpb;
+  logic [AGE_W-1:0] t_ccds, t_ccdl, t_wtrs, t_wtrl, t_rtw, t_ccdr, t_mrd, t_mrw, t_mrr, t_pbr2pbr, t_pbr2act;
 
   assign t_rcd  = AGE_W'(timing_active[`KMC_T_RCD]);
   assign t_rppb = AGE_W'(timing_active[`KMC_T_RPPB]);
@@ -46,11 +49,23 @@ module kmc_bank_prop #(
   assign t_xsr  = AGE_W'(timing_active[`KMC_T_XSR]);
   assign t_rfcab = AGE_W'(timing_active[`KMC_T_RFCAB]);
   assign t_rfcpb = AGE_W'(timing_active[`KMC_T_RFCPB]);
+  assign t_ccds = AGE_W'(timing_active[`KMC_T_CCDS]);
+  assign t_ccdl = AGE_W'(timing_active[`KMC_T_CCDL]);
+  assign t_wtrs = AGE_W'(timing_active[`KMC_T_WTRS]);
+  assign t_wtrl = AGE_W'(timing_active[`KMC_T_WTRL]);
+  assign t_rtw = AGE_W'(timing_active[`KMC_T_RTW]);
+  assign t_ccdr = AGE_W'(timing_active[`KMC_T_CCDR]);
+  assign t_mrd = AGE_W'(timing_active[`KMC_T_MRD]);
+  assign t_mrw = AGE_W'(timing_active[`KMC_T_MRW]);
+  assign t_mrr = AGE_W'(timing_active[`KMC_T_MRR]);
+  assign t_pbr2pbr = AGE_W'(timing_active[`KMC_T_PBR2PBR]);
+  assign t_pbr2act = AGE_W'(timing_active[`KMC_T_PBR2ACT]);
 
   // SLOT DECODE
   logic [SLOTS-1:0] is_act, is_pre, is_prea, is_rd, is_wr, is_pde, is_pdx, is_sre, is_srx;
-  logic [SLOTS-1:0] is_refab, is_refpb, is_refp2b;
+  logic [SLOTS-1:0] is_refab, is_refpb, is_refp2b, is_mrw, is_mrr;
   logic [SLOTS-1:0][NB-1:0] bank_hit;
+  logic [SLOTS-1:0][NG-1:0] group_hit;
   logic [SLOTS-1:0][NB-1:0] refreshed;  // banks of a REFPB or REFP2B
   logic [SLOTS-1:0][NUM_RANKS-1:0] rank_hit;
 
@@ -70,14 +85,19 @@ module kmc_bank_prop #(
       is_refab[s] = phy_cmd_valid[s] && kind == `KMC_CMD_REFAB;
       is_refpb[s] = phy_cmd_valid[s] && kind == `KMC_CMD_REFPB;
       is_refp2b[s] = phy_cmd_valid[s] && kind == `KMC_CMD_REFP2B;
+      is_mrw[s] = phy_cmd_valid[s] && kind == `KMC_CMD_MRW;
+      is_mrr[s] = phy_cmd_valid[s] && kind == `KMC_CMD_MRR;
+      for (int g = 0; g < NG; g++)
+        group_hit[s][g] = int'(phy_cmd_bank[s*`KMC_BANK_W+`KMC_BANK_W-`KMC_BG_W+:`KMC_BG_W]) == g;
       for (int r = 0; r < NUM_RANKS; r++) begin
         rank_hit[s][r] = int'(phy_cmd_rank[s*`KMC_RANK_W+:`KMC_RANK_W]) == r;
         for (int b = 0; b < NUM_BANKS; b++) begin
           bank_hit[s][r*NUM_BANKS+b] = rank_hit[s][r] &&
-              int'(phy_cmd_bank[s*`KMC_BANK_W+:`KMC_BANK_W]) == b;
+              int'(phy_cmd_bank[s*`KMC_BANK_W+:`KMC_BANK_W]) == b * BANK_STRIDE;
           // REFP2B names the low bank of the pair b and b + 8
           refreshed[s][r*NUM_BANKS+b] = (is_refpb[s] && bank_hit[s][r*NUM_BANKS+b]) ||
-              (is_refp2b[s] && rank_hit[s][r] && int'(phy_cmd_bank[s*`KMC_BANK_W+:`KMC_BANK_W]) % PAIR == b % PAIR);
+              (is_refp2b[s] && rank_hit[s][r] &&
+               int'(phy_cmd_bank[s*`KMC_BANK_W+:`KMC_BANK_W]) % PAIR == (b * BANK_STRIDE) % PAIR);
         end
       end
     end
@@ -222,6 +242,105 @@ module kmc_bank_prop #(
     end
   end
 
+  // COLUMN, MODE-REGISTER AND PER-BANK REFRESH PLACES
+  // These are the timed-inhibitor-reset arcs of the reference document
+  // (DRAMPyML: A Formal Description of DRAM Protocols with Timed Petri
+  // Nets, section on command-to-command blocking periods), one age per
+  // scope of the interface timing table.
+  logic [NUM_RANKS-1:0][NG-1:0][AGE_W-1:0] rdg_age_reg, wrg_age_reg;  // RD, WR per bank group
+  logic [NUM_RANKS-1:0][AGE_W-1:0] mrr_age_reg, mrw_age_reg, colr_age_reg, pbr_age_reg;
+  logic [AGE_W-1:0] rdbus_age_reg;  // RD or MRR of any rank
+  logic [NB-1:0][AGE_W-1:0] pbr_other_age_reg;  // per-bank refresh that left the bank out
+
+  logic [SLOTS-1:0][NUM_RANKS-1:0][NG-1:0][AGE_W-1:0] rdg_age, wrg_age;
+  logic [SLOTS-1:0][NUM_RANKS-1:0][AGE_W-1:0] mrr_age, mrw_age, colr_age, pbr_age;
+  logic [SLOTS-1:0][AGE_W-1:0] rdbus_age;
+  logic [SLOTS-1:0][NB-1:0][AGE_W-1:0] pbr_other_age;
+  logic [NUM_RANKS-1:0][NG-1:0][AGE_W-1:0] rdg_age_next, wrg_age_next;
+  logic [NUM_RANKS-1:0][AGE_W-1:0] mrr_age_next, mrw_age_next, colr_age_next, pbr_age_next;
+  logic [AGE_W-1:0] rdbus_age_next;
+  logic [NB-1:0][AGE_W-1:0] pbr_other_age_next;
+
+  /* verilator lint_off ALWCOMBORDER */
+  always_comb begin
+    rdg_age[0] = swap_done ? {(NUM_RANKS * NG) {AGE_MAX}} : rdg_age_reg;
+    wrg_age[0] = swap_done ? {(NUM_RANKS * NG) {AGE_MAX}} : wrg_age_reg;
+    mrr_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : mrr_age_reg;
+    mrw_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : mrw_age_reg;
+    colr_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : colr_age_reg;
+    pbr_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pbr_age_reg;
+    rdbus_age[0] = swap_done ? AGE_MAX : rdbus_age_reg;
+    pbr_other_age[0] = swap_done ? {NB{AGE_MAX}} : pbr_other_age_reg;
+
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [NUM_RANKS-1:0][NG-1:0][AGE_W-1:0] rdg_step, wrg_step;
+      logic [NUM_RANKS-1:0][AGE_W-1:0] mrr_step, mrw_step, colr_step, pbr_step;
+      logic [AGE_W-1:0] rdbus_step;
+      logic [NB-1:0][AGE_W-1:0] pbr_other_step;
+
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int g = 0; g < NG; g++) begin
+          rdg_step[r][g] = (is_rd[s] && rank_hit[s][r] && group_hit[s][g]) ? AGE_W'(1) : older(rdg_age[s][r][g]);
+          wrg_step[r][g] = (is_wr[s] && rank_hit[s][r] && group_hit[s][g]) ? AGE_W'(1) : older(wrg_age[s][r][g]);
+        end
+        mrr_step[r] = (is_mrr[s] && rank_hit[s][r]) ? AGE_W'(1) : older(mrr_age[s][r]);
+        mrw_step[r] = (is_mrw[s] && rank_hit[s][r]) ? AGE_W'(1) : older(mrw_age[s][r]);
+        colr_step[r] = ((is_rd[s] || is_wr[s] || is_mrr[s]) && rank_hit[s][r]) ? AGE_W'(1) : older(colr_age[s][r]);
+        pbr_step[r] = ((is_refpb[s] || is_refp2b[s]) && rank_hit[s][r]) ? AGE_W'(1) : older(pbr_age[s][r]);
+      end
+      rdbus_step = (is_rd[s] || is_mrr[s]) ? AGE_W'(1) : older(rdbus_age[s]);
+      for (int i = 0; i < NB; i++) begin
+        int r;
+        r = i / NUM_BANKS;
+        pbr_other_step[i] = ((is_refpb[s] || is_refp2b[s]) && rank_hit[s][r] && !refreshed[s][i]) ?
+            AGE_W'(1) : older(pbr_other_age[s][i]);
+      end
+
+      if (s + 1 < SLOTS) begin
+        rdg_age[s+1] = rdg_step;
+        wrg_age[s+1] = wrg_step;
+        mrr_age[s+1] = mrr_step;
+        mrw_age[s+1] = mrw_step;
+        colr_age[s+1] = colr_step;
+        pbr_age[s+1] = pbr_step;
+        rdbus_age[s+1] = rdbus_step;
+        pbr_other_age[s+1] = pbr_other_step;
+      end else begin
+        rdg_age_next = rdg_step;
+        wrg_age_next = wrg_step;
+        mrr_age_next = mrr_step;
+        mrw_age_next = mrw_step;
+        colr_age_next = colr_step;
+        pbr_age_next = pbr_step;
+        rdbus_age_next = rdbus_step;
+        pbr_other_age_next = pbr_other_step;
+      end
+    end
+  end
+  /* verilator lint_on ALWCOMBORDER */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdg_age_reg <= {(NUM_RANKS * NG) {AGE_MAX}};
+      wrg_age_reg <= {(NUM_RANKS * NG) {AGE_MAX}};
+      mrr_age_reg <= {NUM_RANKS{AGE_MAX}};
+      mrw_age_reg <= {NUM_RANKS{AGE_MAX}};
+      colr_age_reg <= {NUM_RANKS{AGE_MAX}};
+      pbr_age_reg <= {NUM_RANKS{AGE_MAX}};
+      rdbus_age_reg <= AGE_MAX;
+      pbr_other_age_reg <= {NB{AGE_MAX}};
+    end else begin
+      rdg_age_reg <= rdg_age_next;
+      wrg_age_reg <= wrg_age_next;
+      mrr_age_reg <= mrr_age_next;
+      mrw_age_reg <= mrw_age_next;
+      colr_age_reg <= colr_age_next;
+      pbr_age_reg <= pbr_age_next;
+      rdbus_age_reg <= rdbus_age_next;
+      pbr_other_age_reg <= pbr_other_age_next;
+    end
+  end
+
   // A precondition is tight when the earlier command is as young as the
   // relation allows, under a value that is not trivially met.
   function automatic logic tight(input logic [AGE_W-1:0] age, input logic [AGE_W-1:0] need);
@@ -311,6 +430,121 @@ module kmc_bank_prop #(
     end
   end
 
+  // COLUMN AND RANK ARCS PER SLOT
+  // An MRR is a read in every bank group of its rank, so it meets RD and WR
+  // of any group under tCCD_L and tWTR_L. A REFAB, PDX, SRX, MRW or MRR
+  // blocks every later command of its rank, either slot.
+  logic [SLOTS-1:0] tccdl, tccds, twtrl, twtrs, trtw, tccdr, trtp, twr, tpbr2act, tpbr2pbr;
+  logic [SLOTS-1:0] txp, txsr, tmrw, tmrd, tmrr, tcke, tsr, trfcab_any;
+  logic [SLOTS-1:0] seen_ccdl, seen_ccds, seen_wtrl, seen_wtrs, seen_rtw, seen_ccdr, seen_rtp, seen_wr;
+  logic [SLOTS-1:0] seen_pbr2act, seen_pbr2pbr, seen_xp, seen_xsr, seen_mrw, seen_mrd, seen_mrr;
+  logic [SLOTS-1:0] seen_cke, seen_sr, seen_rfcab_any, seen_rtw_rank;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic column;
+      column = is_rd[s] || is_wr[s] || is_mrr[s];
+      {tccdl[s], tccds[s], twtrl[s], twtrs[s], trtw[s], tccdr[s], trtp[s], twr[s], tpbr2act[s]} = '1;
+      {tpbr2pbr[s], txp[s], txsr[s], tmrw[s], tmrd[s], tmrr[s], tcke[s], tsr[s], trfcab_any[s]} = '1;
+      {seen_ccdl[s], seen_ccds[s], seen_wtrl[s], seen_wtrs[s], seen_rtw[s], seen_ccdr[s]} = '0;
+      {seen_rtp[s], seen_wr[s], seen_pbr2act[s], seen_pbr2pbr[s], seen_xp[s], seen_xsr[s]} = '0;
+      {seen_mrw[s], seen_mrd[s], seen_mrr[s], seen_cke[s], seen_sr[s], seen_rfcab_any[s], seen_rtw_rank[s]} = '0;
+
+      // Data bus turnaround
+      if (is_wr[s]) begin
+        if (rdbus_age[s] < t_rtw) trtw[s] = 1'b0;
+        if (tight(rdbus_age[s], t_rtw)) seen_rtw[s] = 1'b1;
+      end
+
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        // Column spacing within the rank
+        for (int g = 0; g < NG; g++) begin
+          logic same;
+          same = group_hit[s][g] || is_mrr[s];
+          if ((is_rd[s] || is_mrr[s]) && rank_hit[s][r]) begin
+            if (same && rdg_age[s][r][g] < t_ccdl) tccdl[s] = 1'b0;
+            if (!same && rdg_age[s][r][g] < t_ccds) tccds[s] = 1'b0;
+            if (same && wrg_age[s][r][g] < t_wtrl) twtrl[s] = 1'b0;
+            if (!same && wrg_age[s][r][g] < t_wtrs) twtrs[s] = 1'b0;
+            if (same && tight(rdg_age[s][r][g], t_ccdl)) seen_ccdl[s] = 1'b1;
+            if (!same && tight(rdg_age[s][r][g], t_ccds)) seen_ccds[s] = 1'b1;
+            if (same && tight(wrg_age[s][r][g], t_wtrl)) seen_wtrl[s] = 1'b1;
+            if (!same && tight(wrg_age[s][r][g], t_wtrs)) seen_wtrs[s] = 1'b1;
+          end
+          if (is_wr[s] && rank_hit[s][r]) begin
+            if (same && wrg_age[s][r][g] < t_ccdl) tccdl[s] = 1'b0;
+            if (!same && wrg_age[s][r][g] < t_ccds) tccds[s] = 1'b0;
+            if (same && tight(wrg_age[s][r][g], t_ccdl)) seen_ccdl[s] = 1'b1;
+            if (!same && tight(wrg_age[s][r][g], t_ccds)) seen_ccds[s] = 1'b1;
+          end
+        end
+        if ((is_rd[s] || is_mrr[s]) && rank_hit[s][r] && mrr_age[s][r] < t_ccdl) tccdl[s] = 1'b0;
+
+        // Column commands of the other ranks
+        for (int other = 0; other < NUM_RANKS; other++) begin
+          if (column && rank_hit[s][r] && other != r) begin
+            if (colr_age[s][other] < t_ccdr) tccdr[s] = 1'b0;
+            if (tight(colr_age[s][other], t_ccdr)) seen_ccdr[s] = 1'b1;
+          end
+          // Equal ages name one command, since a tick holds at most one
+          if (is_wr[s] && rank_hit[s][r] && other != r && tight(rdbus_age[s], t_rtw) &&
+              colr_age[s][other] == rdbus_age[s])
+            seen_rtw_rank[s] = 1'b1;
+        end
+
+        // Commands that block the whole rank
+        if (phy_cmd_valid[s] && rank_hit[s][r]) begin
+          if (pdx_age[s][r] < t_xp) txp[s] = 1'b0;
+          if (srx_age[s][r] < t_xsr) txsr[s] = 1'b0;
+          if (mrr_age[s][r] < t_mrr) tmrr[s] = 1'b0;
+          if (refab_age[s][r] < t_rfcab) trfcab_any[s] = 1'b0;
+          if (is_mrw[s] && mrw_age[s][r] < t_mrw) tmrw[s] = 1'b0;
+          if (!is_mrw[s] && mrw_age[s][r] < t_mrd) tmrd[s] = 1'b0;
+          if (tight(pdx_age[s][r], t_xp)) seen_xp[s] = 1'b1;
+          if (tight(srx_age[s][r], t_xsr)) seen_xsr[s] = 1'b1;
+          if (tight(mrr_age[s][r], t_mrr)) seen_mrr[s] = 1'b1;
+          if (!is_act[s] && tight(refab_age[s][r], t_rfcab)) seen_rfcab_any[s] = 1'b1;
+          if (is_mrw[s] && tight(mrw_age[s][r], t_mrw)) seen_mrw[s] = 1'b1;
+          if (!is_mrw[s] && tight(mrw_age[s][r], t_mrd)) seen_mrd[s] = 1'b1;
+        end
+
+        // Power-down and self-refresh residency
+        if (is_pdx[s] && rank_hit[s][r]) begin
+          if (pde_age[s][r] < t_cke) tcke[s] = 1'b0;
+          if (tight(pde_age[s][r], t_cke)) seen_cke[s] = 1'b1;
+        end
+        if (is_srx[s] && rank_hit[s][r]) begin
+          if (sre_age[s][r] < t_sr) tsr[s] = 1'b0;
+          if (tight(sre_age[s][r], t_sr)) seen_sr[s] = 1'b1;
+        end
+
+        // Per-bank refresh to per-bank refresh
+        if ((is_refpb[s] || is_refp2b[s]) && rank_hit[s][r]) begin
+          if (pbr_age[s][r] < t_pbr2pbr) tpbr2pbr[s] = 1'b0;
+          if (tight(pbr_age[s][r], t_pbr2pbr)) seen_pbr2pbr[s] = 1'b1;
+        end
+      end
+
+      for (int i = 0; i < NB; i++) begin
+        int r;
+        r = i / NUM_BANKS;
+        // Read and write recovery before a precharge
+        if ((is_pre[s] && bank_hit[s][i]) || (is_prea[s] && rank_hit[s][r])) begin
+          if (rd_age[s][i] < t_rtp) trtp[s] = 1'b0;
+          if (wr_age[s][i] < t_wr) twr[s] = 1'b0;
+          if (tight(rd_age[s][i], t_rtp)) seen_rtp[s] = 1'b1;
+          if (tight(wr_age[s][i], t_wr)) seen_wr[s] = 1'b1;
+        end
+
+        // Per-bank refresh of another bank before ACT
+        if (is_act[s] && bank_hit[s][i]) begin
+          if (pbr_other_age[s][i] < t_pbr2act) tpbr2act[s] = 1'b0;
+          if (tight(pbr_other_age[s][i], t_pbr2act)) seen_pbr2act[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   // FIVE ACTS IN ONE WINDOW
   // A closed bank that an ACT at tick 0 could take under every arc of the
   // net but tFAW, which it would miss by one tick. Reaching it shows that a
@@ -339,6 +573,8 @@ module kmc_bank_prop #(
   // The swap is judged against the set it replaces, one cycle back.
   logic [AGE_W-1:0] old_row_reg, old_rppb_reg, old_rpab_reg, old_faw_reg, old_rtp_reg, old_wr_reg;
   logic [AGE_W-1:0] old_cke_reg, old_xp_reg, old_sr_reg, old_xsr_reg, old_rfcab_reg, old_rfcpb_reg;
+  logic [AGE_W-1:0] old_ccd_reg, old_wtr_reg, old_rtw_reg, old_ccdr_reg, old_mrw_reg, old_mrr_reg;
+  logic [AGE_W-1:0] old_pbr2pbr_reg, old_pbr2act_reg;
   logic             swap_closed;
   logic             swap_expired;
 
@@ -355,6 +591,14 @@ module kmc_bank_prop #(
     old_xsr_reg  <= t_xsr;
     old_rfcab_reg <= t_rfcab;
     old_rfcpb_reg <= t_rfcpb;
+    old_ccd_reg  <= t_ccdl > t_ccds ? t_ccdl : t_ccds;
+    old_wtr_reg  <= t_wtrl > t_wtrs ? t_wtrl : t_wtrs;
+    old_rtw_reg  <= t_rtw;
+    old_ccdr_reg <= t_ccdr;
+    old_mrw_reg  <= t_mrw > t_mrd ? t_mrw : t_mrd;
+    old_mrr_reg  <= t_mrr > t_ccdl ? t_mrr : t_ccdl;
+    old_pbr2pbr_reg <= t_pbr2pbr;
+    old_pbr2act_reg <= t_pbr2act;
   end
 
   always_comb begin
@@ -374,6 +618,26 @@ module kmc_bank_prop #(
     end
   end
 
+  // The column and rank places are judged apart from the row places, so a
+  // harness that leaves the column fields long can still prove the rest.
+  logic swap_column_expired;
+
+  always_comb begin
+    swap_column_expired = 1'b1;
+    if (swap_done) begin
+      for (int i = 0; i < NB; i++) if (pbr_other_age_reg[i] < old_pbr2act_reg) swap_column_expired = 1'b0;
+      if (rdbus_age_reg < old_rtw_reg) swap_column_expired = 1'b0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (mrr_age_reg[r] < old_mrr_reg || mrw_age_reg[r] < old_mrw_reg || colr_age_reg[r] < old_ccdr_reg ||
+            pbr_age_reg[r] < old_pbr2pbr_reg)
+          swap_column_expired = 1'b0;
+        for (int g = 0; g < NG; g++)
+          if (rdg_age_reg[r][g] < old_ccd_reg || wrg_age_reg[r][g] < old_ccd_reg || wrg_age_reg[r][g] < old_wtr_reg)
+            swap_column_expired = 1'b0;
+      end
+    end
+  end
+
   // PROPERTIES
   wire act_to_closed = &act_closed;
   wire rcd_met = &trcd;
@@ -387,10 +651,34 @@ module kmc_bank_prop #(
   wire refresh_bank_closed = &refbank_closed;
   wire rfcab_met = &trfcab;
   wire rfcpb_met = &trfcpb;
+  wire ccdl_met = &tccdl;
+  wire ccds_met = &tccds;
+  wire wtrl_met = &twtrl;
+  wire wtrs_met = &twtrs;
+  wire rtw_met = &trtw;
+  wire ccdr_met = &tccdr;
+  wire rtp_met = &trtp;
+  wire wr_met = &twr;
+  wire pbr2act_met = &tpbr2act;
+  wire pbr2pbr_met = &tpbr2pbr;
+  wire xp_met = &txp;
+  wire xsr_met = &txsr;
+  wire mrw_met = &tmrw;
+  wire mrd_met = &tmrd;
+  wire mrr_met = &tmrr;
+  wire cke_met = &tcke;
+  wire sr_met = &tsr;
+  wire rfcab_any_met = &trfcab_any;
   // ACT takes both ticks of its cycle
   wire act_alone = !(is_act[0] && phy_cmd_valid[1]) && !is_act[1];
   // The bank's own open flags lead the PHY by one cycle
-  wire open_matches = bank_open[NB-1:0] == active_next;
+  logic [NB-1:0] open_tracked;
+
+  always_comb
+    for (int i = 0; i < NB; i++)
+      open_tracked[i] = bank_open[(i/NUM_BANKS)*`KMC_BANKS+(i%NUM_BANKS)*BANK_STRIDE];
+
+  wire open_matches = open_tracked == active_next;
 
   // Concurrent form for simulation
 `ifndef FORMAL
@@ -410,6 +698,25 @@ module kmc_bank_prop #(
   p_open_matches: assert property (@(posedge clk) disable iff (!rst_n) open_matches);
   p_swap_closed: assert property (@(posedge clk) disable iff (!rst_n) swap_closed);
   p_swap_expired: assert property (@(posedge clk) disable iff (!rst_n) swap_expired);
+  p_swap_column_expired: assert property (@(posedge clk) disable iff (!rst_n) swap_column_expired);
+  p_ccdl_met: assert property (@(posedge clk) disable iff (!rst_n) ccdl_met);
+  p_ccds_met: assert property (@(posedge clk) disable iff (!rst_n) ccds_met);
+  p_wtrl_met: assert property (@(posedge clk) disable iff (!rst_n) wtrl_met);
+  p_wtrs_met: assert property (@(posedge clk) disable iff (!rst_n) wtrs_met);
+  p_rtw_met: assert property (@(posedge clk) disable iff (!rst_n) rtw_met);
+  p_ccdr_met: assert property (@(posedge clk) disable iff (!rst_n) ccdr_met);
+  p_rtp_met: assert property (@(posedge clk) disable iff (!rst_n) rtp_met);
+  p_wr_met: assert property (@(posedge clk) disable iff (!rst_n) wr_met);
+  p_pbr2act_met: assert property (@(posedge clk) disable iff (!rst_n) pbr2act_met);
+  p_pbr2pbr_met: assert property (@(posedge clk) disable iff (!rst_n) pbr2pbr_met);
+  p_xp_met: assert property (@(posedge clk) disable iff (!rst_n) xp_met);
+  p_xsr_met: assert property (@(posedge clk) disable iff (!rst_n) xsr_met);
+  p_mrw_met: assert property (@(posedge clk) disable iff (!rst_n) mrw_met);
+  p_mrd_met: assert property (@(posedge clk) disable iff (!rst_n) mrd_met);
+  p_mrr_met: assert property (@(posedge clk) disable iff (!rst_n) mrr_met);
+  p_cke_met: assert property (@(posedge clk) disable iff (!rst_n) cke_met);
+  p_sr_met: assert property (@(posedge clk) disable iff (!rst_n) sr_met);
+  p_rfcab_any_met: assert property (@(posedge clk) disable iff (!rst_n) rfcab_any_met);
 
   // Preconditions, each at the edge of its relation
   p_seen_act: cover property (@(posedge clk) disable iff (!rst_n) |seen_act);
@@ -428,12 +735,46 @@ module kmc_bank_prop #(
   p_seen_pair: cover property (@(posedge clk) disable iff (!rst_n) &phy_cmd_valid);
   p_seen_faw_only: cover property (@(posedge clk) disable iff (!rst_n) faw_only);
   p_seen_swap: cover property (@(posedge clk) disable iff (!rst_n) swap_done && act_age_reg != {NB{AGE_MAX}});
+  p_seen_ccdl: cover property (@(posedge clk) disable iff (!rst_n) |seen_ccdl);
+  p_seen_ccds: cover property (@(posedge clk) disable iff (!rst_n) |seen_ccds);
+  p_seen_wtrl: cover property (@(posedge clk) disable iff (!rst_n) |seen_wtrl);
+  p_seen_wtrs: cover property (@(posedge clk) disable iff (!rst_n) |seen_wtrs);
+  p_seen_rtw: cover property (@(posedge clk) disable iff (!rst_n) |seen_rtw);
+  p_seen_ccdr: cover property (@(posedge clk) disable iff (!rst_n) |seen_ccdr);
+  p_seen_rtp: cover property (@(posedge clk) disable iff (!rst_n) |seen_rtp);
+  p_seen_wr: cover property (@(posedge clk) disable iff (!rst_n) |seen_wr);
+  p_seen_pbr2act: cover property (@(posedge clk) disable iff (!rst_n) |seen_pbr2act);
+  p_seen_pbr2pbr: cover property (@(posedge clk) disable iff (!rst_n) |seen_pbr2pbr);
+  p_seen_xp: cover property (@(posedge clk) disable iff (!rst_n) |seen_xp);
+  p_seen_xsr: cover property (@(posedge clk) disable iff (!rst_n) |seen_xsr);
+  p_seen_mrw: cover property (@(posedge clk) disable iff (!rst_n) |seen_mrw);
+  p_seen_mrd: cover property (@(posedge clk) disable iff (!rst_n) |seen_mrd);
+  p_seen_mrr: cover property (@(posedge clk) disable iff (!rst_n) |seen_mrr);
+  p_seen_cke: cover property (@(posedge clk) disable iff (!rst_n) |seen_cke);
+  p_seen_sr: cover property (@(posedge clk) disable iff (!rst_n) |seen_sr);
+  p_seen_rfcab_any: cover property (@(posedge clk) disable iff (!rst_n) |seen_rfcab_any);
+  p_seen_rtw_rank: cover property (@(posedge clk) disable iff (!rst_n) |seen_rtw_rank);
 
 `endif
 
   // Immediate form for formal
+  // The row and column groups are proved by separate sby runs, because one
+  // run with both takes several times as long as the two side by side.
+  // Simulation checks both.
+`ifdef FORMAL
+`ifdef KMC_COLUMN_PROOF
+  localparam bit ROW_GROUP = 1'b0;  // also set for the rank proof
+`else
+  localparam bit ROW_GROUP = 1'b1;
+`endif
+  localparam bit COLUMN_GROUP = !ROW_GROUP;
+`else
+  localparam bit ROW_GROUP = 1'b1;
+  localparam bit COLUMN_GROUP = 1'b1;
+`endif
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && ROW_GROUP) begin
       f_act_to_closed: assert (act_to_closed);
       f_rcd_met: assert (rcd_met);
       f_ras_met: assert (ras_met);
@@ -467,6 +808,53 @@ module kmc_bank_prop #(
       f_seen_pair: cover (&phy_cmd_valid);
       f_seen_faw_only: cover (faw_only);
       f_seen_swap: cover (swap_done && act_age_reg != {NB{AGE_MAX}});
+`endif
+    end
+    if (rst_n && COLUMN_GROUP) begin
+      f_swap_column_expired: assert (swap_column_expired);
+      f_ccdl_met: assert (ccdl_met);
+      f_ccds_met: assert (ccds_met);
+      f_wtrl_met: assert (wtrl_met);
+      f_wtrs_met: assert (wtrs_met);
+      f_rtw_met: assert (rtw_met);
+      f_ccdr_met: assert (ccdr_met);
+      f_rtp_met: assert (rtp_met);
+      f_wr_met: assert (wr_met);
+      f_pbr2act_met: assert (pbr2act_met);
+      f_pbr2pbr_met: assert (pbr2pbr_met);
+      f_xp_met: assert (xp_met);
+      f_xsr_met: assert (xsr_met);
+      f_mrw_met: assert (mrw_met);
+      f_mrd_met: assert (mrd_met);
+      f_mrr_met: assert (mrr_met);
+      f_cke_met: assert (cke_met);
+      f_sr_met: assert (sr_met);
+      f_rfcab_any_met: assert (rfcab_any_met);
+`ifdef FORMAL
+      f_seen_ccdl: cover (|seen_ccdl);
+      f_seen_wtrl: cover (|seen_wtrl);
+      f_seen_rtw: cover (|seen_rtw);
+      f_seen_rtp: cover (|seen_rtp);
+      f_seen_wr: cover (|seen_wr);
+      f_seen_pbr2pbr: cover (|seen_pbr2pbr);
+      f_seen_xp: cover (|seen_xp);
+      f_seen_xsr: cover (|seen_xsr);
+      f_seen_mrw: cover (|seen_mrw);
+      f_seen_mrd: cover (|seen_mrd);
+      f_seen_mrr: cover (|seen_mrr);
+      f_seen_cke: cover (|seen_cke);
+      f_seen_sr: cover (|seen_sr);
+      f_seen_rfcab_any: cover (|seen_rfcab_any);
+      // Another bank group, or another rank, only where the harness has one
+      if (NUM_BANKS > 1) begin
+        f_seen_ccds: cover (|seen_ccds);
+        f_seen_wtrs: cover (|seen_wtrs);
+        f_seen_pbr2act: cover (|seen_pbr2act);
+      end
+      if (NUM_RANKS > 1) begin
+        f_seen_ccdr: cover (|seen_ccdr);
+        f_seen_rtw_rank: cover (|seen_rtw_rank);
+      end
 `endif
     end
   end
