@@ -246,8 +246,9 @@ Protocol model, properties and invariants
      - ``petri_fire`` in the PHY model on every command
    * - bound checkers mirror the arcs, SymbiYosys proves them at two banks
        with short timings
-     - every top-level test, formal kmc_bank, formal kmc_sched
-     - protocol checker, k-induction at depth 16 (see Formal proofs)
+     - every top-level test, formal kmc_bank, kmc_bank_col, kmc_bank_ranks
+       and kmc_sched
+     - protocol checker, k-induction at depth 16 and 12 (see Formal proofs)
    * - power-down and self-refresh reachable within a bound once traffic
        stops
      - formal kmc_pwr_channel, top_switch_live, top_sr_exit_switch,
@@ -295,12 +296,22 @@ cover task fails when one is not reached.
      - cover depth
      - time
    * - kmc_bank
-     - kmc_bank alone, rank 0, banks 0 and 1. Picks of every command type
-       follow only the pick rules of the scheduler (ready flag, masks of
-       the previous pick, pairing).
+     - kmc_bank alone, rank 0, banks 0 and 4 (bank groups 0 and 1). Picks
+       of every command type follow only the pick rules of the scheduler
+       (ready flag, masks of the previous pick, pairing).
      - k-induction, depth 16
      - 20
-     - 184 s
+     - 392 s
+   * - kmc_bank_col
+     - the kmc_bank harness, with the column and rank properties only
+     - k-induction, depth 12
+     - 20
+     - 252 s
+   * - kmc_bank_ranks
+     - the kmc_bank_col harness at bank 0 of both ranks
+     - k-induction, depth 12
+     - 20
+     - 370 s
    * - kmc_sched
      - kmc_sched with kmc_bank, two read and two write entries, rank 0,
        banks 0 and 1. Queue entries, maintenance requests of every row
@@ -324,6 +335,11 @@ cover task fails when one is not reached.
 The times are those of one ``make formal`` run, which took 13 min 56 s
 with one proof at a time while other builds shared the machine. In
 ``make ci`` the four run side by side, and the formal stage took 310 s.
+The three kmc_bank rows come from a later run of the three side by side
+(``make formal-<unit> JOBS=2``) on a machine loaded about three times
+over, in which the kmc_bank proof of the tree before the column proofs
+took 373 s (171 s of CPU time). The CPU times are 184 s for kmc_bank,
+90 s for kmc_bank_col and 166 s for kmc_bank_ranks.
 
 The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
 up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
@@ -335,7 +351,13 @@ under every arc but tFAW, one tick early. Mutant 66 (the window flag one
 tick loose) fails the proof at step 14. The earlier harness, with tFAW up
 to 20 ticks, passed with the mutant applied.
 
-The bank properties (``kmc_bank_prop``), proved in both harnesses, are:
+The kmc_bank harness also holds tCCD, tWTR, tRTW and tCCD_R to 12 ticks.
+At both ranks (kmc_bank_ranks) the masks of the previous pick apply within
+one rank, except that an MRR and a column pick never share a cycle or
+follow each other, as in the scheduler.
+
+The row properties of ``kmc_bank_prop``, proved in the kmc_bank and
+kmc_sched harnesses, are:
 
 * ACT only to a closed bank, and tRCD, tRAS, tRPpb, tRPab, tRC, tRRD and
   tFAW,
@@ -349,9 +371,41 @@ The bank properties (``kmc_bank_prop``), proved in both harnesses, are:
   self-refresh,
 * the open flags of kmc_bank equal to the ACTIVE places of the net.
 
-The proofs leave out the column relations, the mode-register relations,
-tpbR2act, tpbR2pbR and the exit times tXP and tXSR, which the protocol
-checker and the C net check in every simulation.
+The column and rank properties, proved by kmc_bank_col and kmc_bank_ranks,
+are:
+
+* tCCD_L and tCCD_S between RDs and between WRs of a rank, with an MRR
+  counted as a read in every bank group,
+* tWTR_L and tWTR_S from WR to RD and MRR, and tRTW from RD or MRR to WR
+  of any rank,
+* tCCD_R between RD, WR and MRR of different ranks,
+* tRTP and tWR before PRE and PREA,
+* tpbR2act from REFPB or REFP2B to an ACT of a bank that it left out, and
+  tpbR2pbR between per-bank refreshes of a rank,
+* tMRR, tXP, tXSR and tRFCab before every later command of the rank,
+  tMRW between MRWs and tMRD from MRW to every other command, and tCKE
+  and tSR before PDX and SRX,
+* a swap of timing sets only after these intervals have run out.
+
+An ACT to a bank that the refresh covered is bound by tRFCpb, so we read
+the tpbR2act row of the timing table as applying to the other banks only.
+Each property is a timed arc of the net, as the command-to-command
+blocking periods of the reference document (DRAMPyML: A Formal Description
+of DRAM Protocols with Timed Petri Nets, section on timed-inhibitor-reset
+arcs). Induction
+failed at depth 10 on tRFCab before a later command, which spans up to 16
+ticks, and succeeds at depth 12. kmc_bank_ranks reaches tCCD_R and tRTW
+between ranks, and kmc_bank_col the other-group cases and tpbR2act. One
+proof at both ranks with two banks each took about 230 s of CPU time,
+against about 60 s and 130 s for the two, which run side by side. On a
+copy of kmc_bank, each ready-flag compare
+behind these relations was made one tick loose in turn, and each copy
+fails a proof in the base case.
+
+The proofs leave out the state rules that RD, WR and PRE need an open
+bank and that a rank in power-down or self-refresh takes only PDX or SRX,
+and every timing longer than the ranges above. The protocol checker and
+the C net check them in every simulation.
 
 Corner cases
 ------------
@@ -521,7 +575,7 @@ Flow
      - outside ``make ci``, listed in Tests outside make ci
    * - formal proofs at small sizes
      - ``make formal``
-     - stage of ``make ci``, four units
+     - stage of ``make ci``, six proofs
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
      - stage of ``make ci``, 45 rows of which 36 killed, 7 proved

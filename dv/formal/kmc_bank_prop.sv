@@ -243,10 +243,9 @@ module kmc_bank_prop #(
   end
 
   // COLUMN, MODE-REGISTER AND PER-BANK REFRESH PLACES
-  // These are the timed-inhibitor-reset arcs of the reference document
-  // (DRAMPyML: A Formal Description of DRAM Protocols with Timed Petri
-  // Nets, section on command-to-command blocking periods), one age per
-  // scope of the interface timing table.
+  // These are the command-to-command blocking periods of DRAMPyML: A
+  // Formal Description of DRAM Protocols with Timed Petri Nets (section on
+  // timed-inhibitor-reset arcs), with one age for each scope of a relation.
   logic [NUM_RANKS-1:0][NG-1:0][AGE_W-1:0] rdg_age_reg, wrg_age_reg;  // RD, WR per bank group
   logic [NUM_RANKS-1:0][AGE_W-1:0] mrr_age_reg, mrw_age_reg, colr_age_reg, pbr_age_reg;
   logic [AGE_W-1:0] rdbus_age_reg;  // RD or MRR of any rank
