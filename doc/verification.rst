@@ -306,12 +306,13 @@ cover task fails when one is not reached.
      - the kmc_bank harness, with the column and rank properties only
      - k-induction, depth 12
      - 20
-     - 252 s
+     - 114 s
    * - kmc_bank_ranks
-     - the kmc_bank_col harness at bank 0 of both ranks
+     - the kmc_bank_col harness at bank 0 of both ranks, with tCCD_R and
+       tRTW only
      - k-induction, depth 12
      - 20
-     - 370 s
+     - 58 s
    * - kmc_sched
      - kmc_sched with kmc_bank, two read and two write entries, rank 0,
        banks 0 and 1. Queue entries, maintenance requests of every row
@@ -335,11 +336,11 @@ cover task fails when one is not reached.
 The times are those of one ``make formal`` run, which took 13 min 56 s
 with one proof at a time while other builds shared the machine. In
 ``make ci`` the four run side by side, and the formal stage took 310 s.
-The three kmc_bank rows come from a later run of the three side by side
-(``make formal-<unit> JOBS=2``) on a machine loaded about three times
-over, in which the kmc_bank proof of the tree before the column proofs
-took 373 s (171 s of CPU time). The CPU times are 184 s for kmc_bank,
-90 s for kmc_bank_col and 166 s for kmc_bank_ranks.
+The kmc_bank row comes from a later run (``make formal-kmc_bank JOBS=2``)
+beside the same run of the tree before the column proofs, on a machine
+loaded about three times over. It took 392 s (184 s of CPU time) against
+373 s (171 s) before. kmc_bank_col and kmc_bank_ranks were run side by
+side on that machine and took 86 s and 33 s of CPU time.
 
 The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
 up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
@@ -371,8 +372,8 @@ kmc_sched harnesses, are:
   self-refresh,
 * the open flags of kmc_bank equal to the ACTIVE places of the net.
 
-The column and rank properties, proved by kmc_bank_col and kmc_bank_ranks,
-are:
+The column and rank properties, proved by kmc_bank_col at rank 0 except
+tCCD_R, which only kmc_bank_ranks proves, are:
 
 * tCCD_L and tCCD_S between RDs and between WRs of a rank, with an MRR
   counted as a read in every bank group,
@@ -394,18 +395,21 @@ blocking periods of the reference document (DRAMPyML: A Formal Description
 of DRAM Protocols with Timed Petri Nets, section on timed-inhibitor-reset
 arcs). Induction
 failed at depth 10 on tRFCab before a later command, which spans up to 16
-ticks, and succeeds at depth 12. kmc_bank_ranks reaches tCCD_R and tRTW
-between ranks, and kmc_bank_col the other-group cases and tpbR2act. One
-proof at both ranks with two banks each took about 230 s of CPU time,
-against about 60 s and 130 s for the two, which run side by side. On a
+ticks, and succeeds at depth 12. kmc_bank_ranks fails induction at depth
+8 and succeeds at 12. Its covers reach tCCD_R and tRTW between ranks, and
+those of kmc_bank_col the other-group cases and tpbR2act. The relations
+within a rank are proved with rank 1 idle only, because a proof of every
+column and rank property at both ranks with two banks each took about
+230 s of CPU time, against about 90 s and 20 s for the two now. On a
 copy of kmc_bank, each ready-flag compare
 behind these relations was made one tick loose in turn, and each copy
 fails a proof in the base case.
 
 The proofs leave out the state rules that RD, WR and PRE need an open
 bank and that a rank in power-down or self-refresh takes only PDX or SRX,
-and every timing longer than the ranges above. The protocol checker and
-the C net check them in every simulation.
+tRPpb, tRPab and tRRD before REFPB, REFP2B and REFAB, and every timing
+longer than the ranges above. The protocol checker and the C net check
+them in every simulation.
 
 Corner cases
 ------------

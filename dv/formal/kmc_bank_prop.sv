@@ -757,19 +757,27 @@ module kmc_bank_prop #(
 `endif
 
   // Immediate form for formal
-  // The row and column groups are proved by separate sby runs, because one
-  // run with both takes several times as long as the two side by side.
-  // Simulation checks both.
+  // The row, column and rank-to-rank groups are proved by separate sby
+  // runs, which side by side take far less time than one run with all.
+  // Simulation checks every group.
 `ifdef FORMAL
-`ifdef KMC_COLUMN_PROOF
-  localparam bit ROW_GROUP = 1'b0;  // also set for the rank proof
+`ifdef KMC_RANK_PROOF
+  localparam bit ROW_GROUP = 1'b0;
+  localparam bit COLUMN_GROUP = 1'b0;
+  localparam bit RANK_GROUP = 1'b1;
+`elsif KMC_COLUMN_PROOF
+  localparam bit ROW_GROUP = 1'b0;
+  localparam bit COLUMN_GROUP = 1'b1;
+  localparam bit RANK_GROUP = 1'b0;
 `else
   localparam bit ROW_GROUP = 1'b1;
+  localparam bit COLUMN_GROUP = 1'b0;
+  localparam bit RANK_GROUP = 1'b0;
 `endif
-  localparam bit COLUMN_GROUP = !ROW_GROUP;
 `else
   localparam bit ROW_GROUP = 1'b1;
   localparam bit COLUMN_GROUP = 1'b1;
+  localparam bit RANK_GROUP = 1'b1;
 `endif
 
   always @(posedge clk) begin
@@ -816,7 +824,6 @@ module kmc_bank_prop #(
       f_wtrl_met: assert (wtrl_met);
       f_wtrs_met: assert (wtrs_met);
       f_rtw_met: assert (rtw_met);
-      f_ccdr_met: assert (ccdr_met);
       f_rtp_met: assert (rtp_met);
       f_wr_met: assert (wr_met);
       f_pbr2act_met: assert (pbr2act_met);
@@ -850,10 +857,14 @@ module kmc_bank_prop #(
         f_seen_wtrs: cover (|seen_wtrs);
         f_seen_pbr2act: cover (|seen_pbr2act);
       end
-      if (NUM_RANKS > 1) begin
-        f_seen_ccdr: cover (|seen_ccdr);
-        f_seen_rtw_rank: cover (|seen_rtw_rank);
-      end
+`endif
+    end
+    if (rst_n && RANK_GROUP) begin
+      f_ccdr_met: assert (ccdr_met);
+      if (!COLUMN_GROUP) f_rtw_rank_met: assert (rtw_met);
+`ifdef FORMAL
+      f_seen_ccdr: cover (|seen_ccdr);
+      f_seen_rtw_rank: cover (|seen_rtw_rank);
 `endif
     end
   end
