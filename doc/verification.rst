@@ -340,7 +340,11 @@ The kmc_bank row comes from a later run (``make formal-kmc_bank JOBS=2``)
 beside the same run of the tree before the column proofs, on a machine
 loaded about three times over. It took 392 s (184 s of CPU time) against
 373 s (171 s) before. kmc_bank_col and kmc_bank_ranks were run side by
-side on that machine and took 86 s and 33 s of CPU time.
+side on that machine and took 86 s and 33 s of CPU time. Run back to
+back with ``make -j8 formal``, the six proofs took 257 s and the four of
+the earlier tree 197 s, at a similar load average. kmc_pwr_channel,
+which did not change, took 236 s and 85 s in those runs, so the
+difference is mostly contention for cores.
 
 The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
 up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
