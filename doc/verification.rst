@@ -397,17 +397,16 @@ the tpbR2act row of the timing table as applying to the other banks only.
 Each property is a timed arc of the net, as the command-to-command
 blocking periods of the reference document (DRAMPyML: A Formal Description
 of DRAM Protocols with Timed Petri Nets, section on timed-inhibitor-reset
-arcs). Induction
-failed at depth 10 on tRFCab before a later command, which spans up to 16
-ticks, and succeeds at depth 12. kmc_bank_ranks fails induction at depth
-8 and succeeds at 12. Its covers reach tCCD_R and tRTW between ranks, and
-those of kmc_bank_col the other-group cases and tpbR2act. The relations
-within a rank are proved with rank 1 idle only, because a proof of every
-column and rank property at both ranks with two banks each took about
-230 s of CPU time, against about 90 s and 20 s for the two now. On a
-copy of kmc_bank, each ready-flag compare
-behind these relations was made one tick loose in turn, and each copy
-fails a proof in the base case.
+arcs). Induction fails at depth 10 on tRFCab before a later command, which
+spans up to 16 ticks, and succeeds at depth 12. kmc_bank_ranks fails
+induction at depth 8 and succeeds at 12. Its covers reach tCCD_R and tRTW
+between ranks, and those of kmc_bank_col the other-group cases and
+tpbR2act. The relations within a rank are proved with rank 1 idle only,
+because a proof of every column and rank property at both ranks with two
+banks each took about 230 s of CPU time, against about 90 s and 20 s for
+the two now. On a copy of kmc_bank, each ready-flag compare behind these
+relations was made one tick loose in turn, and each copy fails a proof in
+the base case.
 
 The proofs leave out the state rules that RD, WR and PRE need an open
 bank and that a rank in power-down or self-refresh takes only PDX or SRX,
