@@ -127,10 +127,12 @@ task fails the target.
 
 | make target | size | engine | properties | time |
 |---|---|---|---|---|
-| `formal-kmc_bank` | rank 0, banks 0 and 1, timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 103 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every kmc_bank property on the PHY slots of the loop | 171 s |
-| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant | 17 s |
-| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 107 s |
+| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 94 s |
+| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 56 s |
+| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 20 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 168 s |
+| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant | 11 s |
+| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 76 s |
 
 Times are wall times from the last `make ci`. Harnesses, assumptions and
 what the proofs leave out are in `doc/verification.rst`.
@@ -291,5 +293,7 @@ those named at the start of a line below.
 - The scrub bound is not proved; top_sr6 does not exercise its interval term (its 48-cycle interval does not hold the scrubber back), which top_sr6_interval does at a 1024-cycle interval.
 - The ECC rules are stricter than the ordering models, because partial-word writes never merge, an entry with a read-modify-write is not forwarded from before its merge, and new check bytes wait for every earlier read rather than reads of the same line.
 - The immediate-assertion forms of the checkers in `dv/checkers`, among them those of kmc_pwr and kmc_ecc, have not been run in SymbiYosys, only the property modules of `dv/formal`.
-- The formal proofs leave out the column relations, the mode-register relations, tpbR2act, tpbR2pbR, tXP and tXSR, which simulation checks, and the reachability bound is proved only for the share of kmc_pwr_channel.
+- The formal proofs leave out the state rules that RD, WR and PRE need an open bank and that a rank in power-down or self-refresh takes only PDX or SRX, tRPpb, tRPab and tRRD before a refresh, and timings beyond the proof ranges, because no property has been written for them (simulation checks them); the reachability bound is proved only for the share of kmc_pwr_channel.
+- The column, mode-register and exit relations are proved with the second rank idle, and across ranks only tCCD_R and tRTW at bank 0 of each rank, because a proof of all of them at both ranks took about three times the CPU time.
+- The kmc_sched proof leaves the column timing fields free and proves only the row properties of kmc_bank.
 - The 16-tick margin in the refresh rule of the specification matches the slack of the refresh checker and has not been proved.
