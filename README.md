@@ -231,11 +231,12 @@ unknowns traced are in `doc/verification.rst`.
 `make coverage` runs every test of `make test` and `make perf` on
 instrumented testbenches of both builds (C++ at `-Og`) and reports line,
 branch and toggle coverage per module with `dv/coverage.py`, together with
-the cover points of `dv/cover`. The last run went to its end in 1 h 58 min
-at `JOBS=3` on a loaded machine, on the tree before the scheduler pick
-pipeline, the pinned merge writes and the ECC log flag. It fails its own
-check, because top_set1_refresh and top_set1_refresh_single abort (see
-Known issues) and leave no data, and one cover point per build is not hit.
+the cover points of `dv/cover`. The last run was made on the tree before
+the scheduler pick pipeline, the pinned merge writes and the ECC log flag.
+It failed its own check, because top_set1_refresh and
+top_set1_refresh_single aborted and left no data, and one cover point per
+build was not hit. Both tests now run to their end, top_forward_poison
+counts 48 poisoned forwards a run, and `make coverage` has not been rerun.
 
 | build | lines | branches | modules under 90% | cover points not hit |
 |---|---|---|---|---|
