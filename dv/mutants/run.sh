@@ -8,6 +8,18 @@ active=dv/mutants/active.txt
 work=${BUILD:-build}/mutants
 jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 mkdir -p "$work"
+
+# Membership in a list of words, without a pipe: under pipefail a grep -q
+# that exits at its match can fail the pipeline it ends.
+in_list() {
+    local item
+    for item in $1; do
+        [ "$item" = "$2" ] && return 0
+    done
+    return 1
+}
+export -f in_list
+
 rm -f "$work"/*.status "$work"/*.time "$work"/*.equiv
 
 run_one() {
@@ -47,7 +59,7 @@ run_one() {
         # A survivor that the table marks as proved counts only when its
         # proof passes in this run. The proof runs here, beside the other
         # mutants, rather than after all of them.
-        if echo "$proved" | grep -qx "$id"; then
+        if in_list "$proved" "$id"; then
             if dv/mutants/equiv/run_equiv.sh "$id" > "$work/$id.equiv" 2>&1; then
                 echo "$id proved" > "$work/$id.status"
             else
@@ -71,7 +83,7 @@ export work proved
 [ -f "$active" ] || { echo "no active units"; exit 1; }
 units=${MUTANT_UNITS:-$(cat "$active")}
 rows=$(grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line kind old new test note; do
-    echo "$units" | tr ' ' '\n' | grep -qx "$unit" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+    in_list "$units" "$unit" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
 done)
 [ -n "$rows" ] || { echo "no mutants to run"; exit 1; }
 # The mutants of the largest testbenches start first
@@ -96,7 +108,7 @@ for status in "$work"/*.status; do
     elif [ "$outcome" = unproved ]; then
         tail -n 20 "$work/$id.equiv"
         failed=$((failed + 1))
-    elif echo "$waived" | grep -qx "$id"; then
+    elif in_list "$waived" "$id"; then
         echo "mutant $id waived"
     else
         failed=$((failed + 1))
