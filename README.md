@@ -202,7 +202,7 @@ leave out fill and tap cells.
 
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|
-| kmc_pwr | 2,223 | 277 | 55% | +484.5 / 0 ps | +13.8 / 0 ps | +604.5 / 0 ps | +50.3 / 0 ps | 0 | 26 min |
+| kmc_pwr | 2,250 | 281 | 55% | +486.8 / 0 ps | +11.0 / 0 ps | +605.1 / 0 ps | +49.5 / 0 ps | 0 | 68 min |
 | kmc_axi_port_split | 1,271 | 168 | 55% | +90.4 / 0 ps | +19.4 / 0 ps | +627.7 / 0 ps | +50.5 / 0 ps | 0 | 37 min |
 | kmc_arb | 8,232 | 968 | 60% | +21.3 / 0 ps | +10.9 / 0 ps | +384.7 / 0 ps | +43.2 / 0 ps | 0 | 39 min |
 | kmc_ref (before the per-rank postponed events) | 11,348 | 1,341 | 50% | +117.4 / 0 ps | +23.2 / 0 ps | +724.1 / 0 ps | +44.4 / 0 ps | 0 | 101 min |
