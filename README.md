@@ -218,13 +218,12 @@ kmc_axi_port_wbuf, kmc_ecc, kmc_sched and kmc_cmdq have no layout.
 top_gls_single and replays the inputs on the synthesized netlist in Icarus
 with the ASAP7 cell models, once from unknown flops and with seeds 1, 2
 and 3 for the start values of the flops that have no reset. The outputs are
-compared in every cycle. On the netlist of the tree before the pinned
-merge writes, the ECC log flag and the scheduler pick pipeline, all four
-replays match the RTL recording in all 3,167 cycles and end in
-`GLS PASSED` (38 min 35 s for the four, `make gls`; re-synthesis 85 min,
-`make gls-synth UNIT=kmc_single`). Every one of the 15,681 flops with a
-reset is known at reset release in every replay. The flop classes and the
-unknowns traced are in `doc/verification.rst`.
+compared in every cycle. On the netlist of the tree before the switch's
+close step waited for urgent refresh and the scheduler's two queues became
+one generate loop, all four replays match the RTL recording in all 3,105
+cycles and end in `GLS PASSED` (`make gls`). Every one of the 16,671 flops
+with a reset is known at reset release in every replay. The flop classes
+and the unknowns traced are in `doc/verification.rst`.
 
 ### Coverage
 
@@ -267,7 +266,7 @@ those named at the start of a line below.
 
 - kmc_sched can turn the unknown fields of empty queue entries into an unknown `row_cmd_valid` on gates, seen on an earlier netlist and absent from the present one, because synthesis may fold the valid mask into the index decode (masking each entry's index with its valid would prevent it).
 - `slot_ready_reg` of kmc_axi_port_rob is unknown for free slots in four-state simulation, because the descriptor fields it reloads from have no reset; it is read only for a non-empty queue and no output is affected.
-- `make gls` has not been run on the present tree, only on the netlist before the pinned merge writes, the ECC log flag and the scheduler pick pipeline, because a re-synthesis and the four replays take about two hours here.
+- `make gls` has not been run on the present tree, only on the netlist before the switch's close step waited for urgent refresh and the scheduler's queues were instanced from one loop, because a re-synthesis and the four replays take about three hours here.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - kmc_sched misses setup at WC by 299.1 ps at its own boundary after two attempts with the pick pipeline (`make synth UNIT=kmc_sched`; -625 ps before it), on paths from the `ref_*`, `maint_*` and queue rank and bank inputs, which arrive at 30% of the cycle, through the per-entry refresh block and the row pick to `row_cmd_type`.
 - `make synth` of the full build has no floorplan or OpenSTA timing, and the single build has not been timed whole since the check-byte cache moved into register files (a rerun before the pick pipeline was still in floorplan timing repair at about -216 ps WC), because each run takes several hours on this machine.
