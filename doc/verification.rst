@@ -655,7 +655,8 @@ A flop that is still unmatched is counted apart and is never taken as
 having a reset. When reset is released every flop with a reset must be
 known, and the testbench names the register of any that is not.
 
-The netlist of the present RTL has these flops:
+The netlist of the RTL with the scheduler pick pipeline, before the switch's
+close step waited for urgent refresh, has these flops:
 
 .. list-table::
    :header-rows: 1
@@ -665,14 +666,14 @@ The netlist of the present RTL has these flops:
      - flops
      - what they hold and how the replays treat them
    * - with a reset
-     - 15,681
+     - 16,671
      - Control state. Every one must be known at reset release in the
        first replay, and every one is.
    * - without a reset
-     - 28,147
+     - 28,152
      - Payload, queue entry fields and register arrays. In the first
        replay 26,428 of them are still unknown at reset release, and in
-       the seeded replays 512 (seeds 1 and 2) and 1,024 (seed 3). On the
+       the seeded replays 768 (seeds 1 and 3) and 512 (seed 2). On an
        earlier netlist those of seed 1 were data registers that load in
        every cycle from sources unknown during reset (``ret_data`` of
        kmc_dp_read, ``phy_wr_data`` of kmc_dp_write and the head of the R
@@ -682,12 +683,11 @@ The netlist of the present RTL has these flops:
      - Flops named by number (4 in kmc_top, 6 in kmc_dp_read, 6 in
        kmc_axi_port_wbuf, 4 in kmc_axi_port and 1 in its read FIFO). Ten
        more such flops of kmc_dp_write take the class of
-       ``wo_wait_slot_reg``, which has no reset. Three of the 21 are
-       unknown at release in the first replay.
+       ``wo_wait_slot_reg``, which has no reset.
 
-The earlier netlist, of the RTL before the ``fwd_done`` fix below and
-before the last change of kmc_sched, had 15,674 flops with a reset,
-27,646 without and the same 21 unmatched.
+The netlist before the pick pipeline had 15,681 flops with a reset and
+28,147 without, and the one before the ``fwd_done`` fix below 15,674 and
+27,646, each with the same 21 unmatched.
 
 Unknown values and their causes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -770,17 +770,14 @@ diverged.
        when the slot is allocated. We saw no output reach an unknown value
        through it and left it as it is.
 
-On the netlist of the present RTL, the 32 ``slot_ready_reg`` bits are the
+On the netlist before the pick pipeline, the 32 ``slot_ready_reg`` bits are the
 only flops with a reset that go unknown in the first 42 cycles.
 
 Results
 ~~~~~~~
 
-Each replay covers the 3,167 cycles of top_gls_single. Unless noted, wall
-times are from a machine at a load average of about 21, where a replay
-took about 11 min of CPU time. On the present RTL, one ``make -j4 gls``
-ran the four replays side by side and took 38 min 35 s, including the
-flop list and the two Icarus builds.
+Each replay covers the cycles of top_gls_single, 3,167 before the pick
+pipeline and 3,105 with it. Wall times are from a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -799,18 +796,24 @@ flop list and the two Icarus builds.
      - All 3,167 cycles match in each. Seeds 1 and 2 took 53 min each,
        side by side with synthesis and two testbench builds, and seed 3
        took 18 min.
-   * - present RTL, every flop unknown
+   * - RTL after the fix, before the pick pipeline, every flop unknown
      - pass
      - Every flop with a reset is known at release, and all 3,167 cycles
        match. 36 min.
-   * - present RTL, seeds 1, 2 and 3
+   * - RTL after the fix, before the pick pipeline, seeds 1, 2 and 3
      - pass
      - All 3,167 cycles match in each. 36 min each.
+   * - pick pipeline, every flop unknown
+     - pass
+     - Every flop with a reset is known at release, and all 3,105 cycles
+       match.
+   * - pick pipeline, seeds 1, 2 and 3
+     - pass
+     - All 3,105 cycles match in each.
 
-The recording of the present RTL is the same, bit for bit, as that of the
-RTL before the fix. Synthesis of kmc_single for the replay took 85 min on
-the loaded machine, of which the mapping of kmc_sched alone takes more
-than 30 min.
+The recording of the RTL after the fix is the same, bit for bit, as that
+of the RTL before it. Synthesis of kmc_single for the replay took 85 min
+before the pick pipeline and 55 min with it, on a loaded machine.
 
 Testbench build
 ---------------
