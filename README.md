@@ -127,12 +127,12 @@ task fails the target.
 
 | make target | size | engine | properties | time |
 |---|---|---|---|---|
-| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 94 s |
-| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 56 s |
-| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 20 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 168 s |
-| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant | 11 s |
-| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 76 s |
+| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 103 s |
+| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 66 s |
+| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 27 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 175 s |
+| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant | 16 s |
+| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 83 s |
 
 Times are wall times from the last `make ci`. Harnesses, assumptions and
 what the proofs leave out are in `doc/verification.rst`.
@@ -145,7 +145,7 @@ runs its smallest killing test, which may be a proof (`formal-kmc_bank` for
 row 66, the activate window one tick loose). The table has 46 rows, 27 in
 control and 19 in data logic. Rows 62 to 64 (channel and top-level wiring)
 are killed by top_bursts_single, each on a single-build testbench of its
-own, in 446 to 513 s of the 900 s limit.
+own, in 427 to 504 s of the 900 s limit.
 
 | result in the last `make ci` | rows |
 |---|---|
@@ -249,15 +249,15 @@ kmc_cmdq_age at 55.4% (single).
 
 ### CI time
 
-A clean-clone `.ci/run` of this tree (`make ci JOBS=8`) took 29 min 26 s
-and 8,572 s of CPU time in all, beside one synthesis run.
+A clean-clone `.ci/run` of this tree (`make ci JOBS=8`) took 26 min 28 s
+and 8,019 s of CPU time in all.
 
 | stage | wall | CPU |
 |---|---|---|
-| static (`lint`, `elab`) | 132 s | 249 s |
-| `test` (127 passed, 3 known failures) | 948 s | 4,827 s |
-| `formal` | 171 s | 554 s |
-| `mutants` | 515 s | 2,942 s |
+| static (`lint`, `elab`) | 123 s | 224 s |
+| `test` (132 passed) | 786 s | 4,652 s |
+| `formal` | 175 s | 571 s |
+| `mutants` | 504 s | 2,572 s |
 
 ## Known issues
 
@@ -281,7 +281,7 @@ those named at the start of a line below.
 - An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
 - With both age caps at 0, reads can wait as long as ready writes keep coming (the first round of top_live_cap_zero takes 20,074 cycles to drain), because no bound is specified for that setting.
 - sched_unit fails at seeds 4, 7, 16, 23, 24, 37 and 39 (not seeds of the suite), where both queues are full of capped entries in the MR4 write-stream phase and the longest wait reaches 4,619 cycles against the testbench's 3,000, because the specification bounds no wait of a capped entry and the scheduler keeps no age order across the two queues.
-- `.ci/run` was not measured on two cores with nothing else running, and needs 8,572 s of CPU time, so it cannot fit 60 minutes on two cores; on eight cores it took 29 min 26 s against about 15.
+- `.ci/run` was not measured on two cores with nothing else running, and needs 8,019 s of CPU time, so it cannot fit 60 minutes on two cores; on eight cores it took 26 min 28 s against about 15.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - A switch that starts at a refresh debt far above the postponement limit, right after a switch that changed the refresh granularity, costs 745 cycles (full) and 693 (single build) against 600 in top_set1_refresh, because SRE waits for about ten urgent refreshes, which alone take about 600 cycles.
 - `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
