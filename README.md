@@ -178,15 +178,15 @@ placement. `make synth UNIT=kmc_single` runs the whole single build and
 kmc_ecc holds each channel's check-byte cache in four fakeregfile_64x64
 macros with bit write masks (136,463 cells when it was built from flops).
 
-The whole single build (`make synth UNIT=kmc_single`, 334,601 cells,
-46,359 um2, 16 macros) was measured before the check-byte cache and the
-postponed-event changes. Its worst setup paths end in kmc_sched
-(`cap_turn_reg`, `row_cmd_bank`, `ref_grant`).
+The whole single build (`make synth UNIT=kmc_single`, 354,176 cells,
+48,706 um2, 16 macros) meets setup at floorplan, on the tree before the
+switch's close step waited for urgent refresh. Its worst setup paths end in
+kmc_sched (`row_cmd_bank`, `cap_turn_reg`).
 
 | corner | worst setup | worst hold (before clock tree synthesis) |
 |---|---|---|
-| WC | -243.3 ps | +47.3 ps |
-| BC | +775.7 ps | -2.3 ps |
+| WC | +3.7 ps | +47.3 ps |
+| BC | +854.0 ps | -2.3 ps |
 
 `make synth` of the full build got through Yosys and ABC (1,181,790 cells,
 163,392 um2), but its floorplan timing has not been read.
@@ -269,7 +269,7 @@ those named at the start of a line below.
 - `make gls` has not been run on the present tree, only on the netlist before the switch's close step waited for urgent refresh and the scheduler's queues were instanced from one loop, because a re-synthesis and the four replays take about three hours here.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - kmc_sched misses setup at WC by 299.1 ps at its own boundary after two attempts with the pick pipeline (`make synth UNIT=kmc_sched`; -625 ps before it), on paths from the `ref_*`, `maint_*` and queue rank and bank inputs, which arrive at 30% of the cycle, through the per-entry refresh block and the row pick to `row_cmd_type`.
-- `make synth` of the full build has no floorplan or OpenSTA timing, and the single build has not been timed whole since the check-byte cache moved into register files (a rerun before the pick pipeline was still in floorplan timing repair at about -216 ps WC), because each run takes several hours on this machine.
+- `make synth` of the full build has no floorplan or OpenSTA timing, because each run takes several hours on this machine, and the single build's -2.3 ps of BC hold is a figure before clock tree synthesis, which only a layout repairs.
 - kmc_cmdq misses setup at its own boundary by 10.8 ps at WC (`make synth UNIT=kmc_cmdq`, floorplan), on the path from `grant_valid` through the write CAM line compare and the candidate OR to the ready bit of a newly claimed write entry (-107.4 ps before its last change).
 - `wbuf_slot` and `wbuf_merge` of kmc_cmdq still run from `col_pick_index` through `race_lost` to the outputs (+230.9 ps at the unit boundary), and `fwd_valid` and `fill_pick_*` likewise (+93.5 ps), because registering them needs kmc_dp_write to take a late correction of the first write beat.
 - Timing hazards found by reading are not yet measured: the early tag compare and the free count of kmc_ecc, the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
