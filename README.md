@@ -268,7 +268,7 @@ those named at the start of a line below.
 - `slot_ready_reg` of kmc_axi_port_rob is unknown for free slots in four-state simulation, because the descriptor fields it reloads from have no reset; it is read only for a non-empty queue and no output is affected.
 - `make gls` has not been run on the present tree, only on the netlist before the switch's close step waited for urgent refresh and the scheduler's queues were instanced from one loop, because a re-synthesis and the four replays take about three hours here.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
-- kmc_sched misses setup at WC by 299.1 ps at its own boundary after two attempts with the pick pipeline (`make synth UNIT=kmc_sched`; -625 ps before it), on paths from the `ref_*`, `maint_*` and queue rank and bank inputs, which arrive at 30% of the cycle, through the per-entry refresh block and the row pick to `row_cmd_type`; inside the whole single build, where those inputs come from registers of kmc_ref and kmc_pwr, its worst paths meet setup by 3.7 ps.
+- kmc_sched misses setup at WC by 299.1 ps at its own boundary after two attempts with the pick pipeline (`make synth UNIT=kmc_sched`; -625 ps before it), on paths from the `ref_*`, `maint_*` and queue rank and bank inputs, which arrive at 30% of the cycle, through the per-entry refresh block and the row pick to `row_cmd_type`; inside the whole single build, with its real input arrivals, the same endpoints meet setup by 3.7 ps.
 - `make synth` of the full build has no floorplan or OpenSTA timing, because each run takes several hours on this machine, and the single build's -2.3 ps of BC hold is a figure before clock tree synthesis, which only a layout repairs.
 - kmc_cmdq misses setup at its own boundary by 10.8 ps at WC (`make synth UNIT=kmc_cmdq`, floorplan), on the path from `grant_valid` through the write CAM line compare and the candidate OR to the ready bit of a newly claimed write entry (-107.4 ps before its last change).
 - `wbuf_slot` and `wbuf_merge` of kmc_cmdq still run from `col_pick_index` through `race_lost` to the outputs (+230.9 ps at the unit boundary), and `fwd_valid` and `fill_pick_*` likewise (+93.5 ps), because registering them needs kmc_dp_write to take a late correction of the first write beat.
