@@ -261,10 +261,9 @@ and 8,019 s of CPU time in all.
 
 ## Known issues
 
-Every test of `make test` and `make perf` passes on the present tree except
-those named at the start of a line below.
+Every test of `make test` and `make perf` passes on the present tree.
 
-- kmc_sched can turn the unknown fields of empty queue entries into an unknown `row_cmd_valid` on gates, seen on an earlier netlist and absent from the present one, because synthesis may fold the valid mask into the index decode (masking each entry's index with its valid would prevent it).
+- kmc_sched can turn the unknown fields of empty queue entries into an unknown `row_cmd_valid` on gates, seen on an earlier netlist and absent from the two since, because synthesis may fold the valid mask into the index decode (masking each entry's index with its valid would prevent it).
 - `slot_ready_reg` of kmc_axi_port_rob is unknown for free slots in four-state simulation, because the descriptor fields it reloads from have no reset; it is read only for a non-empty queue and no output is affected.
 - `make gls` has not been run on the present tree, only on the netlist before the switch's close step waited for urgent refresh and the scheduler's queues were instanced from one loop, because a re-synthesis and the four replays take about three hours here.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
