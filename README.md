@@ -210,7 +210,12 @@ leave out fill and tap cells.
 | kmc_csr (before decode errors were counted two a cycle) | 20,622 | 2,717 | 53% | +387.4 / 0 ps | +37.6 / 0 ps | +538.8 / 0 ps | +45.5 / 0 ps | 0 | 236 min |
 
 kmc_bank, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob,
-kmc_axi_port_wbuf, kmc_ecc, kmc_sched and kmc_cmdq have no layout.
+kmc_axi_port_wbuf, kmc_ecc, kmc_sched and the submodules of kmc_cmdq have
+no finished layout (see Known issues). Hold repair may insert more buffers
+than the flow's default limit of 20% of the instances
+(`syn/repair_limit.tcl`), because units whose inputs load flops or
+register-file write pins directly need hundreds of picoseconds of hold
+delay on every input bit.
 
 ### Gate-level simulation
 
@@ -273,9 +278,11 @@ Every test of `make test` and `make perf` passes on the present tree.
 - `wbuf_slot` and `wbuf_merge` of kmc_cmdq still run from `col_pick_index` through `race_lost` to the outputs (+230.9 ps at the unit boundary), and `fwd_valid` and `fill_pick_*` likewise (+93.5 ps), because registering them needs kmc_dp_write to take a late correction of the first write beat.
 - Timing hazards found by reading are not yet measured: the early tag compare and the free count of kmc_ecc, the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
 - Some field positions are literals (kmc_pwr, kmc_csr_apb, kmc_dp_ecc, kmc_ecc, kmc_ecc_scrub), and some payload registers have no reset (pointers of the read reorder buffer and W line buffer, split state, the tags of kmc_ecc) because reset valid bits mask them.
-- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its postponed-event change), kmc_init and kmc_csr have been laid out, because neither build fits the memory of our machine as one layout and the other units have not been run.
+- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its postponed-event change), kmc_init and kmc_csr have a finished layout, because a unit with thousands of pins takes several hours to route on this machine: the last layouts of kmc_axi_port_rob, kmc_dp_read, kmc_axi_port_wbuf and kmc_cmdq_rd_cam were stopped in detailed routing, kmc_ecc in global routing, kmc_cmdq_wr_cam in clock tree synthesis and kmc_sched in placement, and kmc_cmdq_age, kmc_cmdq_hit and kmc_cmdq_count have not been started.
+- kmc_axi_port_rob, kmc_dp_write and kmc_ecc need 5,286, 8,397 and 3,682 hold buffers in clock tree synthesis, because the 5% minimum input delay of the port budget leaves out the 170 to 260 ps of clock tree delay that the launching flop would also see. With the default buffer limit the first layouts of kmc_axi_port_rob and kmc_dp_write stopped there with -56 ps and -141 ps of hold left.
+- kmc_dp_write has no layout after two attempts: the second stops in global routing with 129 overflowed edges at 50% utilization once its hold buffers are in, and the first stopped in clock tree synthesis at the hold buffer limit.
+- kmc_dp_read and kmc_axi_port_wbuf have no layout after two attempts, both stopped for time in routing each time, and the second layout of kmc_axi_port_rob was stopped in detailed routing, with 6,660 violations left after the router's first pass (kmc_dp_read 4,912).
 - kmc_init misses setup after layout by -10.0 ps at WC, a figure of the layout before its store read was registered, because the second layout was stopped in detailed routing.
-- kmc_axi_port_rob and kmc_dp_write stop in clock tree synthesis of their first layout (`make pnr`), because hold repair reaches the flow's buffer limit after 3,397 and 7,000 hold buffers, with -56 ps left at the write data pins of a register-file macro in kmc_axi_port_rob and -141 ps at `int_done_slot` in kmc_dp_write.
 - kmc_bank has no layout, because global routing overflowed next to its 2,513 pins at 50% utilization and clock tree synthesis hit the buffer limit of the flow at 30%.
 - An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
 - With both age caps at 0, reads can wait as long as ready writes keep coming (the first round of top_live_cap_zero takes 20,074 cycles to drain), because no bound is specified for that setting.
