@@ -3,6 +3,7 @@ rtl/fakeregfile_32x46.v
 rtl/fakeregfile_64x64.v
 rtl/fakeregfile_128x64.v
 rtl/kmc_ram_1r1w.v
+rtl/kmc_fifo_ptr.v
 rtl/kmc_map.v
 rtl/kmc_axi_port_fifo.v
 rtl/kmc_axi_port_split.v
