@@ -161,9 +161,9 @@ module kmc_axi_port #(
   reg  [            2:0] rs_size_reg;
   reg  [   OFFSET_W-1:0] rs_last_beat_reg;
   reg                    rs_burst_end_reg;
-  reg  [  `KMC_ID_W-1:0] rs_id_reg;
-  reg  [ `KMC_QOS_W-1:0] rs_qos_reg;
-  reg                    rs_urgent_reg;
+  reg  [  `KMC_ID_W-1:0] rs_id_reg;  // masked by rs_valid_reg
+  reg  [ `KMC_QOS_W-1:0] rs_qos_reg;  // masked by rs_valid_reg
+  reg                    rs_urgent_reg;  // masked by rs_valid_reg
 
   wire                   rd_channel;
   wire [`KMC_RANK_W-1:0] rd_rank;
@@ -212,22 +212,27 @@ module kmc_axi_port #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rs_valid_reg <= 1'b0;
+      rs_valid_reg     <= 1'b0;
+      rs_line_reg      <= {LINE_W{1'b0}};
+      rs_offset_reg    <= {OFFSET_W{1'b0}};
+      rs_size_reg      <= 3'd0;
+      rs_last_beat_reg <= {OFFSET_W{1'b0}};
+      rs_burst_end_reg <= 1'b0;
     end else if (rd_run_take) begin
-      rs_valid_reg <= rd_run_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_run_take) begin
+      rs_valid_reg     <= rd_run_valid;
       rs_line_reg      <= rd_run_line;
       rs_offset_reg    <= rd_run_offset;
       rs_size_reg      <= rd_run_size;
       rs_last_beat_reg <= rd_run_last_beat;
       rs_burst_end_reg <= rd_run_burst_end;
-      rs_id_reg        <= rd_run_id;
-      rs_qos_reg       <= rd_run_qos;
-      rs_urgent_reg    <= rd_run_urgent;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_run_take) begin
+      rs_id_reg     <= rd_run_id;
+      rs_qos_reg    <= rd_run_qos;
+      rs_urgent_reg <= rd_run_urgent;
     end
   end
 

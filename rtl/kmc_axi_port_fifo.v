@@ -16,8 +16,8 @@ module kmc_axi_port_fifo #(
   localparam BODY_DEPTH = 1 << BODY_ADDR_W;
 
   reg head_valid_reg;
-  reg [WIDTH-1:0] head_data_reg;
-  reg [WIDTH-1:0] body[0:BODY_DEPTH-1];
+  reg [WIDTH-1:0] head_data_reg;  // masked by head_valid_reg
+  reg [WIDTH-1:0] body[0:BODY_DEPTH-1];  // masked by body_count_reg
   reg [BODY_ADDR_W-1:0] read_ptr_reg;
   reg [BODY_ADDR_W-1:0] write_ptr_reg;
   reg [BODY_ADDR_W:0] body_count_reg;

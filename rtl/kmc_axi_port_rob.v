@@ -57,14 +57,14 @@ module kmc_axi_port_rob #(
   reg [SLOTS-1:0] present0_reg;  // beat 0 (bytes 0 to 31) in the RAM
   reg [SLOTS-1:0] present1_reg;
   reg [SLOTS-1:0] slot_ready_reg;  // first beat of the slot can leave
-  reg [`KMC_RESP_W-1:0] resp0_reg[0:SLOTS-1];
-  reg [`KMC_RESP_W-1:0] resp1_reg[0:SLOTS-1];
+  reg [`KMC_RESP_W-1:0] resp0_reg[0:SLOTS-1];  // masked by present0_reg
+  reg [`KMC_RESP_W-1:0] resp1_reg[0:SLOTS-1];  // masked by present1_reg
   reg [SLOTS-1:0] desc_decerr_reg;
   reg [SLOTS-1:0] desc_end_reg;  // last run of its burst
   reg [OFFSET_W-1:0] desc_offset_reg[0:SLOTS-1];
   reg [2:0] desc_size_reg[0:SLOTS-1];
   reg [OFFSET_W-1:0] desc_last_beat_reg[0:SLOTS-1];
-  reg [`KMC_ID_W-1:0] desc_id_reg[0:SLOTS-1];
+  reg [`KMC_ID_W-1:0] desc_id_reg[0:SLOTS-1];  // masked by allocated_reg
   reg [TAG_W-1:0] next_reg[0:SLOTS-1];
 
   // ORDERING QUEUES
@@ -82,10 +82,10 @@ module kmc_axi_port_rob #(
 
   // STAGE 1
   reg s1_valid_reg;
-  reg [NUM_CHANNELS-1:0] s1_channel_reg;
-  reg [`KMC_ID_W-1:0] s1_id_reg;
-  reg [`KMC_RESP_W-1:0] s1_resp_reg;
-  reg s1_last_reg;
+  reg [NUM_CHANNELS-1:0] s1_channel_reg;  // masked by s1_valid_reg
+  reg [`KMC_ID_W-1:0] s1_id_reg;  // masked by s1_valid_reg
+  reg [`KMC_RESP_W-1:0] s1_resp_reg;  // masked by s1_valid_reg
+  reg s1_last_reg;  // masked by s1_valid_reg
   wire [`KMC_DATA_W-1:0] ram_data[0:NUM_CHANNELS-1];
 
   integer c;
@@ -315,18 +315,25 @@ module kmc_axi_port_rob #(
 
   // When the only entry leaves as a new one arrives, the new one is the head
   always @(posedge clk) begin
-    for (q = 0; q < QUEUES; q = q + 1) begin
-      if (push_hit[q]) begin
-        tail_reg[q] <= alloc_slot;
+    if (!rst_n) begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        head_reg[q] <= {TAG_W{1'b0}};
+        tail_reg[q] <= {TAG_W{1'b0}};
       end
-      if (pop_hit[q]) begin
-        if (push_hit[q] && count_reg[q] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
-          head_reg[q] <= alloc_slot;
-        end else begin
-          head_reg[q] <= next_reg[head_reg[q]];
+    end else begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        if (push_hit[q]) begin
+          tail_reg[q] <= alloc_slot;
         end
-      end else if (push_hit[q] && !nonempty[q]) begin
-        head_reg[q] <= alloc_slot;
+        if (pop_hit[q]) begin
+          if (push_hit[q] && count_reg[q] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
+            head_reg[q] <= alloc_slot;
+          end else begin
+            head_reg[q] <= next_reg[head_reg[q]];
+          end
+        end else if (push_hit[q] && !nonempty[q]) begin
+          head_reg[q] <= alloc_slot;
+        end
       end
     end
   end
@@ -364,12 +371,29 @@ module kmc_axi_port_rob #(
       end
     end
     if (alloc_valid) begin
+      desc_id_reg[alloc_slot] <= alloc_id;
+    end
+  end
+
+  // SLOT DESCRIPTORS
+  // The ready vector reloads from the descriptors of free slots as well, so
+  // they are reset to keep it known.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_decerr_reg <= {SLOTS{1'b0}};
+      desc_end_reg    <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        desc_offset_reg[i]    <= {OFFSET_W{1'b0}};
+        desc_size_reg[i]      <= 3'd0;
+        desc_last_beat_reg[i] <= {OFFSET_W{1'b0}};
+        next_reg[i]           <= {TAG_W{1'b0}};
+      end
+    end else if (alloc_valid) begin
       desc_decerr_reg[alloc_slot]    <= alloc_decerr;
       desc_end_reg[alloc_slot]       <= alloc_burst_end;
       desc_offset_reg[alloc_slot]    <= alloc_offset;
       desc_size_reg[alloc_slot]      <= alloc_size;
       desc_last_beat_reg[alloc_slot] <= alloc_last_beat;
-      desc_id_reg[alloc_slot]        <= alloc_id;
       if (push_nonempty) begin
         next_reg[tail_reg[push_queue]] <= alloc_slot;
       end

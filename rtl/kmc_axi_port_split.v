@@ -44,26 +44,26 @@ module kmc_axi_port_split #(
 
   // PENDING ADDRESS
   reg                   pend_valid_reg;
-  reg [  `KMC_ID_W-1:0] pend_id_reg;
+  reg [  `KMC_ID_W-1:0] pend_id_reg;  // masked by pend_valid_reg
   reg [`KMC_ADDR_W-1:0] pend_addr_reg;
   reg [ `KMC_LEN_W-1:0] pend_len_reg;
   reg [            2:0] pend_size_reg;
   reg [            1:0] pend_burst_reg;
-  reg [ `KMC_QOS_W-1:0] pend_qos_reg;
-  reg                   pend_urgent_reg;
-  reg [     USER_W-1:0] pend_user_reg;
+  reg [ `KMC_QOS_W-1:0] pend_qos_reg;  // masked by pend_valid_reg
+  reg                   pend_urgent_reg;  // masked by pend_valid_reg
+  reg [     USER_W-1:0] pend_user_reg;  // masked by pend_valid_reg
 
   // BURST BEING SPLIT
   reg                   burst_valid_reg;
-  reg [  `KMC_ID_W-1:0] burst_id_reg;
+  reg [  `KMC_ID_W-1:0] burst_id_reg;  // masked by burst_valid_reg
   reg [`KMC_ADDR_W-1:0] burst_addr_reg;
   reg [     LEFT_W-1:0] burst_left_reg;
   reg [            2:0] burst_size_reg;
   reg [            1:0] burst_type_reg;
   reg [     WRAP_W-1:0] burst_wrap_reg;
-  reg [ `KMC_QOS_W-1:0] burst_qos_reg;
-  reg                   burst_urgent_reg;
-  reg [     USER_W-1:0] burst_user_reg;
+  reg [ `KMC_QOS_W-1:0] burst_qos_reg;  // masked by burst_valid_reg
+  reg                   burst_urgent_reg;  // masked by burst_valid_reg
+  reg [     USER_W-1:0] burst_user_reg;  // masked by burst_valid_reg
 
   assign s_axi_axready = rst_n & accept_enable & ~pend_valid_reg & ~accept_hold;
   wire address_fire = s_axi_axvalid & s_axi_axready;
@@ -156,30 +156,51 @@ module kmc_axi_port_split #(
     end
   end
 
+  // Split state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_addr_reg  <= {`KMC_ADDR_W{1'b0}};
+      pend_len_reg   <= {`KMC_LEN_W{1'b0}};
+      pend_size_reg  <= 3'd0;
+      pend_burst_reg <= 2'd0;
+      burst_addr_reg <= {`KMC_ADDR_W{1'b0}};
+      burst_left_reg <= {LEFT_W{1'b0}};
+      burst_size_reg <= 3'd0;
+      burst_type_reg <= 2'd0;
+      burst_wrap_reg <= {WRAP_W{1'b0}};
+    end else begin
+      if (to_pend) begin
+        pend_addr_reg  <= s_axi_axaddr;
+        pend_len_reg   <= s_axi_axlen;
+        pend_size_reg  <= s_axi_axsize;
+        pend_burst_reg <= s_axi_axburst;
+      end
+      if (load_burst) begin
+        burst_addr_reg <= load_addr;
+        burst_left_reg <= load_beats;
+        burst_size_reg <= load_size;
+        burst_type_reg <= load_burst_type;
+        burst_wrap_reg <= load_wrap[WRAP_W-1:0];
+      end else if (advance) begin
+        burst_addr_reg <= next_addr;
+        burst_left_reg <= burst_left_reg - {{(LEFT_W - SPAN_W) {1'b0}}, run_beats};
+      end
+    end
+  end
+
+  // Run fields
   always @(posedge clk) begin
     if (to_pend) begin
       pend_id_reg     <= s_axi_axid;
-      pend_addr_reg   <= s_axi_axaddr;
-      pend_len_reg    <= s_axi_axlen;
-      pend_size_reg   <= s_axi_axsize;
-      pend_burst_reg  <= s_axi_axburst;
       pend_qos_reg    <= s_axi_axqos;
       pend_urgent_reg <= s_axi_axurgent;
       pend_user_reg   <= s_axi_axuser;
     end
     if (load_burst) begin
       burst_id_reg     <= load_id;
-      burst_addr_reg   <= load_addr;
-      burst_left_reg   <= load_beats;
-      burst_size_reg   <= load_size;
-      burst_type_reg   <= load_burst_type;
-      burst_wrap_reg   <= load_wrap[WRAP_W-1:0];
       burst_qos_reg    <= load_qos;
       burst_urgent_reg <= load_urgent;
       burst_user_reg   <= load_user;
-    end else if (advance) begin
-      burst_addr_reg <= next_addr;
-      burst_left_reg <= burst_left_reg - {{(LEFT_W - SPAN_W) {1'b0}}, run_beats};
     end
   end
 

@@ -87,9 +87,9 @@ module kmc_axi_port_wbuf #(
   reg [OFFSET_W-1:0] fill_offset_reg;
   reg [2:0] fill_size_reg;
   reg [OFFSET_W-1:0] fill_remaining_reg;  // beats still to come minus one
-  reg [LINE_W-1:0] fill_line_reg;
-  reg [`KMC_QOS_W-1:0] fill_qos_reg;
-  reg fill_urgent_reg;
+  reg [LINE_W-1:0] fill_line_reg;  // masked by fill_valid_reg
+  reg [`KMC_QOS_W-1:0] fill_qos_reg;  // masked by fill_valid_reg
+  reg fill_urgent_reg;  // masked by fill_valid_reg
 
   // BURST TABLE
   reg [BURSTS-1:0] burst_valid_reg;
@@ -103,8 +103,8 @@ module kmc_axi_port_wbuf #(
 
   // B OUTPUT
   reg b_valid_reg;
-  reg [`KMC_ID_W-1:0] b_id_reg;
-  reg [`KMC_RESP_W-1:0] b_resp_reg;
+  reg [`KMC_ID_W-1:0] b_id_reg;  // masked by b_valid_reg
+  reg [`KMC_RESP_W-1:0] b_resp_reg;  // masked by b_valid_reg
 
   integer e;
   integer b;
@@ -150,17 +150,27 @@ module kmc_axi_port_wbuf #(
   end
 
   always @(posedge clk) begin
-    if (run_take) begin
+    if (!rst_n) begin
+      fill_entry_reg     <= {ENTRY_W{1'b0}};
+      fill_offset_reg    <= {OFFSET_W{1'b0}};
+      fill_size_reg      <= 3'd0;
+      fill_remaining_reg <= {OFFSET_W{1'b0}};
+    end else if (run_take) begin
       fill_entry_reg     <= entry_pick;
       fill_offset_reg    <= run_offset;
       fill_size_reg      <= run_size;
       fill_remaining_reg <= run_last_beat;
-      fill_line_reg      <= run_line;
-      fill_qos_reg       <= run_qos;
-      fill_urgent_reg    <= run_urgent;
     end else if (w_fire) begin
       fill_offset_reg    <= next_offset;
       fill_remaining_reg <= fill_remaining_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run_take) begin
+      fill_line_reg   <= run_line;
+      fill_qos_reg    <= run_qos;
+      fill_urgent_reg <= run_urgent;
     end
   end
 
@@ -170,7 +180,9 @@ module kmc_axi_port_wbuf #(
   // which the synthesis memory passes do not finish in reasonable time.
   always @(posedge clk) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (run_take && entry_pick == e[ENTRY_W-1:0]) begin
+      if (!rst_n) begin
+        entry_burst_reg[e] <= {BURST_W{1'b0}};
+      end else if (run_take && entry_pick == e[ENTRY_W-1:0]) begin
         entry_burst_reg[e] <= run_burst;
       end
     end
@@ -193,8 +205,8 @@ module kmc_axi_port_wbuf #(
     ) begin : g_line
       wire start = run_take & (entry_pick == line_entry_index);
       wire fill = w_fire & (fill_entry_reg == line_entry_index);
-      reg [`KMC_LINE_MASK_W-1:0] mask_reg;
-      reg [LINE_BITS-1:0] data_reg;
+      reg [`KMC_LINE_MASK_W-1:0] mask_reg;  // masked by entry_alloc_reg
+      reg [LINE_BITS-1:0] data_reg;  // masked by entry_alloc_reg
 
       always @(posedge clk) begin
         if (start) begin
@@ -276,8 +288,13 @@ module kmc_axi_port_wbuf #(
 
   always @(posedge clk) begin
     for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
-      first_entry_reg[c]  <= grant_entry[c*ENTRY_W+:ENTRY_W];
-      second_entry_reg[c] <= first_entry_reg[c];
+      if (!rst_n) begin
+        first_entry_reg[c]  <= {ENTRY_W{1'b0}};
+        second_entry_reg[c] <= {ENTRY_W{1'b0}};
+      end else begin
+        first_entry_reg[c]  <= grant_entry[c*ENTRY_W+:ENTRY_W];
+        second_entry_reg[c] <= first_entry_reg[c];
+      end
     end
   end
 
@@ -444,7 +461,14 @@ module kmc_axi_port_wbuf #(
 
   always @(posedge clk) begin
     for (b = 0; b < BURSTS; b = b + 1) begin
-      if (aw_fire && burst_pick == b[BURST_W-1:0]) begin
+      if (!rst_n) begin
+        burst_id_reg[b]         <= {`KMC_ID_W{1'b0}};
+        burst_split_done_reg[b] <= 1'b0;
+        burst_decerr_reg[b]     <= 1'b0;
+        burst_slverr_reg[b]     <= 1'b0;
+        burst_pending_reg[b]    <= {PENDING_W{1'b0}};
+        burst_dep_reg[b]        <= {BURSTS{1'b0}};
+      end else if (aw_fire && burst_pick == b[BURST_W-1:0]) begin
         burst_id_reg[b]         <= aw_id;
         burst_split_done_reg[b] <= 1'b0;
         burst_decerr_reg[b]     <= 1'b0;

@@ -179,22 +179,24 @@ module kmc_dp_ecc #(
   // Check-byte stage
   reg s2_valid_reg;
   reg s2_rmw_reg;
-  reg [SLOT_W-1:0] s2_target_reg;
+  reg [SLOT_W-1:0] s2_target_reg;  // masked by s2_valid_reg
   reg s2_second_reg;
-  reg [CTAG_W-1:0] s2_ctag_reg;
-  reg [LINE_W-1:0] s2_line_reg;
-  reg [BEAT_W-1:0] s2_data_reg;
-  reg [31:0] check_hold_reg;
+  reg [CTAG_W-1:0] s2_ctag_reg;  // masked by s2_valid_reg
+  reg [LINE_W-1:0] s2_line_reg;  // masked by s2_valid_reg
+  reg [BEAT_W-1:0] s2_data_reg;  // masked by s2_valid_reg
+  reg [31:0] check_hold_reg;  // masked by s2_valid_reg
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
+      s2_valid_reg  <= 1'b0;
+      s2_rmw_reg    <= 1'b0;
+      s2_second_reg <= 1'b0;
     end else begin
-      s2_valid_reg <= beat_data_read | beat_rmw;
+      s2_valid_reg  <= beat_data_read | beat_rmw;
+      s2_rmw_reg    <= beat_rmw;
+      s2_second_reg <= beat_second;
     end
-    s2_rmw_reg    <= beat_rmw;
     s2_target_reg <= beat_target;
-    s2_second_reg <= beat_second;
     s2_ctag_reg   <= beat_ctag;
     s2_line_reg   <= beat_line;
     s2_data_reg   <= beat_data;
@@ -206,10 +208,10 @@ module kmc_dp_ecc #(
   // Syndrome stage inside the decoder
   reg s3_valid_reg;
   reg s3_rmw_reg;
-  reg [SLOT_W-1:0] s3_target_reg;
+  reg [SLOT_W-1:0] s3_target_reg;  // masked by s3_valid_reg
   reg s3_second_reg;
-  reg [CTAG_W-1:0] s3_ctag_reg;
-  reg [LINE_W-1:0] s3_line_reg;
+  reg [CTAG_W-1:0] s3_ctag_reg;  // masked by s3_valid_reg
+  reg [LINE_W-1:0] s3_line_reg;  // masked by s3_valid_reg
   wire [WORDS-1:0] corrected;
   wire [WORDS-1:0] uncorrectable;
 
@@ -226,13 +228,15 @@ module kmc_dp_ecc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid_reg <= 1'b0;
+      s3_valid_reg  <= 1'b0;
+      s3_rmw_reg    <= 1'b0;
+      s3_second_reg <= 1'b0;
     end else begin
-      s3_valid_reg <= s2_valid_reg;
+      s3_valid_reg  <= s2_valid_reg;
+      s3_rmw_reg    <= s2_rmw_reg;
+      s3_second_reg <= s2_second_reg;
     end
-    s3_rmw_reg    <= s2_rmw_reg;
     s3_target_reg <= s2_target_reg;
-    s3_second_reg <= s2_second_reg;
     s3_ctag_reg   <= s2_ctag_reg;
     s3_line_reg   <= s2_line_reg;
   end
@@ -271,7 +275,7 @@ module kmc_dp_ecc #(
   reg [2:0] ev_corr_reg;
   reg [2:0] ev_uncorr_reg;
   reg log_valid_reg;
-  reg [`KMC_ECC_LOG_W-1:0] log_entry_reg;
+  reg [`KMC_ECC_LOG_W-1:0] log_entry_reg;  // masked by log_valid_reg
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -304,7 +308,7 @@ module kmc_dp_ecc #(
 
   // Every buffer write is encoded, so a slot always holds the check bytes
   // of its current data
-  reg [2*WORDS*8-1:0] slot_check_reg[0:SLOTS-1];
+  reg [2*WORDS*8-1:0] slot_check_reg[0:SLOTS-1];  // masked by upd_valid
 
   genvar half;
   genvar word;
@@ -335,10 +339,10 @@ module kmc_dp_ecc #(
   reg [SEQ_W-1:0] rd_seq_reg;
   reg [SEQ_W-1:0] look_seq_reg;
 
-  reg [SLOT_W-1:0] updq_slot_reg[0:SLOTS-1];
-  reg [SEQ_W-1:0] updq_after_reg[0:SLOTS-1];
-  reg [CIDX_W-1:0] updq_cidx_reg[0:SLOTS-1];
-  reg [2:0] updq_sub_reg[0:SLOTS-1];
+  reg [SLOT_W-1:0] updq_slot_reg[0:SLOTS-1];  // masked by updq_empty
+  reg [SEQ_W-1:0] updq_after_reg[0:SLOTS-1];  // masked by updq_empty
+  reg [CIDX_W-1:0] updq_cidx_reg[0:SLOTS-1];  // masked by updq_empty
+  reg [2:0] updq_sub_reg[0:SLOTS-1];  // masked by updq_empty
   reg [SLOT_W:0] updq_wr_ptr_reg;
   reg [SLOT_W:0] updq_rd_ptr_reg;
 
@@ -398,7 +402,7 @@ module kmc_dp_ecc #(
   reg [SLOTS-1:0] upd_pending_reg;
   reg [SLOTS-1:0] out_done_reg;
   reg wr_done_valid_reg;
-  reg [SLOT_W-1:0] wr_done_slot_reg;
+  reg [SLOT_W-1:0] wr_done_slot_reg;  // masked by wr_done_valid_reg
 
   wire [SLOTS-1:0] free_ready = out_done_reg & ~upd_pending_reg;
   reg [SLOT_W-1:0] free_slot;

@@ -81,8 +81,8 @@ module kmc_dp_read #(
   // READ TAG FIFO
   // =====================================================================
 
-  reg [CTAG_W-1:0] tagq_ctag_reg[0:TAGQ_DEPTH-1];
-  reg [TAGQ_DEPTH-1:0] tagq_mrr_reg;
+  reg [CTAG_W-1:0] tagq_ctag_reg[0:TAGQ_DEPTH-1];  // masked by tagq_empty
+  reg [TAGQ_DEPTH-1:0] tagq_mrr_reg;  // masked by tagq_empty
   reg [TAGQ_PTR_W:0] tagq_wr_ptr_reg;
   reg [TAGQ_PTR_W:0] tagq_rd_ptr_reg;
   reg rd_second_reg;
@@ -122,19 +122,21 @@ module kmc_dp_read #(
   reg phy_beat_valid_reg;
   reg phy_beat_second_reg;
   reg phy_beat_mrr_reg;
-  reg [CTAG_W-1:0] phy_beat_ctag_reg;
-  reg [BEAT_W-1:0] phy_beat_data_reg;
+  reg [CTAG_W-1:0] phy_beat_ctag_reg;  // masked by phy_beat_valid_reg
+  reg [BEAT_W-1:0] phy_beat_data_reg;  // masked by phy_beat_valid_reg
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phy_beat_valid_reg <= 1'b0;
+      phy_beat_valid_reg  <= 1'b0;
+      phy_beat_second_reg <= 1'b0;
+      phy_beat_mrr_reg    <= 1'b0;
     end else begin
-      phy_beat_valid_reg <= rd_beat;
+      phy_beat_valid_reg  <= rd_beat;
+      phy_beat_second_reg <= rd_second_reg;
+      phy_beat_mrr_reg    <= rd_beat & tagq_mrr_reg[tagq_rd_ptr_reg[TAGQ_PTR_W-1:0]];
     end
-    phy_beat_second_reg <= rd_second_reg;
-    phy_beat_mrr_reg    <= tagq_mrr_reg[tagq_rd_ptr_reg[TAGQ_PTR_W-1:0]];
-    phy_beat_ctag_reg   <= tagq_ctag_reg[tagq_rd_ptr_reg[TAGQ_PTR_W-1:0]];
-    phy_beat_data_reg   <= phy_rd_data;
+    phy_beat_ctag_reg <= tagq_ctag_reg[tagq_rd_ptr_reg[TAGQ_PTR_W-1:0]];
+    phy_beat_data_reg <= phy_rd_data;
   end
 
   assign beat_valid  = phy_beat_valid_reg;
@@ -155,7 +157,7 @@ module kmc_dp_read #(
   // FORWARDED READS
   // =====================================================================
 
-  reg [FWDQ_W-1:0] fwdq_reg[0:FWDQ_DEPTH-1];
+  reg [FWDQ_W-1:0] fwdq_reg[0:FWDQ_DEPTH-1];  // masked by fwdq_empty
   reg [FWDQ_PTR_W:0] fwdq_wr_ptr_reg;
   reg [FWDQ_PTR_W:0] fwdq_rd_ptr_reg;
   reg fwd_head_second_reg;
@@ -168,11 +170,11 @@ module kmc_dp_read #(
   // lost the return register to PHY data
   reg fwd_flight_valid_reg;
   reg fwd_flight_second_reg;
-  reg [FWDQ_W-1:0] fwd_flight_info_reg;
+  reg [FWDQ_W-1:0] fwd_flight_info_reg;  // masked by fwd_flight_valid_reg
   reg fwd_hold_valid_reg;
   reg fwd_hold_second_reg;
-  reg [FWDQ_W-1:0] fwd_hold_info_reg;
-  reg [BEAT_W-1:0] fwd_hold_data_reg;
+  reg [FWDQ_W-1:0] fwd_hold_info_reg;  // masked by fwd_hold_valid_reg
+  reg [BEAT_W-1:0] fwd_hold_data_reg;  // masked by fwd_hold_valid_reg
 
   wire [BEAT_W-1:0] fwd_flight_data = ram_rd_data[fwd_flight_second_reg*BEAT_W+:BEAT_W];
 
@@ -189,11 +191,13 @@ module kmc_dp_read #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fwdq_wr_ptr_reg      <= {(FWDQ_PTR_W + 1) {1'b0}};
-      fwdq_rd_ptr_reg      <= {(FWDQ_PTR_W + 1) {1'b0}};
-      fwd_head_second_reg  <= 1'b0;
-      fwd_flight_valid_reg <= 1'b0;
-      fwd_hold_valid_reg   <= 1'b0;
+      fwdq_wr_ptr_reg       <= {(FWDQ_PTR_W + 1) {1'b0}};
+      fwdq_rd_ptr_reg       <= {(FWDQ_PTR_W + 1) {1'b0}};
+      fwd_head_second_reg   <= 1'b0;
+      fwd_flight_valid_reg  <= 1'b0;
+      fwd_flight_second_reg <= 1'b0;
+      fwd_hold_valid_reg    <= 1'b0;
+      fwd_hold_second_reg   <= 1'b0;
     end else begin
       if (fwd_valid) begin
         fwdq_wr_ptr_reg <= fwdq_wr_ptr_reg + 1'b1;
@@ -204,18 +208,20 @@ module kmc_dp_read #(
       if (fwd_issue) begin
         fwd_head_second_reg <= ~fwd_head_second_reg;
       end
-      fwd_flight_valid_reg <= fwd_issue;
-      fwd_hold_valid_reg   <= fwd_hold_load | (fwd_hold_valid_reg & phy_takes_ret);
+      fwd_flight_valid_reg  <= fwd_issue;
+      fwd_flight_second_reg <= fwd_head_second_reg;
+      fwd_hold_valid_reg    <= fwd_hold_load | (fwd_hold_valid_reg & phy_takes_ret);
+      if (fwd_hold_load) begin
+        fwd_hold_second_reg <= fwd_flight_second_reg;
+      end
     end
     if (fwd_valid) begin
       fwdq_reg[fwdq_wr_ptr_reg[FWDQ_PTR_W-1:0]] <= {fwd_slot, fwd_entry, fwd_ctag};
     end
-    fwd_flight_second_reg <= fwd_head_second_reg;
-    fwd_flight_info_reg   <= fwdq_head;
+    fwd_flight_info_reg <= fwdq_head;
     if (fwd_hold_load) begin
-      fwd_hold_second_reg <= fwd_flight_second_reg;
-      fwd_hold_info_reg   <= fwd_flight_info_reg;
-      fwd_hold_data_reg   <= fwd_flight_data;
+      fwd_hold_info_reg <= fwd_flight_info_reg;
+      fwd_hold_data_reg <= fwd_flight_data;
     end
   end
 
@@ -226,19 +232,19 @@ module kmc_dp_read #(
   // PHY data first, then the held beat, then the beat just read. A
   // forward is done in the cycle after its second beat was returned.
   reg ret_valid_reg;
-  reg ret_beat_reg;
-  reg [`KMC_RESP_W-1:0] ret_resp_reg;
-  reg [CTAG_W-1:0] ret_ctag_reg;
-  reg [BEAT_W-1:0] ret_data_reg;
+  reg ret_beat_reg;  // masked by ret_valid_reg
+  reg [`KMC_RESP_W-1:0] ret_resp_reg;  // masked by ret_valid_reg
+  reg [CTAG_W-1:0] ret_ctag_reg;  // masked by ret_valid_reg
+  reg [BEAT_W-1:0] ret_data_reg;  // masked by ret_valid_reg
   reg ret_fwd_last_reg;
-  reg [SLOT_W-1:0] ret_fwd_slot_reg;
-  reg [ENTRY_W-1:0] ret_fwd_entry_reg;
+  reg [SLOT_W-1:0] ret_fwd_slot_reg;  // masked by ret_fwd_last_reg
+  reg [ENTRY_W-1:0] ret_fwd_entry_reg;  // masked by ret_fwd_last_reg
   reg fwd_done_valid_reg;
   reg [SLOT_W-1:0] fwd_done_slot_reg;
   reg [ENTRY_W-1:0] fwd_done_entry_reg;
   reg mrr_valid_reg;
-  reg [CTAG_W-1:0] mrr_ctag_reg;
-  reg [`KMC_MRD_W-1:0] mrr_data_reg;
+  reg [CTAG_W-1:0] mrr_ctag_reg;  // masked by mrr_valid_reg
+  reg [`KMC_MRD_W-1:0] mrr_data_reg;  // masked by mrr_valid_reg
 
   wire ret_from_hold = ~phy_takes_ret & fwd_hold_valid_reg;
   wire ret_from_flight = ~phy_takes_ret & ~fwd_hold_valid_reg & fwd_flight_valid_reg;

@@ -60,7 +60,7 @@ module kmc_dp_rmw (
   integer i;
 
   // BEAT QUEUE
-  reg [BEATQ_W-1:0] beatq_reg[0:BEATQ_DEPTH-1];
+  reg [BEATQ_W-1:0] beatq_reg[0:BEATQ_DEPTH-1];  // masked by beatq_empty
   reg [BEATQ_PTR_W:0] beatq_wr_ptr_reg;
   reg [BEATQ_PTR_W:0] beatq_rd_ptr_reg;
   wire beatq_empty = beatq_wr_ptr_reg == beatq_rd_ptr_reg;
@@ -74,9 +74,9 @@ module kmc_dp_rmw (
   // One beat at a time: read the slot half, keep the bytes the writes own,
   // then write it back whole
   reg [1:0] state_reg;
-  reg [BEAT_W-1:0] merged_reg;
-  reg [WORDS-1:0] kept_bad_reg;
-  reg [BEAT_BYTES-1:0] touched_mask_reg;
+  reg [BEAT_W-1:0] merged_reg;  // masked by state_reg
+  reg [WORDS-1:0] kept_bad_reg;  // masked by state_reg
+  reg [BEAT_BYTES-1:0] touched_mask_reg;  // masked by state_reg
 
   wire read_go = ~beatq_empty & (state_reg == STATE_READ) & ~read_busy[head_half];
   wire write_go = (state_reg == STATE_WRITE) & ~write_busy[head_half];
@@ -136,8 +136,8 @@ module kmc_dp_rmw (
   // some of its bytes. A later write of the whole word clears it.
   reg [2*WORDS-1:0] poison_reg[0:SLOTS-1];
   reg done_valid_reg;
-  reg [SLOT_W-1:0] done_slot_reg;
-  reg done_poison_reg;
+  reg [SLOT_W-1:0] done_slot_reg;  // masked by done_valid_reg
+  reg done_poison_reg;  // masked by done_valid_reg
 
   genvar half;
   generate
@@ -151,7 +151,11 @@ module kmc_dp_rmw (
         end
       end
       always @(posedge clk) begin
-        if (port_write[half]) begin
+        if (!rst_n) begin
+          for (i = 0; i < SLOTS; i = i + 1) begin
+            poison_reg[i][half*WORDS+:WORDS] <= {WORDS{1'b0}};
+          end
+        end else if (port_write[half]) begin
           poison_reg[slot][half*WORDS+:WORDS] <= port_merge[half] ?
               (poison_reg[slot][half*WORDS+:WORDS] & ~whole) : {WORDS{1'b0}};
         end else if (rmw_write[half]) begin
