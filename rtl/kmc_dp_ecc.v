@@ -111,8 +111,13 @@ module kmc_dp_ecc #(
   // =====================================================================
 
   // Kind, cache entry and line of every RD, kept in step with the tag FIFO
-  reg [TAGQ_PTR_W-1:0] side_wr_ptr_reg;
-  reg [TAGQ_PTR_W-1:0] side_rd_ptr_reg;
+  wire [TAGQ_PTR_W-1:0] side_wr_addr;
+  wire [TAGQ_PTR_W-1:0] side_rd_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire side_empty;  // the tag FIFO flags serve both
+  wire side_full;
+  wire [TAGQ_PTR_W:0] side_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SIDE_W-1:0] side_wr_data = {
     rd_issue_mrr ? 2'd0 : rd_issue_kind,
     rd_issue_index,
@@ -123,15 +128,19 @@ module kmc_dp_ecc #(
     rd_issue_lcol
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      side_wr_ptr_reg <= {TAGQ_PTR_W{1'b0}};
-      side_rd_ptr_reg <= {TAGQ_PTR_W{1'b0}};
-    end else begin
-      if (tag_push) side_wr_ptr_reg <= side_wr_ptr_reg + 1'b1;
-      if (tag_pop) side_rd_ptr_reg <= side_rd_ptr_reg + 1'b1;
-    end
-  end
+  kmc_fifo_ptr #(
+      .ADDR_W(TAGQ_PTR_W)
+  ) u_side_ptr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push   (tag_push),
+      .pop    (tag_pop),
+      .wr_addr(side_wr_addr),
+      .rd_addr(side_rd_addr),
+      .empty  (side_empty),
+      .full   (side_full),
+      .count  (side_count)
+  );
 
   // Side fields of the beat in the PHY beat register. The entry is read at
   // the first beat only and held for the second, because a push into a full
@@ -146,11 +155,11 @@ module kmc_dp_ecc #(
   ) u_side_ram (
       .clk           (clk),
       .wr_enable     (tag_push),
-      .wr_addr       (side_wr_ptr_reg),
+      .wr_addr       (side_wr_addr),
       .wr_data       (side_wr_data),
       .wr_byte_enable({((SIDE_W + 7) / 8) {1'b1}}),
       .rd_enable     (side_read),
-      .rd_addr       (side_rd_ptr_reg),
+      .rd_addr       (side_rd_addr),
       .rd_data       (beat_side)
   );
 
@@ -343,11 +352,14 @@ module kmc_dp_ecc #(
   reg [SEQ_W-1:0] updq_after_reg[0:SLOTS-1];  // masked by updq_empty
   reg [CIDX_W-1:0] updq_cidx_reg[0:SLOTS-1];  // masked by updq_empty
   reg [2:0] updq_sub_reg[0:SLOTS-1];  // masked by updq_empty
-  reg [SLOT_W:0] updq_wr_ptr_reg;
-  reg [SLOT_W:0] updq_rd_ptr_reg;
+  wire [SLOT_W-1:0] updq_wr_addr;
+  wire [SLOT_W-1:0] head;
+  wire updq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire updq_full;  // one place per write slot
+  wire [SLOT_W:0] updq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire updq_empty = updq_wr_ptr_reg == updq_rd_ptr_reg;
-  wire [SLOT_W-1:0] head = updq_rd_ptr_reg[SLOT_W-1:0];
   wire [SEQ_W-1:0] head_lag = look_seq_reg - updq_after_reg[head];
   wire head_eligible = ~updq_empty & ~head_lag[SEQ_W-1];
   wire upd_fire = upd_valid & upd_ready;
@@ -376,23 +388,33 @@ module kmc_dp_ecc #(
   wire wr_push = ecc_on & wr_issue_valid & wr_issue_ecc;
   wire data_issue = rd_issue_valid & ~rd_issue_mrr & ((rd_issue_kind == KIND_DATA) | (rd_issue_kind == KIND_RMW));
 
+  kmc_fifo_ptr #(
+      .ADDR_W(SLOT_W)
+  ) u_updq_ptr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push   (wr_push),
+      .pop    (upd_fire),
+      .wr_addr(updq_wr_addr),
+      .rd_addr(head),
+      .empty  (updq_empty),
+      .full   (updq_full),
+      .count  (updq_count)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_seq_reg      <= {SEQ_W{1'b0}};
-      look_seq_reg    <= {SEQ_W{1'b0}};
-      updq_wr_ptr_reg <= {(SLOT_W + 1) {1'b0}};
-      updq_rd_ptr_reg <= {(SLOT_W + 1) {1'b0}};
+      rd_seq_reg   <= {SEQ_W{1'b0}};
+      look_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       if (data_issue) rd_seq_reg <= rd_seq_reg + 1'b1;
       if (look_valid) look_seq_reg <= look_seq_reg + 1'b1;
-      if (wr_push) updq_wr_ptr_reg <= updq_wr_ptr_reg + 1'b1;
-      if (upd_fire) updq_rd_ptr_reg <= updq_rd_ptr_reg + 1'b1;
     end
     if (wr_push) begin
-      updq_slot_reg[updq_wr_ptr_reg[SLOT_W-1:0]]  <= wr_issue_slot;
-      updq_after_reg[updq_wr_ptr_reg[SLOT_W-1:0]] <= rd_seq_reg;
-      updq_cidx_reg[updq_wr_ptr_reg[SLOT_W-1:0]]  <= wr_issue_index;
-      updq_sub_reg[updq_wr_ptr_reg[SLOT_W-1:0]]   <= wr_issue_sub;
+      updq_slot_reg[updq_wr_addr]  <= wr_issue_slot;
+      updq_after_reg[updq_wr_addr] <= rd_seq_reg;
+      updq_cidx_reg[updq_wr_addr]  <= wr_issue_index;
+      updq_sub_reg[updq_wr_addr]   <= wr_issue_sub;
     end
   end
 

@@ -83,11 +83,15 @@ module kmc_dp_read #(
 
   reg [CTAG_W-1:0] tagq_ctag_reg[0:TAGQ_DEPTH-1];  // masked by tagq_empty
   reg [TAGQ_DEPTH-1:0] tagq_mrr_reg;  // masked by tagq_empty
-  reg [TAGQ_PTR_W:0] tagq_wr_ptr_reg;
-  reg [TAGQ_PTR_W:0] tagq_rd_ptr_reg;
   reg rd_second_reg;
+  wire [TAGQ_PTR_W-1:0] tagq_wr_addr;
+  wire [TAGQ_PTR_W-1:0] tagq_rd_addr;
+  wire tagq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tagq_full;  // the read latency bounds the reads in flight
+  wire [TAGQ_PTR_W:0] tagq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire tagq_empty = tagq_wr_ptr_reg == tagq_rd_ptr_reg;
   assign tagq_push = rd_issue_valid;
 
   // A PHY beat without a tag is dropped. At the bound a tag is pushed into a
@@ -96,25 +100,29 @@ module kmc_dp_read #(
   assign rd_beat   = phy_rd_valid & ~tagq_empty;
   assign tagq_pop  = rd_beat & rd_second_reg;
 
+  kmc_fifo_ptr #(
+      .ADDR_W(TAGQ_PTR_W)
+  ) u_tagq_ptr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push   (tagq_push),
+      .pop    (tagq_pop),
+      .wr_addr(tagq_wr_addr),
+      .rd_addr(tagq_rd_addr),
+      .empty  (tagq_empty),
+      .full   (tagq_full),
+      .count  (tagq_count)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      tagq_wr_ptr_reg <= {(TAGQ_PTR_W + 1) {1'b0}};
-      tagq_rd_ptr_reg <= {(TAGQ_PTR_W + 1) {1'b0}};
-      rd_second_reg   <= 1'b0;
-    end else begin
-      if (tagq_push) begin
-        tagq_wr_ptr_reg <= tagq_wr_ptr_reg + 1'b1;
-      end
-      if (tagq_pop) begin
-        tagq_rd_ptr_reg <= tagq_rd_ptr_reg + 1'b1;
-      end
-      if (rd_beat) begin
-        rd_second_reg <= ~rd_second_reg;
-      end
+      rd_second_reg <= 1'b0;
+    end else if (rd_beat) begin
+      rd_second_reg <= ~rd_second_reg;
     end
     if (tagq_push) begin
-      tagq_ctag_reg[tagq_wr_ptr_reg[TAGQ_PTR_W-1:0]] <= rd_issue_ctag;
-      tagq_mrr_reg[tagq_wr_ptr_reg[TAGQ_PTR_W-1:0]]  <= rd_issue_mrr;
+      tagq_ctag_reg[tagq_wr_addr] <= rd_issue_ctag;
+      tagq_mrr_reg[tagq_wr_addr]  <= rd_issue_mrr;
     end
   end
 
@@ -133,9 +141,9 @@ module kmc_dp_read #(
     end else begin
       phy_beat_valid_reg  <= rd_beat;
       phy_beat_second_reg <= rd_second_reg;
-      phy_beat_mrr_reg    <= rd_beat & tagq_mrr_reg[tagq_rd_ptr_reg[TAGQ_PTR_W-1:0]];
+      phy_beat_mrr_reg    <= rd_beat & tagq_mrr_reg[tagq_rd_addr];
     end
-    phy_beat_ctag_reg <= tagq_ctag_reg[tagq_rd_ptr_reg[TAGQ_PTR_W-1:0]];
+    phy_beat_ctag_reg <= tagq_ctag_reg[tagq_rd_addr];
     phy_beat_data_reg <= phy_rd_data;
   end
 
@@ -158,12 +166,16 @@ module kmc_dp_read #(
   // =====================================================================
 
   reg [FWDQ_W-1:0] fwdq_reg[0:FWDQ_DEPTH-1];  // masked by fwdq_empty
-  reg [FWDQ_PTR_W:0] fwdq_wr_ptr_reg;
-  reg [FWDQ_PTR_W:0] fwdq_rd_ptr_reg;
   reg fwd_head_second_reg;
+  wire [FWDQ_PTR_W-1:0] fwdq_wr_addr;
+  wire [FWDQ_PTR_W-1:0] fwdq_rd_addr;
+  wire fwdq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fwdq_full;  // one place per read entry
+  wire [FWDQ_PTR_W:0] fwdq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire fwdq_empty = fwdq_wr_ptr_reg == fwdq_rd_ptr_reg;
-  wire [FWDQ_W-1:0] fwdq_head = fwdq_reg[fwdq_rd_ptr_reg[FWDQ_PTR_W-1:0]];
+  wire [FWDQ_W-1:0] fwdq_head = fwdq_reg[fwdq_rd_addr];
   assign fwd_head_slot = fwdq_head[FWDQ_W-1-:SLOT_W];
 
   // In flight from the buffer, and a holding register for a beat that
@@ -189,22 +201,28 @@ module kmc_dp_read #(
 
   wire fwd_hold_load = fwd_flight_valid_reg & (phy_takes_ret | fwd_hold_valid_reg);
 
+  kmc_fifo_ptr #(
+      .ADDR_W(FWDQ_PTR_W)
+  ) u_fwdq_ptr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push   (fwd_valid),
+      .pop    (fwdq_pop),
+      .wr_addr(fwdq_wr_addr),
+      .rd_addr(fwdq_rd_addr),
+      .empty  (fwdq_empty),
+      .full   (fwdq_full),
+      .count  (fwdq_count)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      fwdq_wr_ptr_reg       <= {(FWDQ_PTR_W + 1) {1'b0}};
-      fwdq_rd_ptr_reg       <= {(FWDQ_PTR_W + 1) {1'b0}};
       fwd_head_second_reg   <= 1'b0;
       fwd_flight_valid_reg  <= 1'b0;
       fwd_flight_second_reg <= 1'b0;
       fwd_hold_valid_reg    <= 1'b0;
       fwd_hold_second_reg   <= 1'b0;
     end else begin
-      if (fwd_valid) begin
-        fwdq_wr_ptr_reg <= fwdq_wr_ptr_reg + 1'b1;
-      end
-      if (fwdq_pop) begin
-        fwdq_rd_ptr_reg <= fwdq_rd_ptr_reg + 1'b1;
-      end
       if (fwd_issue) begin
         fwd_head_second_reg <= ~fwd_head_second_reg;
       end
@@ -216,7 +234,7 @@ module kmc_dp_read #(
       end
     end
     if (fwd_valid) begin
-      fwdq_reg[fwdq_wr_ptr_reg[FWDQ_PTR_W-1:0]] <= {fwd_slot, fwd_entry, fwd_ctag};
+      fwdq_reg[fwdq_wr_addr] <= {fwd_slot, fwd_entry, fwd_ctag};
     end
     fwd_flight_info_reg <= fwdq_head;
     if (fwd_hold_load) begin

@@ -61,10 +61,14 @@ module kmc_dp_rmw (
 
   // BEAT QUEUE
   reg [BEATQ_W-1:0] beatq_reg[0:BEATQ_DEPTH-1];  // masked by beatq_empty
-  reg [BEATQ_PTR_W:0] beatq_wr_ptr_reg;
-  reg [BEATQ_PTR_W:0] beatq_rd_ptr_reg;
-  wire beatq_empty = beatq_wr_ptr_reg == beatq_rd_ptr_reg;
-  wire [BEATQ_W-1:0] head = beatq_reg[beatq_rd_ptr_reg[BEATQ_PTR_W-1:0]];
+  wire [BEATQ_PTR_W-1:0] beatq_wr_addr;
+  wire [BEATQ_PTR_W-1:0] beatq_rd_addr;
+  wire beatq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire beatq_full;  // at most four lines in flight
+  wire [BEATQ_PTR_W:0] beatq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BEATQ_W-1:0] head = beatq_reg[beatq_rd_addr];
   wire [SLOT_W-1:0] head_slot = head[BEATQ_W-1-:SLOT_W];
   wire head_half = head[BEAT_W+WORDS];
   wire [BEAT_W-1:0] head_data = head[WORDS+:BEAT_W];
@@ -100,14 +104,24 @@ module kmc_dp_rmw (
     end
   end
 
+  kmc_fifo_ptr #(
+      .ADDR_W(BEATQ_PTR_W)
+  ) u_beatq_ptr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push   (beat_valid),
+      .pop    (write_go),
+      .wr_addr(beatq_wr_addr),
+      .rd_addr(beatq_rd_addr),
+      .empty  (beatq_empty),
+      .full   (beatq_full),
+      .count  (beatq_count)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      beatq_wr_ptr_reg <= {(BEATQ_PTR_W + 1) {1'b0}};
-      beatq_rd_ptr_reg <= {(BEATQ_PTR_W + 1) {1'b0}};
-      state_reg        <= STATE_READ;
+      state_reg <= STATE_READ;
     end else begin
-      if (beat_valid) beatq_wr_ptr_reg <= beatq_wr_ptr_reg + 1'b1;
-      if (write_go) beatq_rd_ptr_reg <= beatq_rd_ptr_reg + 1'b1;
       case (state_reg)
         STATE_READ:  if (read_go) state_reg <= STATE_MERGE;
         STATE_MERGE: state_reg <= STATE_WRITE;
@@ -116,7 +130,7 @@ module kmc_dp_rmw (
       endcase
     end
     if (beat_valid) begin
-      beatq_reg[beatq_wr_ptr_reg[BEATQ_PTR_W-1:0]] <= {beat_slot, beat_half, beat_data, beat_bad};
+      beatq_reg[beatq_wr_addr] <= {beat_slot, beat_half, beat_data, beat_bad};
     end
     if (state_reg == STATE_MERGE) begin
       merged_reg <= merged;

@@ -33,8 +33,7 @@ module kmc_dp_chk #(
     input logic [1:0] wo_read,
     input logic [1:0] merge_read,
     input logic [1:0] fwd_read,
-    input logic [TAGQ_PTR_W:0] tagq_wr_ptr,
-    input logic [TAGQ_PTR_W:0] tagq_rd_ptr
+    input logic [TAGQ_PTR_W:0] tagq_count
 );
 
   localparam SLOTS = `KMC_WRQ_DEPTH;
@@ -96,7 +95,6 @@ module kmc_dp_chk #(
   // queue only in the cycle that the oldest read takes its second beat
   wire tagq_no_overflow = !rd_issue_valid ||
         read_beats - (phy_rd_valid ? 1 : 0) <= 2 * TAGQ_DEPTH - 2;
-  wire [TAGQ_PTR_W:0] tagq_count = tagq_wr_ptr - tagq_rd_ptr;
   wire tagq_in_step = int'(tagq_count) == (read_beats + 1) / 2;
   wire tagq_no_underflow = !phy_rd_valid || read_beats > 0;
   wire fwdq_no_overflow = !fwd_valid || forwards < FWDQ_DEPTH;
@@ -184,7 +182,6 @@ bind kmc_dp kmc_dp_chk #(
     .fwd_hold_valid_reg  (u_read.fwd_hold_valid_reg),
     .fwd_flight_valid_reg(u_read.fwd_flight_valid_reg),
     .phy_takes_ret       (u_read.phy_takes_ret),
-    .tagq_wr_ptr         (u_read.tagq_wr_ptr_reg),
-    .tagq_rd_ptr         (u_read.tagq_rd_ptr_reg),
+    .tagq_count          (u_read.tagq_count),
     .*
 );

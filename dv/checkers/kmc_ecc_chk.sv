@@ -134,8 +134,8 @@ module kmc_dp_ecc_chk #(
     input logic look_valid,
     input logic upd_valid,
     input logic upd_ready,
-    input logic [5:0] updq_wr_ptr_reg,
-    input logic [5:0] updq_rd_ptr_reg,
+    input logic [5:0] updq_count,
+    input logic [4:0] head,
     input logic [SEQ_W-1:0] updq_after_reg[0:31],
     input logic [SEQ_W-1:0] look_seq_reg,
     input logic [SEQ_W-1:0] rd_seq_reg
@@ -144,8 +144,8 @@ module kmc_dp_ecc_chk #(
   // A lookup may meet at most one update of a write issued before its read,
   // the head, which enters the cache in the same cycle. A second one would
   // be late, because the PHY returned the reads closer than they issued.
-  wire [5:0] pending = updq_wr_ptr_reg - updq_rd_ptr_reg;
-  wire [SEQ_W-1:0] second_lag = look_seq_reg - updq_after_reg[updq_rd_ptr_reg[4:0]+5'd1];
+  wire [5:0] pending = updq_count;
+  wire [SEQ_W-1:0] second_lag = look_seq_reg - updq_after_reg[head+5'd1];
   wire head_late = look_valid && upd_valid && !upd_ready;
   wire second_late = look_valid && pending >= 6'd2 && !second_lag[SEQ_W-1];
   wire [SEQ_W-1:0] reads_ahead = rd_seq_reg - look_seq_reg;

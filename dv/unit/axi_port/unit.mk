@@ -1,6 +1,7 @@
-AXI_PORT_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_axi_port_fifo.v \
+AXI_PORT_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_fifo_ptr.v rtl/kmc_axi_port_fifo.v \
                     rtl/kmc_axi_port_split.v rtl/kmc_axi_port_rob.v rtl/kmc_axi_port_wbuf.v \
-                    rtl/kmc_axi_port.v dv/checkers/kmc_axi_port_chk.sv dv/unit/axi_port/tb_axi_port.sv
+                    rtl/kmc_axi_port.v dv/checkers/kmc_axi_port_chk.sv dv/checkers/kmc_fifo_chk.sv \
+                    dv/unit/axi_port/tb_axi_port.sv
 
 UNIT_TESTS += axi_port_full axi_port_single
 

@@ -1,6 +1,7 @@
 UNIT_TESTS += unit_dp
 
-DP_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v dv/checkers/kmc_dp_chk.sv dv/unit/dp/tb_kmc_dp.sv
+DP_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_fifo_ptr.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v rtl/kmc_dp.v \
+              rtl/kmc_ram_1r1w.v dv/checkers/kmc_dp_chk.sv dv/checkers/kmc_fifo_chk.sv dv/unit/dp/tb_kmc_dp.sv
 
 unit_dp:
 	@mkdir -p $(BUILD)/dp
@@ -11,9 +12,9 @@ unit_dp:
 
 UNIT_TESTS += unit_dp_rl_bound
 
-DP_RL_BOUND_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
+DP_RL_BOUND_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_fifo_ptr.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
                        rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
-                       rtl/fakeregfile_128x64.v dv/checkers/kmc_dp_chk.sv \
+                       rtl/fakeregfile_128x64.v dv/checkers/kmc_dp_chk.sv dv/checkers/kmc_fifo_chk.sv \
                        dv/unit/dp/tb_kmc_dp_rl.sv
 
 .PHONY: unit_dp_rl_bound
@@ -28,9 +29,9 @@ unit_dp_rl_bound: $(BUILD)/dp_rl_bound/tb_kmc_dp_rl_bound
 
 UNIT_TESTS += unit_dp_ecc_log
 
-DP_ECC_LOG_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
+DP_ECC_LOG_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_fifo_ptr.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
                       rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
-                      rtl/fakeregfile_128x64.v dv/checkers/kmc_dp_chk.sv \
+                      rtl/fakeregfile_128x64.v dv/checkers/kmc_dp_chk.sv dv/checkers/kmc_fifo_chk.sv \
                       dv/unit/dp/tb_kmc_dp_ecc_log.sv
 
 .PHONY: unit_dp_ecc_log
