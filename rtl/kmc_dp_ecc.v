@@ -91,18 +91,45 @@ module kmc_dp_ecc #(
 );
 
   localparam WORDS = 4;  // 64-bit words in a beat
+  localparam WORD_W = 64;
+  localparam WORD_BYTES = WORD_W / 8;
+  localparam WORD_IDX_W = 2;
+  localparam CHECK_W = 8;  // check bits of one word
+  localparam BEAT_CHECK_W = WORDS * CHECK_W;
+  localparam LINE_WORDS = 2 * WORDS;
+  localparam LINE_CHECK_W = LINE_WORDS * CHECK_W;
+  localparam EVENT_W = 3;
   localparam BEAT_W = `KMC_DATA_W;
   localparam SLOTS = `KMC_WRQ_DEPTH;
   localparam SLOT_W = `KMC_WRQ_IDX_W;
   localparam CTAG_W = `KMC_CTAG_W;
-  localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
-  localparam SIDE_W = 2 + CIDX_W + `KMC_WRQ_IDX_W + LINE_W;
   localparam TAGQ_DEPTH = 128;
   localparam TAGQ_PTR_W = 7;
   localparam SEQ_W = 9;  // more than twice the reads that can be in flight
-  localparam [1:0] KIND_DATA = 2'd1;
-  localparam [1:0] KIND_FILL = 2'd2;
-  localparam [1:0] KIND_RMW = 2'd3;
+
+  // Read kinds, as kmc_cmdq encodes rd_issue_kind
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_PLAIN = 2'd0;
+  localparam [KIND_W-1:0] KIND_DATA = 2'd1;
+  localparam [KIND_W-1:0] KIND_FILL = 2'd2;
+  localparam [KIND_W-1:0] KIND_RMW = 2'd3;
+
+  // Line address fields, column lowest
+  localparam LINE_LCOL_LSB = 0;
+  localparam LINE_ROW_LSB = LINE_LCOL_LSB + `KMC_LCOL_W;
+  localparam LINE_BANK_LSB = LINE_ROW_LSB + `KMC_ROW_W;
+  localparam LINE_RANK_LSB = LINE_BANK_LSB + `KMC_BANK_W;
+  localparam LINE_W = LINE_RANK_LSB + `KMC_RANK_W;
+  localparam SUB_W = 3;  // eighth of the check-byte line, the low column bits
+
+  // Side FIFO fields, line lowest
+  localparam SIDE_TARGET_LSB = LINE_W;
+  localparam SIDE_CIDX_LSB = SIDE_TARGET_LSB + SLOT_W;
+  localparam SIDE_KIND_LSB = SIDE_CIDX_LSB + CIDX_W;
+  localparam SIDE_W = SIDE_KIND_LSB + KIND_W;
+
+  // A poisoned word is written with the two low bits of its check byte inverted
+  localparam [CHECK_W-1:0] POISON_FLIP = 8'h03;
 
   integer i;
 
@@ -119,7 +146,7 @@ module kmc_dp_ecc #(
   wire [TAGQ_PTR_W:0] side_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SIDE_W-1:0] side_wr_data = {
-    rd_issue_mrr ? 2'd0 : rd_issue_kind,
+    rd_issue_mrr ? KIND_PLAIN : rd_issue_kind,
     rd_issue_index,
     rd_issue_target,
     rd_issue_rank,
@@ -163,11 +190,11 @@ module kmc_dp_ecc #(
       .rd_data       (beat_side)
   );
 
-  wire [1:0] beat_kind = beat_side[SIDE_W-1-:2];
-  wire [CIDX_W-1:0] beat_cidx = beat_side[LINE_W+SLOT_W+:CIDX_W];
-  wire [SLOT_W-1:0] beat_target = beat_side[LINE_W+:SLOT_W];
+  wire [KIND_W-1:0] beat_kind = beat_side[SIDE_KIND_LSB+:KIND_W];
+  wire [CIDX_W-1:0] beat_cidx = beat_side[SIDE_CIDX_LSB+:CIDX_W];
+  wire [SLOT_W-1:0] beat_target = beat_side[SIDE_TARGET_LSB+:SLOT_W];
   wire [LINE_W-1:0] beat_line = beat_side[LINE_W-1:0];
-  wire [2:0] beat_sub = beat_line[2:0];
+  wire [SUB_W-1:0] beat_sub = beat_line[LINE_LCOL_LSB+:SUB_W];
   wire beat_data_read = ecc_on & beat_valid & ~beat_mrr & (beat_kind == KIND_DATA);
   wire beat_rmw = ecc_on & beat_valid & ~beat_mrr & (beat_kind == KIND_RMW);
   wire beat_fill = ecc_on & beat_valid & ~beat_mrr & (beat_kind == KIND_FILL);
@@ -193,7 +220,7 @@ module kmc_dp_ecc #(
   reg [CTAG_W-1:0] s2_ctag_reg;  // masked by s2_valid_reg
   reg [LINE_W-1:0] s2_line_reg;  // masked by s2_valid_reg
   reg [BEAT_W-1:0] s2_data_reg;  // masked by s2_valid_reg
-  reg [31:0] check_hold_reg;  // masked by s2_valid_reg
+  reg [BEAT_CHECK_W-1:0] check_hold_reg;  // masked by s2_valid_reg
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -209,10 +236,10 @@ module kmc_dp_ecc #(
     s2_ctag_reg   <= beat_ctag;
     s2_line_reg   <= beat_line;
     s2_data_reg   <= beat_data;
-    if (s2_valid_reg && !s2_second_reg) check_hold_reg <= look_check[63:32];
+    if (s2_valid_reg && !s2_second_reg) check_hold_reg <= look_check[BEAT_CHECK_W+:BEAT_CHECK_W];
   end
 
-  wire [31:0] s2_check = s2_second_reg ? check_hold_reg : look_check[31:0];
+  wire [BEAT_CHECK_W-1:0] s2_check = s2_second_reg ? check_hold_reg : look_check[BEAT_CHECK_W-1:0];
 
   // Syndrome stage inside the decoder
   reg s3_valid_reg;
@@ -267,43 +294,43 @@ module kmc_dp_ecc #(
   assign dec_resp = |uncorrectable ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY;
 
   // Error events and log
-  reg [2:0] corr_count;
-  reg [2:0] uncorr_count;
-  reg [1:0] first_bad;
+  reg [EVENT_W-1:0] corr_count;
+  reg [EVENT_W-1:0] uncorr_count;
+  reg [WORD_IDX_W-1:0] first_bad;
   always @(*) begin
-    corr_count = 3'd0;
-    uncorr_count = 3'd0;
-    first_bad = 2'd0;
+    corr_count = {EVENT_W{1'b0}};
+    uncorr_count = {EVENT_W{1'b0}};
+    first_bad = {WORD_IDX_W{1'b0}};
     for (i = WORDS - 1; i >= 0; i = i - 1) begin
-      corr_count   = corr_count + {2'b00, corrected[i]};
-      uncorr_count = uncorr_count + {2'b00, uncorrectable[i]};
-      if (uncorrectable[i]) first_bad = i[1:0];
+      corr_count   = corr_count + {{(EVENT_W - 1) {1'b0}}, corrected[i]};
+      uncorr_count = uncorr_count + {{(EVENT_W - 1) {1'b0}}, uncorrectable[i]};
+      if (uncorrectable[i]) first_bad = i[WORD_IDX_W-1:0];
     end
   end
 
-  reg [2:0] ev_corr_reg;
-  reg [2:0] ev_uncorr_reg;
+  reg [EVENT_W-1:0] ev_corr_reg;
+  reg [EVENT_W-1:0] ev_uncorr_reg;
   reg log_valid_reg;
   reg [`KMC_ECC_LOG_W-1:0] log_entry_reg;  // masked by log_valid_reg
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_corr_reg   <= 3'd0;
-      ev_uncorr_reg <= 3'd0;
+      ev_corr_reg   <= {EVENT_W{1'b0}};
+      ev_uncorr_reg <= {EVENT_W{1'b0}};
       log_valid_reg <= 1'b0;
     end else begin
-      ev_corr_reg   <= s3_valid_reg ? corr_count : 3'd0;
-      ev_uncorr_reg <= s3_valid_reg ? uncorr_count : 3'd0;
+      ev_corr_reg   <= s3_valid_reg ? corr_count : {EVENT_W{1'b0}};
+      ev_uncorr_reg <= s3_valid_reg ? uncorr_count : {EVENT_W{1'b0}};
       log_valid_reg <= s3_valid_reg & |uncorrectable;
     end
-    log_entry_reg[`KMC_ECC_LOG_LCOL] <= s3_line_reg[`KMC_LCOL_W-1:0];
-    log_entry_reg[`KMC_ECC_LOG_ROW] <= s3_line_reg[`KMC_LCOL_W+:`KMC_ROW_W];
-    log_entry_reg[`KMC_ECC_LOG_BANK] <= s3_line_reg[`KMC_LCOL_W+`KMC_ROW_W+:`KMC_BANK_W];
-    log_entry_reg[`KMC_ECC_LOG_RANK] <= s3_line_reg[LINE_W-1];
+    log_entry_reg[`KMC_ECC_LOG_LCOL] <= s3_line_reg[LINE_LCOL_LSB+:`KMC_LCOL_W];
+    log_entry_reg[`KMC_ECC_LOG_ROW] <= s3_line_reg[LINE_ROW_LSB+:`KMC_ROW_W];
+    log_entry_reg[`KMC_ECC_LOG_BANK] <= s3_line_reg[LINE_BANK_LSB+:`KMC_BANK_W];
+    log_entry_reg[`KMC_ECC_LOG_RANK] <= s3_line_reg[LINE_RANK_LSB+:`KMC_RANK_W];
     log_entry_reg[`KMC_ECC_LOG_WORD] <= {s3_second_reg, first_bad};
     log_entry_reg[`KMC_ECC_LOG_KIND] <= s3_scrub ? `KMC_ECC_KIND_SCRUB :
         s3_rmw_reg ? `KMC_ECC_KIND_RMW : `KMC_ECC_KIND_READ;
-    log_entry_reg[`KMC_ECC_LOG_MORE] <= uncorr_count > 3'd1;
+    log_entry_reg[`KMC_ECC_LOG_MORE] <= uncorr_count > {{(EVENT_W - 1) {1'b0}}, 1'b1};
   end
 
   assign ev_corr   = ev_corr_reg;
@@ -317,22 +344,22 @@ module kmc_dp_ecc #(
 
   // Every buffer write is encoded, so a slot always holds the check bytes
   // of its current data
-  reg [2*WORDS*8-1:0] slot_check_reg[0:SLOTS-1];  // masked by upd_valid
+  reg [LINE_CHECK_W-1:0] slot_check_reg[0:SLOTS-1];  // masked by upd_valid
 
   genvar half;
   genvar word;
   generate
     for (half = 0; half < 2; half = half + 1) begin : g_enc_half
-      wire [WORDS*8-1:0] check;
+      wire [BEAT_CHECK_W-1:0] check;
       for (word = 0; word < WORDS; word = word + 1) begin : g_enc_word
         kmc_ecc_enc u_enc (
-            .data (buf_wr_data[half*BEAT_W+word*64+:64]),
-            .check(check[word*8+:8])
+            .data (buf_wr_data[half*BEAT_W+word*WORD_W+:WORD_W]),
+            .check(check[word*CHECK_W+:CHECK_W])
         );
       end
       always @(posedge clk) begin
         if (buf_wr_en[half]) begin
-          slot_check_reg[buf_wr_addr[half*SLOT_W+:SLOT_W]][half*WORDS*8+:WORDS*8] <= check;
+          slot_check_reg[buf_wr_addr[half*SLOT_W+:SLOT_W]][half*BEAT_CHECK_W+:BEAT_CHECK_W] <= check;
         end
       end
     end
@@ -351,7 +378,7 @@ module kmc_dp_ecc #(
   reg [SLOT_W-1:0] updq_slot_reg[0:SLOTS-1];  // masked by updq_empty
   reg [SEQ_W-1:0] updq_after_reg[0:SLOTS-1];  // masked by updq_empty
   reg [CIDX_W-1:0] updq_cidx_reg[0:SLOTS-1];  // masked by updq_empty
-  reg [2:0] updq_sub_reg[0:SLOTS-1];  // masked by updq_empty
+  reg [SUB_W-1:0] updq_sub_reg[0:SLOTS-1];  // masked by updq_empty
   wire [SLOT_W-1:0] updq_wr_addr;
   wire [SLOT_W-1:0] head;
   wire updq_empty;
@@ -368,11 +395,10 @@ module kmc_dp_ecc #(
   assign upd_valid = head_eligible;
   assign upd_index = updq_cidx_reg[head];
   assign upd_sub   = updq_sub_reg[head];
-  // A poisoned word is written with the two low bits of its check byte inverted
-  reg [63:0] poison_flip;
+  reg [LINE_CHECK_W-1:0] poison_flip;
   always @(*) begin
-    for (i = 0; i < 8; i = i + 1) begin
-      poison_flip[i*8+:8] = upd_poison[i] ? 8'h03 : 8'h00;
+    for (i = 0; i < LINE_WORDS; i = i + 1) begin
+      poison_flip[i*CHECK_W+:CHECK_W] = upd_poison[i] ? POISON_FLIP : {CHECK_W{1'b0}};
     end
   end
   assign upd_check = slot_check_reg[upd_slot] ^ poison_flip;
@@ -380,8 +406,8 @@ module kmc_dp_ecc #(
   // Only whole words carry new check bytes
   genvar byte_word;
   generate
-    for (byte_word = 0; byte_word < 8; byte_word = byte_word + 1) begin : g_words
-      assign upd_words[byte_word] = &upd_mask[byte_word*8+:8];
+    for (byte_word = 0; byte_word < LINE_WORDS; byte_word = byte_word + 1) begin : g_words
+      assign upd_words[byte_word] = &upd_mask[byte_word*WORD_BYTES+:WORD_BYTES];
     end
   endgenerate
 
