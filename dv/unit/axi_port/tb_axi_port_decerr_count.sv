@@ -3,6 +3,7 @@
 module tb_axi_port_decerr_count;
 
   localparam NC = 2;
+  localparam ECC_PRESENT = 1;
   localparam REQ_W = `KMC_REQ_W;
   localparam CAP_LOG2 = 20;
   localparam [`KMC_ADDR_W-1:0] BAD_ADDR = 40'h00_1000_0000;  // beyond the 1 MB capacity
@@ -14,105 +15,46 @@ module tb_axi_port_decerr_count;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic [ `KMC_MAPCFG_W-1:0] map_cfg;
-  logic                      awvalid;
-  logic                      awready;
-  logic                      wvalid;
-  logic                      wready;
-  logic                      wlast;
-  logic [     `KMC_ID_W-1:0] bid;
-  logic [   `KMC_RESP_W-1:0] bresp;
-  logic                      bvalid;
-  logic                      arvalid;
-  logic                      arready;
-  logic [     `KMC_ID_W-1:0] rid;
-  logic [   `KMC_DATA_W-1:0] rdata;
-  logic [   `KMC_RESP_W-1:0] rresp;
-  logic                      rlast;
-  logic                      rvalid;
-  logic [            NC-1:0] rdreq_valid;
-  logic [      NC*REQ_W-1:0] rdreq_data;
-  logic [            NC-1:0] wrreq_valid;
-  logic [      NC*REQ_W-1:0] wrreq_data;
-  logic [            NC-1:0] wd_valid;
-  logic [NC*`KMC_DATA_W-1:0] wd_data;
-  logic [NC*`KMC_STRB_W-1:0] wd_strb;
-  logic                      wake;
-  logic [`KMC_DECERR_EV_W-1:0] ev_decerr;
+  `include "kmc_axi_port_dut.svh"
 
+  // CONSTANT INPUTS
   always_comb begin
     map_cfg = '0;
     map_cfg[`KMC_MAP_CAP_LOG2] = 6'(CAP_LOG2);
   end
 
-  kmc_axi_port #(
-      .NUM_CHANNELS(NC),
-      .ECC_PRESENT (1)
-  ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .accept_enable (1'b1),
-      .map_cfg       (map_cfg),
-      .ecc_enable    (1'b0),
-      .s_axi_awid    (8'd1),
-      .s_axi_awaddr  (BAD_ADDR),
-      .s_axi_awlen   (8'(BEATS - 1)),
-      .s_axi_awsize  (3'd5),
-      .s_axi_awburst (`KMC_BURST_FIXED),
-      .s_axi_awlock  (1'b0),
-      .s_axi_awcache (4'd0),
-      .s_axi_awprot  (3'd0),
-      .s_axi_awqos   (4'd0),
-      .s_axi_awurgent(1'b0),
-      .s_axi_awvalid (awvalid),
-      .s_axi_awready (awready),
-      .s_axi_wdata   ('0),
-      .s_axi_wstrb   ('1),
-      .s_axi_wlast   (wlast),
-      .s_axi_wvalid  (wvalid),
-      .s_axi_wready  (wready),
-      .s_axi_bid     (bid),
-      .s_axi_bresp   (bresp),
-      .s_axi_bvalid  (bvalid),
-      .s_axi_bready  (1'b1),
-      .s_axi_arid    (8'd2),
-      .s_axi_araddr  (BAD_ADDR),
-      .s_axi_arlen   (8'(BEATS - 1)),
-      .s_axi_arsize  (3'd5),
-      .s_axi_arburst (`KMC_BURST_FIXED),
-      .s_axi_arlock  (1'b0),
-      .s_axi_arcache (4'd0),
-      .s_axi_arprot  (3'd0),
-      .s_axi_arqos   (4'd0),
-      .s_axi_arurgent(1'b0),
-      .s_axi_arvalid (arvalid),
-      .s_axi_arready (arready),
-      .s_axi_rid     (rid),
-      .s_axi_rdata   (rdata),
-      .s_axi_rresp   (rresp),
-      .s_axi_rlast   (rlast),
-      .s_axi_rvalid  (rvalid),
-      .s_axi_rready  (1'b1),
-      .rdreq_valid   (rdreq_valid),
-      .rdreq_data    (rdreq_data),
-      .rdreq_ready   ('1),
-      .wrreq_valid   (wrreq_valid),
-      .wrreq_data    (wrreq_data),
-      .wrreq_ready   ('1),
-      .wd_valid      (wd_valid),
-      .wd_data       (wd_data),
-      .wd_strb       (wd_strb),
-      .ret_valid     ('0),
-      .ret_tag       ('0),
-      .ret_beat      ('0),
-      .ret_resp      ('0),
-      .ret_data      ('0),
-      .wdone_valid   ('0),
-      .wdone_tag     ('0),
-      .wdone_resp    ('0),
-      .wake          (wake),
-      .ev_decerr     (ev_decerr)
-  );
+  assign accept_enable = 1'b1;
+  assign ecc_enable = 1'b0;
+  assign awid = 8'd1;
+  assign awaddr = BAD_ADDR;
+  assign awlen = 8'(BEATS - 1);
+  assign awsize = 3'd5;
+  assign awburst = `KMC_BURST_FIXED;
+  assign awlock = 1'b0;
+  assign awqos = 4'd0;
+  assign awurgent = 1'b0;
+  assign wdata = '0;
+  assign wstrb = '1;
+  assign bready = 1'b1;
+  assign arid = 8'd2;
+  assign araddr = BAD_ADDR;
+  assign arlen = 8'(BEATS - 1);
+  assign arsize = 3'd5;
+  assign arburst = `KMC_BURST_FIXED;
+  assign arlock = 1'b0;
+  assign arqos = 4'd0;
+  assign arurgent = 1'b0;
+  assign rready = 1'b1;
+  assign rdreq_ready = '1;
+  assign wrreq_ready = '1;
+  assign ret_valid = '0;
+  assign ret_tag = '0;
+  assign ret_beat = '0;
+  assign ret_resp = '0;
+  assign ret_data = '0;
+  assign wdone_valid = '0;
+  assign wdone_tag = '0;
+  assign wdone_resp = '0;
 
   // DECODE-ERROR COUNTER
   // The port feeds the register file's counters as in the design. Only

@@ -5,12 +5,12 @@ AXI_PORT_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_fifo_ptr.v rtl/kmc_
 
 UNIT_TESTS += axi_port_full axi_port_single
 
-$(BUILD)/axi_port/full/Vtb_axi_port: $(AXI_PORT_SOURCES)
+$(BUILD)/axi_port/full/Vtb_axi_port: $(AXI_PORT_SOURCES) dv/tb/kmc_axi_port_dut.svh
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_axi_port \
 	  -GNUM_CHANNELS=2 -GECC_PRESENT=1 --Mdir $(@D) -o Vtb_axi_port $(AXI_PORT_SOURCES)
 
-$(BUILD)/axi_port/single/Vtb_axi_port: $(AXI_PORT_SOURCES)
+$(BUILD)/axi_port/single/Vtb_axi_port: $(AXI_PORT_SOURCES) dv/tb/kmc_axi_port_dut.svh
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_axi_port \
 	  -GNUM_CHANNELS=1 -GECC_PRESENT=0 --Mdir $(@D) -o Vtb_axi_port $(AXI_PORT_SOURCES)
