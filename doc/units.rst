@@ -600,7 +600,9 @@ kmc_axi_port_fifo   request FIFO with a registered head and a bypass when
 ==================  ====================================================
 
 kmc_axi_port itself holds the read-side and write-side kmc_map and the
-read and write request FIFOs of each channel.
+read and write request FIFOs of each channel. kmc_axi_port_fifo keeps its
+head register and body storage, and takes the body pointers from
+kmc_fifo_ptr.
 
 Register file (kmc_csr):
 
@@ -695,6 +697,29 @@ kmc_dp itself selects ``wr_done_*`` by ``ecc_on`` and ties the ECC
 outputs off in a build without ECC. kmc_dp_ecc takes the code from
 kmc_ecc_enc (the check byte of one word) and kmc_ecc_dec (the two-stage
 decode of the four words of a beat).
+
+The queues of the data path keep their storage in their own module and
+take read and write pointers, flags and count from kmc_fifo_ptr:
+
+* the read tag FIFO (128 entries) and the forward queue (64) of kmc_dp_read,
+* the beat queue of kmc_dp_rmw (8),
+* the side FIFO (128, over kmc_ram_1r1w) and the check-byte update queue
+  (32) of kmc_dp_ecc.
+
+At the read latency bound the tag FIFO is pushed while full, in the cycle
+that the oldest read takes its second beat. This is a push and a pop
+together, and the beat reads its entry before the push overwrites it. The
+side FIFO is pushed and popped with the tag FIFO, so only the flags of the
+tag FIFO are used.
+
+In the port and data path modules every register that steers control flow
+has a synchronous reset. This covers the FIFO pointers, the split state,
+the slot descriptors and ordering queues of the read reorder buffer, the
+fill state and burst table of the W line buffer, and the poison bits of
+kmc_dp_rmw. A payload register has no reset only where a reset valid bit
+masks every read of it, and its declaration names that bit (for example
+``// masked by rs_valid_reg``). The ready vector of the read reorder buffer
+is therefore known for free slots from the first cycle after reset.
 
 Check-byte cache (kmc_ecc):
 
