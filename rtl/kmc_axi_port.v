@@ -212,14 +212,20 @@ module kmc_axi_port #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rs_valid_reg     <= 1'b0;
+      rs_valid_reg <= 1'b0;
+    end else if (rd_run_take) begin
+      rs_valid_reg <= rd_run_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       rs_line_reg      <= {LINE_W{1'b0}};
       rs_offset_reg    <= {OFFSET_W{1'b0}};
       rs_size_reg      <= 3'd0;
       rs_last_beat_reg <= {OFFSET_W{1'b0}};
       rs_burst_end_reg <= 1'b0;
     end else if (rd_run_take) begin
-      rs_valid_reg     <= rd_run_valid;
       rs_line_reg      <= rd_run_line;
       rs_offset_reg    <= rd_run_offset;
       rs_size_reg      <= rd_run_size;
