@@ -14,7 +14,7 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DKMC_COLUMN_PROOF -I. --top kmc_bank_formal kmc_defs.vh kmc_bank_timer.v kmc_bank_tset.v kmc_bank_state.v kmc_bank_rank.v kmc_bank_slots.v kmc_bank.v kmc_bank_prop.sv kmc_bank_formal.sv
+read_slang -DFORMAL -DKMC_BANK_HARNESS -DKMC_COLUMN_PROOF -I. --top kmc_bank_formal kmc_defs.vh kmc_bank_timer.v kmc_bank_tset.v kmc_bank_state.v kmc_bank_rank.v kmc_bank_slots.v kmc_bank.v kmc_bank_prop.sv kmc_bank_formal.sv
 prep -top kmc_bank_formal
 
 [files]

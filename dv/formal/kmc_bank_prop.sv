@@ -10,6 +10,8 @@ module kmc_bank_prop #(
     input logic                              rst_n,
     input logic                              swap_done,
     input logic [           `KMC_RANKS*`KMC_BANKS-1:0] bank_open,
+    input logic [                      `KMC_RANKS-1:0] rank_pd,
+    input logic [                      `KMC_RANKS-1:0] rank_sr,
     // The latency, refresh interval and operating point fields are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [           `KMC_TSET_W-1:0] timing_active,
@@ -111,6 +113,7 @@ module kmc_bank_prop #(
   logic [NUM_RANKS-1:0][AGE_W-1:0] refab_age_reg;
   logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_reg;  // youngest first
   logic [NB-1:0] active_reg;  // ACTIVE place per bank
+  logic [NUM_RANKS-1:0] power_down_reg, self_refresh_reg;
 
   function automatic logic [AGE_W-1:0] older(input logic [AGE_W-1:0] age);
     return (age == AGE_MAX) ? age : age + 1'b1;
@@ -121,11 +124,13 @@ module kmc_bank_prop #(
   logic [SLOTS-1:0][NUM_RANKS-1:0][AGE_W-1:0] prea_age, pde_age, pdx_age, sre_age, srx_age, refab_age;
   logic [SLOTS-1:0][NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window;
   logic [SLOTS-1:0][NB-1:0] active;
+  logic [SLOTS-1:0][NUM_RANKS-1:0] power_down, self_refresh;
   logic [NB-1:0][AGE_W-1:0] act_age_next, pre_age_next, rd_age_next, wr_age_next, refb_age_next;
   logic [NUM_RANKS-1:0][AGE_W-1:0] prea_age_next, pde_age_next, pdx_age_next, sre_age_next, srx_age_next;
   logic [NUM_RANKS-1:0][AGE_W-1:0] refab_age_next;
   logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_next;
   logic [NB-1:0] active_next;
+  logic [NUM_RANKS-1:0] power_down_next, self_refresh_next;
 
   // A swap waits until every interval has run out, so no stamp placed under
   // the old set is judged by the new one. The net forgets them at the swap.
@@ -146,12 +151,15 @@ module kmc_bank_prop #(
     refab_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : refab_age_reg;
     window[0] = swap_done ? {(NUM_RANKS * WINDOW) {AGE_MAX}} : window_reg;
     active[0] = active_reg;
+    power_down[0] = power_down_reg;
+    self_refresh[0] = self_refresh_reg;
 
     for (int s = 0; s < SLOTS; s++) begin
       logic [NB-1:0][AGE_W-1:0] act_step, pre_step, rd_step, wr_step, refb_step;
       logic [NUM_RANKS-1:0][AGE_W-1:0] prea_step, pde_step, pdx_step, sre_step, srx_step, refab_step;
       logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_step;
       logic [NB-1:0] active_step;
+      logic [NUM_RANKS-1:0] power_down_step, self_refresh_step;
 
       for (int i = 0; i < NB; i++) begin
         int r;
@@ -171,6 +179,9 @@ module kmc_bank_prop #(
         sre_step[r] = (is_sre[s] && rank_hit[s][r]) ? AGE_W'(1) : older(sre_age[s][r]);
         srx_step[r] = (is_srx[s] && rank_hit[s][r]) ? AGE_W'(1) : older(srx_age[s][r]);
         refab_step[r] = (is_refab[s] && rank_hit[s][r]) ? AGE_W'(1) : older(refab_age[s][r]);
+        power_down_step[r] = (is_pde[s] && rank_hit[s][r]) || (power_down[s][r] && !(is_pdx[s] && rank_hit[s][r]));
+        self_refresh_step[r] = (is_sre[s] && rank_hit[s][r]) ||
+            (self_refresh[s][r] && !(is_srx[s] && rank_hit[s][r]));
         for (int w = 0; w < WINDOW; w++) begin
           if (is_act[s] && rank_hit[s][r]) window_step[r][w] = (w == 0) ? AGE_W'(1) : older(window[s][r][w-1]);
           else window_step[r][w] = older(window[s][r][w]);
@@ -191,6 +202,8 @@ module kmc_bank_prop #(
         refab_age[s+1] = refab_step;
         window[s+1] = window_step;
         active[s+1] = active_step;
+        power_down[s+1] = power_down_step;
+        self_refresh[s+1] = self_refresh_step;
       end else begin
         act_age_next = act_step;
         pre_age_next = pre_step;
@@ -205,6 +218,8 @@ module kmc_bank_prop #(
         refab_age_next = refab_step;
         window_next = window_step;
         active_next = active_step;
+        power_down_next = power_down_step;
+        self_refresh_next = self_refresh_step;
       end
     end
   end
@@ -225,6 +240,8 @@ module kmc_bank_prop #(
       refab_age_reg <= {NUM_RANKS{AGE_MAX}};
       window_reg   <= {(NUM_RANKS * WINDOW) {AGE_MAX}};
       active_reg   <= '0;
+      power_down_reg <= '0;
+      self_refresh_reg <= '0;
     end else begin
       act_age_reg  <= act_age_next;
       pre_age_reg  <= pre_age_next;
@@ -239,6 +256,8 @@ module kmc_bank_prop #(
       refab_age_reg <= refab_age_next;
       window_reg   <= window_next;
       active_reg   <= active_next;
+      power_down_reg <= power_down_next;
+      self_refresh_reg <= self_refresh_next;
     end
   end
 
@@ -544,6 +563,81 @@ module kmc_bank_prop #(
     end
   end
 
+  // STATE AND REFRESH ARCS PER SLOT
+  // RD, WR and PRE take the token of an open bank, and a rank in power-down
+  // or self-refresh takes only the command that leaves it. A refresh waits
+  // out tRPpb after a PRE of a bank it covers (any bank of the rank for
+  // REFAB), tRPab after PREA, and tRRD after an ACT of the rank (per-bank
+  // refresh only).
+  logic [SLOTS-1:0] col_open, pre_open, pd_only, sr_only, ref_rppb, ref_rpab, ref_rrd;
+  logic [SLOTS-1:0] seen_col_reopen, seen_pre_reopen, seen_pd_exit, seen_sr_exit;
+  logic [SLOTS-1:0] seen_rppb_refpb, seen_rppb_refp2b, seen_rppb_refab;
+  logic [SLOTS-1:0] seen_rpab_refpb, seen_rpab_refp2b, seen_rpab_refab;
+  logic [SLOTS-1:0] seen_rrd_refpb, seen_rrd_refp2b;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      {col_open[s], pre_open[s], pd_only[s], sr_only[s], ref_rppb[s], ref_rpab[s], ref_rrd[s]} = '1;
+      {seen_col_reopen[s], seen_pre_reopen[s], seen_pd_exit[s], seen_sr_exit[s]} = '0;
+      {seen_rppb_refpb[s], seen_rppb_refp2b[s], seen_rppb_refab[s]} = '0;
+      {seen_rpab_refpb[s], seen_rpab_refp2b[s], seen_rpab_refab[s]} = '0;
+      {seen_rrd_refpb[s], seen_rrd_refp2b[s]} = '0;
+
+      // Power-down and self-refresh places
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (phy_cmd_valid[s] && rank_hit[s][r]) begin
+          if (power_down[s][r] != is_pdx[s]) pd_only[s] = 1'b0;
+          if (self_refresh[s][r] != is_srx[s]) sr_only[s] = 1'b0;
+          if (is_pdx[s] && power_down[s][r]) seen_pd_exit[s] = 1'b1;
+          if (is_srx[s] && self_refresh[s][r]) seen_sr_exit[s] = 1'b1;
+        end
+
+        // PREA to any refresh of the rank
+        if ((is_refab[s] || is_refpb[s] || is_refp2b[s]) && rank_hit[s][r]) begin
+          if (prea_age[s][r] < t_rpab) ref_rpab[s] = 1'b0;
+          if (tight(prea_age[s][r], t_rpab)) begin
+            if (is_refab[s]) seen_rpab_refab[s] = 1'b1;
+            if (is_refpb[s]) seen_rpab_refpb[s] = 1'b1;
+            if (is_refp2b[s]) seen_rpab_refp2b[s] = 1'b1;
+          end
+        end
+      end
+
+      for (int i = 0; i < NB; i++) begin
+        int r;
+        r = i / NUM_BANKS;
+        // ACTIVE place
+        if ((is_rd[s] || is_wr[s]) && bank_hit[s][i]) begin
+          if (!active[s][i]) col_open[s] = 1'b0;
+          if (pre_age[s][i] != AGE_MAX) seen_col_reopen[s] = 1'b1;
+        end
+        if (is_pre[s] && bank_hit[s][i]) begin
+          if (!active[s][i]) pre_open[s] = 1'b0;
+          if (pre_age[s][i] != AGE_MAX) seen_pre_reopen[s] = 1'b1;
+        end
+
+        // PRE to a refresh that covers the bank
+        if (refreshed[s][i] || (is_refab[s] && rank_hit[s][r])) begin
+          if (pre_age[s][i] < t_rppb) ref_rppb[s] = 1'b0;
+          if (tight(pre_age[s][i], t_rppb)) begin
+            if (is_refab[s]) seen_rppb_refab[s] = 1'b1;
+            if (is_refpb[s]) seen_rppb_refpb[s] = 1'b1;
+            if (is_refp2b[s]) seen_rppb_refp2b[s] = 1'b1;
+          end
+        end
+
+        // ACT of the rank to a per-bank refresh
+        if ((is_refpb[s] || is_refp2b[s]) && rank_hit[s][r]) begin
+          if (act_age[s][i] < t_rrd) ref_rrd[s] = 1'b0;
+          if (tight(act_age[s][i], t_rrd)) begin
+            if (is_refpb[s]) seen_rrd_refpb[s] = 1'b1;
+            if (is_refp2b[s]) seen_rrd_refp2b[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // FIVE ACTS IN ONE WINDOW
   // A closed bank that an ACT at tick 0 could take under every arc of the
   // net but tFAW, which it would miss by one tick. Reaching it shows that a
@@ -678,6 +772,14 @@ module kmc_bank_prop #(
       open_tracked[i] = bank_open[(i/NUM_BANKS)*`KMC_BANKS+(i%NUM_BANKS)*BANK_STRIDE];
 
   wire open_matches = open_tracked == active_next;
+  wire power_matches = rank_pd[NUM_RANKS-1:0] == power_down_next && rank_sr[NUM_RANKS-1:0] == self_refresh_next;
+  wire col_to_open = &col_open;
+  wire pre_to_open = &pre_open;
+  wire pd_exit_only = &pd_only;
+  wire sr_exit_only = &sr_only;
+  wire refresh_rppb_met = &ref_rppb;
+  wire refresh_rpab_met = &ref_rpab;
+  wire refresh_rrd_met = &ref_rrd;
 
   // Concurrent form for simulation
 `ifndef FORMAL
@@ -716,6 +818,14 @@ module kmc_bank_prop #(
   p_cke_met: assert property (@(posedge clk) disable iff (!rst_n) cke_met);
   p_sr_met: assert property (@(posedge clk) disable iff (!rst_n) sr_met);
   p_rfcab_any_met: assert property (@(posedge clk) disable iff (!rst_n) rfcab_any_met);
+  p_power_matches: assert property (@(posedge clk) disable iff (!rst_n) power_matches);
+  p_col_to_open: assert property (@(posedge clk) disable iff (!rst_n) col_to_open);
+  p_pre_to_open: assert property (@(posedge clk) disable iff (!rst_n) pre_to_open);
+  p_pd_exit_only: assert property (@(posedge clk) disable iff (!rst_n) pd_exit_only);
+  p_sr_exit_only: assert property (@(posedge clk) disable iff (!rst_n) sr_exit_only);
+  p_refresh_rppb_met: assert property (@(posedge clk) disable iff (!rst_n) refresh_rppb_met);
+  p_refresh_rpab_met: assert property (@(posedge clk) disable iff (!rst_n) refresh_rpab_met);
+  p_refresh_rrd_met: assert property (@(posedge clk) disable iff (!rst_n) refresh_rrd_met);
 
   // Preconditions, each at the edge of its relation
   p_seen_act: cover property (@(posedge clk) disable iff (!rst_n) |seen_act);
@@ -753,13 +863,27 @@ module kmc_bank_prop #(
   p_seen_sr: cover property (@(posedge clk) disable iff (!rst_n) |seen_sr);
   p_seen_rfcab_any: cover property (@(posedge clk) disable iff (!rst_n) |seen_rfcab_any);
   p_seen_rtw_rank: cover property (@(posedge clk) disable iff (!rst_n) |seen_rtw_rank);
+  p_seen_col_reopen: cover property (@(posedge clk) disable iff (!rst_n) |seen_col_reopen);
+  p_seen_pre_reopen: cover property (@(posedge clk) disable iff (!rst_n) |seen_pre_reopen);
+  p_seen_pd_exit: cover property (@(posedge clk) disable iff (!rst_n) |seen_pd_exit);
+  p_seen_sr_exit: cover property (@(posedge clk) disable iff (!rst_n) |seen_sr_exit);
+  p_seen_rppb_refpb: cover property (@(posedge clk) disable iff (!rst_n) |seen_rppb_refpb);
+  p_seen_rppb_refp2b: cover property (@(posedge clk) disable iff (!rst_n) |seen_rppb_refp2b);
+  p_seen_rppb_refab: cover property (@(posedge clk) disable iff (!rst_n) |seen_rppb_refab);
+  p_seen_rpab_refpb: cover property (@(posedge clk) disable iff (!rst_n) |seen_rpab_refpb);
+  p_seen_rpab_refp2b: cover property (@(posedge clk) disable iff (!rst_n) |seen_rpab_refp2b);
+  p_seen_rpab_refab: cover property (@(posedge clk) disable iff (!rst_n) |seen_rpab_refab);
+  p_seen_rrd_refpb: cover property (@(posedge clk) disable iff (!rst_n) |seen_rrd_refpb);
+  p_seen_rrd_refp2b: cover property (@(posedge clk) disable iff (!rst_n) |seen_rrd_refp2b);
 
 `endif
 
   // Immediate form for formal
   // The row, column and rank-to-rank groups are proved by separate sby
   // runs, which side by side take far less time than one run with all.
-  // Simulation checks every group.
+  // Simulation checks every group. The state and refresh rules are proved
+  // only in the kmc_bank harness, because the kmc_sched harness does not
+  // tie the power places to the rank state of kmc_bank.
 `ifdef FORMAL
 `ifdef KMC_RANK_PROOF
   localparam bit ROW_GROUP = 1'b0;
@@ -774,10 +898,16 @@ module kmc_bank_prop #(
   localparam bit COLUMN_GROUP = 1'b0;
   localparam bit RANK_GROUP = 1'b0;
 `endif
+`ifdef KMC_BANK_HARNESS
+  localparam bit STATE_GROUP = 1'b1;
+`else
+  localparam bit STATE_GROUP = 1'b0;
+`endif
 `else
   localparam bit ROW_GROUP = 1'b1;
   localparam bit COLUMN_GROUP = 1'b1;
   localparam bit RANK_GROUP = 1'b1;
+  localparam bit STATE_GROUP = 1'b1;
 `endif
 
   always @(posedge clk) begin
@@ -857,6 +987,36 @@ module kmc_bank_prop #(
         f_seen_wtrs: cover (|seen_wtrs);
         f_seen_pbr2act: cover (|seen_pbr2act);
       end
+`endif
+    end
+    if (rst_n && ROW_GROUP && STATE_GROUP) begin
+      f_pre_to_open: assert (pre_to_open);
+      f_refresh_rppb_met: assert (refresh_rppb_met);
+      f_refresh_rpab_met: assert (refresh_rpab_met);
+      f_refresh_rrd_met: assert (refresh_rrd_met);
+`ifdef FORMAL
+      f_seen_pre_reopen: cover (|seen_pre_reopen);
+      f_seen_rppb_refpb: cover (|seen_rppb_refpb);
+      f_seen_rppb_refp2b: cover (|seen_rppb_refp2b);
+      f_seen_rppb_refab: cover (|seen_rppb_refab);
+      f_seen_rpab_refpb: cover (|seen_rpab_refpb);
+      f_seen_rpab_refp2b: cover (|seen_rpab_refp2b);
+      f_seen_rpab_refab: cover (|seen_rpab_refab);
+      f_seen_rrd_refpb: cover (|seen_rrd_refpb);
+      f_seen_rrd_refp2b: cover (|seen_rrd_refp2b);
+`endif
+    end
+    if (rst_n && COLUMN_GROUP && STATE_GROUP) begin
+      // The places are tied to kmc_bank here too, since induction needs it
+      f_col_open_matches: assert (open_matches);
+      f_power_matches: assert (power_matches);
+      f_col_to_open: assert (col_to_open);
+      f_pd_exit_only: assert (pd_exit_only);
+      f_sr_exit_only: assert (sr_exit_only);
+`ifdef FORMAL
+      f_seen_col_reopen: cover (|seen_col_reopen);
+      f_seen_pd_exit: cover (|seen_pd_exit);
+      f_seen_sr_exit: cover (|seen_sr_exit);
 `endif
     end
     if (rst_n && RANK_GROUP) begin
