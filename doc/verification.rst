@@ -408,11 +408,114 @@ the two now. On a copy of kmc_bank, each ready-flag compare behind these
 relations was made one tick loose in turn, and each copy fails a proof in
 the base case.
 
-The proofs leave out the state rules that RD, WR and PRE need an open
-bank and that a rank in power-down or self-refresh takes only PDX or SRX,
-tRPpb, tRPab and tRRD before REFPB, REFP2B and REFAB, and every timing
-longer than the ranges above. The protocol checker and the C net check
-them in every simulation.
+The state and refresh rules are proved in the kmc_bank harness only. The
+row rules are part of the kmc_bank proof and the others of kmc_bank_col:
+
+* PRE only to an open bank (kmc_bank),
+* tRPpb from a PRE of a refreshed bank to REFPB and REFP2B and from a PRE
+  of any bank of the rank to REFAB, tRPab from PREA to all three, and tRRD
+  from an ACT of the rank to REFPB and REFP2B (kmc_bank),
+* RD and WR only to an open bank (kmc_bank_col),
+* no command but PDX to a rank in power-down and none but SRX to a rank in
+  self-refresh, and PDX and SRX only from those states (kmc_bank_col).
+
+The power-down and self-refresh places of the net are compared with the
+rank flags of kmc_bank, and kmc_bank_col also compares the ACTIVE places
+with the open flags, because its induction fails without these lemmas.
+The kmc_sched harness leaves the four rules out (they are enabled by
+``KMC_BANK_HARNESS``, which only the kmc_bank proofs define), because it
+does not connect the rank flags. The covers reach an RD, WR or PRE to a
+bank that was precharged before, a PDX and an SRX from their states, and
+every refresh type at the edge of each of its periods.
+
+kmc_bank_chk carries the same four rules as concurrent SVA, from places
+and ages of its own that it keeps at the PHY slots, so bank_unit,
+sched_unit and every top-level test check them apart from the net of
+``kmc_bank_prop``.
+
+Each arc was loosened on a copy of kmc_bank (mutant rows 71 to 82), by
+one tick for a timer compare and by removing the term for a state rule.
+Every copy fails its proof in the base case with a counterexample on the
+assertion of that arc, and the unchanged proofs pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 18 20 10
+
+   * - row
+     - change
+     - proof
+     - failed assertion
+     - time
+   * - 71
+     - tRPpb term removed from the REFPB flag
+     - kmc_bank
+     - ``f_refresh_rppb_met``, step 8
+     - 26 s
+   * - 72
+     - tRPab one tick loose in the REFPB flag
+     - kmc_bank
+     - ``f_refresh_rpab_met``, step 6
+     - 23 s
+   * - 73
+     - tRRD one tick loose in the REFPB flag
+     - kmc_bank
+     - ``f_refresh_rrd_met``, step 6
+     - 17 s
+   * - 74
+     - tRPab one tick loose in the REFAB flag
+     - kmc_bank
+     - ``f_refresh_rpab_met``, step 6
+     - 16 s
+   * - 75
+     - tRPpb one tick loose in the REFAB flag
+     - kmc_bank
+     - ``f_refresh_rppb_met``, step 8
+     - 23 s
+   * - 76
+     - open term removed from the PRE flag
+     - kmc_bank
+     - ``f_pre_to_open``, step 6
+     - 23 s
+   * - 77
+     - open term removed from the RD flag
+     - kmc_bank_col
+     - ``f_col_to_open``, step 6
+     - 24 s
+   * - 78
+     - open term removed from the WR flag
+     - kmc_bank_col
+     - ``f_col_to_open``, step 6
+     - 22 s
+   * - 79
+     - power-down term removed from the awake condition
+     - kmc_bank_col
+     - ``f_pd_exit_only``, step 6
+     - 22 s
+   * - 80
+     - self-refresh term removed from the awake condition
+     - kmc_bank_col
+     - ``f_sr_exit_only``, step 6
+     - 21 s
+   * - 81
+     - power-down term removed from the PDX flag
+     - kmc_bank_col
+     - ``f_pd_exit_only``, step 6
+     - 19 s
+   * - 82
+     - self-refresh term removed from the SRX flag
+     - kmc_bank_col
+     - ``f_sr_exit_only``, step 6
+     - 19 s
+
+The times are wall times of the whole make target, two copies side by
+side on a machine loaded about twice over.
+
+The specification has no tRRD before REFAB, which needs every bank of the
+rank closed anyway. The proofs leave out every timing longer than the
+ranges above, and the state and refresh rules at rank 1 and in the
+kmc_sched harness. The protocol checker and the C net check all of them in
+every simulation.
 
 Corner cases
 ------------
