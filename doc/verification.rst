@@ -511,6 +511,15 @@ assertion of that arc, and the unchanged proofs pass.
 The times are wall times of the whole make target, two copies side by
 side on a machine loaded about twice over.
 
+We also read kmc_bank_chk into the kmc_bank harness for a bounded sby run
+to depth 14, which ``make formal`` does not run. Its immediate forms pass
+on kmc_bank and fail on the copies of rows 71, 73, 77 and 79, each on the
+assertion of its arc. Row 77 reaches ``f_col_to_open`` only with
+``open_consistent`` left out, because that check fails one cycle earlier
+on the RD flag. bank_unit at seed 7 fails on rows 71, 77 and 79 through its
+flag reference or ``open_consistent``, but passes with row 73, so a tRRD
+one tick short before REFPB is caught only by the proof.
+
 The specification has no tRRD before REFAB, which needs every bank of the
 rank closed anyway. The proofs leave out every timing longer than the
 ranges above, and the state and refresh rules at rank 1 and in the
