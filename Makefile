@@ -23,7 +23,7 @@ export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 10G
 
-.PHONY: all ci lint lint-format elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal synth pnr gls gls-synth clean
+.PHONY: all ci lint lint-format elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal port-shares synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
@@ -225,10 +225,27 @@ SYNTH_CORES ?= 4
 SYNTH_DIR   := $(BUILD)/syn/$(UNIT)
 SYNTH_LIST  := $(if $(filter kmc_single,$(UNIT)),kmc_single.f,kmc_full.f)
 SYNTH_FLOW   = cd $(SYNTH_DIR) && TMPDIR=/tmp KMC_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) KMC_FILE_LIST=$(SYNTH_LIST) \
+	  KMC_PORT_SHARES=$(CURDIR)/$(SYNTH_DIR)/port_shares.tcl \
 	  NUM_CORES=$(SYNTH_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(SYNTH_DIR)
-synth:
-	mkdir -p $(SYNTH_DIR)
+
+# PORT BUDGETS
+# Every unit input takes the share of the unit output that drives it in the
+# full build, so the hierarchy is read again whenever the RTL changes. Runs
+# side by side may both rebuild it, hence the rename.
+HIERARCHY := $(BUILD)/syn/hierarchy.json
+$(HIERARCHY): rtl/kmc_full.f $(wildcard rtl/*.v rtl/*.vh)
+	@mkdir -p $(dir $@)
+	yosys -q -l $@.$$$$.log -p "read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
+	  --unroll-limit=1000000 --top kmc_full $(foreach macro,$(filter rtl/fake%,$(shell cat rtl/kmc_full.f)), \
+	  --blackboxed-module $(basename $(notdir $(macro)))) -f rtl/kmc_full.f; \
+	  hierarchy -top kmc_full; proc; opt; write_json $@.$$$$" && mv $@.$$$$ $@ && rm -f $@.$$$$.log
+
+port-shares: $(HIERARCHY)
+	@mkdir -p $(SYNTH_DIR)
+	syn/port_budget.py $(HIERARCHY) syn/port_budget.tsv $(UNIT) $(SYNTH_DIR)/port_shares.tcl
+
+synth: port-shares
 	$(SYNTH_FLOW) floorplan
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl > $(CURDIR)/$(SYNTH_DIR)/corners.txt
 	syn/report.sh $(SYNTH_DIR) $(UNIT)
@@ -238,8 +255,7 @@ synth:
 # same config and SDC. About 60,000 cells take 18 GB to route, so large
 # builds are laid out unit by unit.
 PNR_CORES   ?= 2
-pnr:
-	mkdir -p $(SYNTH_DIR)
+pnr: port-shares
 	$(SYNTH_FLOW) NUM_CORES=$(PNR_CORES) finish
 	$(SYNTH_FLOW) NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl > $(CURDIR)/$(SYNTH_DIR)/pnr.txt
 	syn/pnr_report.sh $(SYNTH_DIR) $(UNIT)
