@@ -36,7 +36,22 @@ export PLACE_DENSITY       = 0.60
 # placed one track apart.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
-# Hold repair may add more buffers than the flow's default limit, see
-# syn/repair_limit.tcl.
+# PER-UNIT FLOORPLANS
+# kmc_bank has 2,513 pins. Packed one track apart they crowded one stretch
+# of the edge and global routing overflowed beside them at 50%. Three tracks
+# apart they need about 360 um of the 48 nm M4 and M5 tracks, and a core at
+# 35% has about 410 um of edge, so the pins reach every side.
+ifeq ($(DESIGN_NAME),kmc_bank)
+export CORE_UTILIZATION    = 35
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
+# HOLD BUFFER LIMIT
+# These units load register-file write pins straight from their inputs, and
+# the macros sit at the far end of a clock tree of up to 260 ps, deeper than
+# the insertion delay of the port budget. Hold repair may therefore add more
+# buffers than the flow's default limit, see syn/repair_limit.tcl.
+ifneq ($(filter $(DESIGN_NAME),kmc_axi_port_rob kmc_dp_write kmc_ecc),)
 export PRE_CTS_TCL          = $(KMC_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KMC_ROOT)/syn/repair_limit.tcl
+endif
