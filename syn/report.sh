@@ -130,12 +130,14 @@ function fail(text) {
 }
 /^== corner / { name = $3 " " $4; sections[name] = 1; next }
 /^== worst setup endpoints/ { name = ""; endpoints = 1; next }
-name != "" && /^clk / {
+# Paths to the outputs end at the virtual clock clk_ports and form a group
+# of their own, so the worst slack is taken over both groups.
+name != "" && /^clk(_ports)? / {
   if ($2 !~ /^-?[0-9]+(\.[0-9]+)?$/) fail("cannot parse \"" $0 "\"")
-  slack[name] = $2
+  if (!(name in slack) || $2 + 0 < slack[name] + 0) slack[name] = $2
   next
 }
-endpoints && /\((MET|VIOLATED)\)$/ && shown < 5 { worst[++shown] = $0; next }
+endpoints && /\((MET|VIOLATED)\)$/ { line[++paths] = $0; value[paths] = $(NF - 1) + 0; next }
 END {
   if (failed) exit 1
   count = split("WC setup,WC hold,BC setup,BC hold", wanted, ",")
@@ -144,7 +146,13 @@ END {
     if (!(wanted[n] in slack)) fail("no slack in section " wanted[n])
     print wanted[n], slack[wanted[n]], "ps"
   }
-  if (!endpoints || shown == 0) fail("no worst setup endpoints")
-  for (n = 1; n <= shown; n++) print worst[n]
+  if (!endpoints || paths == 0) fail("no worst setup endpoints")
+  for (shown = 1; shown <= 5 && shown <= paths; shown++) {
+    best = 0
+    for (n = 1; n <= paths; n++)
+      if (!(n in done) && (best == 0 || value[n] < value[best])) best = n
+    done[best] = 1
+    print line[best]
+  }
 }
 ' "$corners"
