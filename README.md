@@ -157,10 +157,52 @@ own, in 427 to 504 s of the 900 s limit.
 
 `make synth UNIT=<module>` takes one module through the OpenROAD flow on
 ASAP7 to floorplan timing at 1739 ps with the WC and BC corners, from
-`syn/config.mk` and `syn/constraint.sdc`. Every port has 30% of the cycle
-as maximum and 5% as minimum delay, and reset is not timed before
+`syn/config.mk` and `syn/constraint.sdc`. Reset is not timed before
 placement. `make synth UNIT=kmc_single` runs the whole single build and
 `make synth` the whole full build.
+
+Every net between two units splits the cycle between its driver and its
+receiver, and both unit runs check their own side. The driver's output must
+settle within its share, so its output delay is the receiver's share, and
+the receiver takes the driver's share as its input arrival. Before each run
+Yosys reads the full build with its hierarchy, and `syn/port_budget.py`
+follows every input of the unit back through the wrappers to the unit
+output, flop, register file or top-level port that drives it, over every
+instance of the unit, and writes the port delays of the run into its build
+folder (`make port-shares UNIT=<module>` alone).
+
+| driver of the net | driver share | receiver share |
+|---|---|---|
+| output straight from a flop or a synchronous RAM read, as Yosys finds it | 15% | 85% |
+| output straight from register-file read data | 25% | 75% |
+| combinational output | its row in `syn/port_budget.tsv` | its row |
+| combinational output without a row | 70% | 30% |
+| port of the whole build | 30% | 70% |
+
+Where wrapper logic lies between the driving unit and the input, 10% is
+added to the driver's share, and the written file marks such inputs as
+glue. Every port has a minimum delay of 5% of the cycle.
+
+The flops of the neighbouring units sit on the same clock tree, so the port
+delays are taken against a virtual clock (`clk_ports`) with 130 ps of
+source latency, and `clk` has the same ideal latency until clock tree
+synthesis. The figure comes from the kmc_pwr layout, whose tree measured
+102 to 120 ps at WC and 50 to 60 ps at BC (`make pnr UNIT=kmc_pwr` with the
+old 30% port delays, present tree). The kmc_bank tree is deeper (265 to
+300 ps at WC after clock tree synthesis). Worst slack is taken over the
+paths to flops and the paths to outputs.
+
+With the port budgets, on the present tree:
+
+| unit (`make synth UNIT=...`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold | worst setup endpoint |
+|---|---|---|---|---|---|---|---|---|
+| kmc_arb | 6,309 | 805 | 0 | +157.6 ps | +89.2 ps | +213.6 ps | +49.1 ps | `grant_req` (from a flop) |
+| kmc_ref | 12,727 | 1,414 | 0 | +135.1 ps | +69.6 ps | +203.0 ps | +46.6 ps | `ref_type` (from a flop) |
+| kmc_csr | 19,559 | 2,562 | 0 | +42.1 ps | +88.2 ps | +111.1 ps | +48.4 ps | `store_index` (40% share) |
+| kmc_init | 20,807 | 2,868 | 0 | +160.5 ps | +98.2 ps | +215.0 ps | +51.1 ps | `mrr_result` (from a flop) |
+| kmc_bank | 26,993 | 3,591 | 0 | +23.1 ps | +85.6 ps | +204.7 ps | +57.3 ps | `act_ok_next` (65% share) |
+
+With the old 30% port delays on every port, on earlier trees:
 
 | unit (`make synth UNIT=...`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
