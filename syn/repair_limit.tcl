@@ -1,10 +1,11 @@
-# Sourced by the flow before clock tree synthesis and before global routing.
+# Sourced by the flow before clock tree synthesis and before global routing,
+# for the units that syn/config.mk names.
 #
-# Every unit input arrives 5% of the cycle after the ideal clock edge, while
-# the clock tree delays the flops and register-file macros that capture it,
-# so a unit whose inputs load flops or macro write pins directly needs more
-# hold buffers than the flow's default limit of 20% of its instances. The
-# limit is raised; the hold budget itself is unchanged.
+# Their inputs load register-file write pins and flops directly, and the
+# last layouts put those at 170 to 260 ps of clock tree, well past the
+# 130 ps insertion delay of the port budget. Hold repair then needs more
+# buffers than the flow's default limit of 20% of the instances, so the
+# limit is raised. The hold budget itself is unchanged.
 rename repair_timing_helper kmc_repair_timing_helper_flow
 proc repair_timing_helper { args } {
   kmc_repair_timing_helper_flow {*}$args -max_buffer_percent 100
