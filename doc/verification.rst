@@ -301,12 +301,13 @@ cover task fails when one is not reached.
        (ready flag, masks of the previous pick, pairing).
      - k-induction, depth 16
      - 20
-     - 392 s
+     - 149 s
    * - kmc_bank_col
-     - the kmc_bank harness, with the column and rank properties only
+     - the kmc_bank harness, with the column, rank and power-state
+       properties only
      - k-induction, depth 12
      - 20
-     - 114 s
+     - 65 s
    * - kmc_bank_ranks
      - the kmc_bank_col harness at bank 0 of both ranks, with tCCD_R and
        tRTW only
@@ -336,15 +337,15 @@ cover task fails when one is not reached.
 The times are those of one ``make formal`` run, which took 13 min 56 s
 with one proof at a time while other builds shared the machine. In
 ``make ci`` the four run side by side, and the formal stage took 310 s.
-The kmc_bank row comes from a later run (``make formal-kmc_bank JOBS=2``)
-beside the same run of the tree before the column proofs, on a machine
-loaded about three times over. It took 392 s (184 s of CPU time) against
-373 s (171 s) before. kmc_bank_col and kmc_bank_ranks were run side by
-side on that machine and took 86 s and 33 s of CPU time. Run back to
-back with ``make -j8 formal``, the six proofs took 257 s and the four of
-the earlier tree 197 s, at a similar load average. kmc_pwr_channel,
-which did not change, took 236 s and 85 s in those runs, so the
-difference is mostly contention for cores.
+The kmc_bank and kmc_bank_col rows come from later runs with the state
+and refresh rules, one proof at a time on a machine loaded about four
+times over. kmc_bank took 149 s (99 s of CPU time) against 105 s (94 s)
+for the tree before these rules, and kmc_bank_col 65 s (44 s).
+kmc_bank_ranks, which reads the same property module, passed in 76 s
+(18 s) beside other proofs. Run back to back with ``make -j8 formal``,
+the six proofs took 257 s and the four of the earlier tree 197 s, at a
+similar load average. kmc_pwr_channel, which did not change, took 236 s
+and 85 s in those runs, so the difference is mostly contention for cores.
 
 The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
 up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
@@ -419,9 +420,9 @@ row rules are part of the kmc_bank proof and the others of kmc_bank_col:
 * no command but PDX to a rank in power-down and none but SRX to a rank in
   self-refresh, and PDX and SRX only from those states (kmc_bank_col).
 
-The power-down and self-refresh places of the net are compared with the
-rank flags of kmc_bank, and kmc_bank_col also compares the ACTIVE places
-with the open flags, because its induction fails without these lemmas.
+As lemmas for its induction, kmc_bank_col compares the power-down and
+self-refresh places of the net with the rank flags of kmc_bank, and the
+ACTIVE places with the open flags as kmc_bank does.
 The kmc_sched harness leaves the four rules out (they are enabled by
 ``KMC_BANK_HARNESS``, which only the kmc_bank proofs define), because it
 does not connect the rank flags. The covers reach an RD, WR or PRE to a
@@ -435,6 +436,8 @@ sched_unit and every top-level test check them apart from the net of
 
 Each arc was loosened on a copy of kmc_bank (mutant rows 71 to 82), by
 one tick for a timer compare and by removing the term for a state rule.
+The tRPpb compare of the REFPB flag is shared with ACT, so row 71 removes
+it from the REFPB flag instead.
 Every copy fails its proof in the base case with a counterexample on the
 assertion of that arc, and the unchanged proofs pass.
 
