@@ -512,7 +512,11 @@ assertion of that arc, and the unchanged proofs pass.
      - 19 s
 
 The times are wall times of the whole make target, two copies side by
-side on a machine loaded about twice over.
+side on a machine loaded about twice over. With the property module and
+harness of the tree before these rules, kmc_bank passes on the copies of
+rows 71 and 73, while kmc_bank_col already fails on row 77 (``f_rtp_met``
+at step 8) and on row 79 (the harness lemma that a rank in power-down has
+every bank closed, at step 6).
 
 We also read kmc_bank_chk into the kmc_bank harness for a bounded sby run
 to depth 14, which ``make formal`` does not run. Its immediate forms pass
