@@ -513,10 +513,11 @@ assertion of that arc, and the unchanged proofs pass.
 
 The times are wall times of the whole make target, two copies side by
 side on a machine loaded about twice over. With the property module and
-harness of the tree before these rules, kmc_bank passes on the copies of
-rows 71 and 73, while kmc_bank_col already fails on row 77 (``f_rtp_met``
-at step 8) and on row 79 (the harness lemma that a rank in power-down has
-every bank closed, at step 6).
+harness of the tree before these rules, the proofs pass on the copies of
+rows 71 to 76, 81 and 82. kmc_bank_col already failed on the other four,
+on ``f_rtp_met`` (row 77) and ``f_wr_met`` (row 78) at step 8, and on the
+harness lemma that a rank in power-down or self-refresh has every bank
+closed (rows 79 and 80) at step 6.
 
 We also read kmc_bank_chk into the kmc_bank harness for a bounded sby run
 to depth 14, which ``make formal`` does not run. Its immediate forms pass
