@@ -276,4 +276,14 @@
 
 `define KMC_ID_VALUE      32'h4B4D_4301
 
+// POWER AND SWITCH SEQUENCER
+`define KMC_UC_ENTRY_W    32
+`define KMC_UC_ENTRY_PRE  13:8
+`define KMC_UC_ENTRY_POST 21:16
+`define KMC_UC_ENTRY_TRAIN 29:24
+`define KMC_POINT_W       2
+`define KMC_XSR_W         12
+`define KMC_IDLE_W        16
+`define KMC_SWITCH_COST_W 16
+
 `endif

@@ -10,23 +10,23 @@ module kmc_pwr #(
     // CONFIGURATION
     // Reserved bits of PWR1, and the init entry of UC_ENTRY
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`KMC_PWRCFG_W-1:0] pwr_cfg,
-    input wire [             31:0] uc_entry,
+    input wire [  `KMC_PWRCFG_W-1:0] pwr_cfg,
+    input wire [`KMC_UC_ENTRY_W-1:0] uc_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                     init_done,
-    input wire                     timing_sel,
-    input wire [              1:0] active_point,
-    input wire [              1:0] point0,
-    input wire [              1:0] point1,
-    input wire [             11:0] xsr0,
-    input wire [             11:0] xsr1,
+    input wire                       init_done,
+    input wire                       timing_sel,
+    input wire [   `KMC_POINT_W-1:0] active_point,
+    input wire [   `KMC_POINT_W-1:0] point0,
+    input wire [   `KMC_POINT_W-1:0] point1,
+    input wire [     `KMC_XSR_W-1:0] xsr0,
+    input wire [     `KMC_XSR_W-1:0] xsr1,
 
     // SWITCH CONTROL
-    input  wire        switch_start,
-    output wire        switch_busy,
-    output wire        switch_done,
-    output wire        switch_refused,
-    output wire [15:0] switch_cost,
+    input  wire                          switch_start,
+    output wire                          switch_busy,
+    output wire                          switch_done,
+    output wire                          switch_refused,
+    output wire [`KMC_SWITCH_COST_W-1:0] switch_cost,
 
     // WAKE HINT OF THE PORTS
     input wire wake,
@@ -57,7 +57,7 @@ module kmc_pwr #(
     input  wire [                      NUM_CHANNELS-1:0] phy_wr_valid,
     input  wire [                      NUM_CHANNELS-1:0] phy_train_phy_req,
     output wire [                      NUM_CHANNELS-1:0] phy_freq_req,
-    output wire [                    NUM_CHANNELS*2-1:0] phy_freq_point,
+    output wire [         NUM_CHANNELS*`KMC_POINT_W-1:0] phy_freq_point,
     input  wire [                      NUM_CHANNELS-1:0] phy_freq_ack,
 
     // MICROCODE ENGINE
@@ -65,7 +65,7 @@ module kmc_pwr #(
     output wire                      run_req,
     output wire [`KMC_UC_ADDR_W-1:0] run_entry,
     output wire [  NUM_CHANNELS-1:0] run_channels,
-    output wire [               1:0] uc_point,
+    output wire [  `KMC_POINT_W-1:0] uc_point,
     input  wire [  NUM_CHANNELS-1:0] init_maint_valid,
     input  wire [    `KMC_CMD_W-1:0] init_maint_type,
     input  wire [   `KMC_RANK_W-1:0] init_maint_rank,
@@ -86,8 +86,11 @@ module kmc_pwr #(
 
   localparam NC = NUM_CHANNELS;
   localparam NR = `KMC_RANKS;
-  localparam ADDR_W = `KMC_UC_ADDR_W;
-  localparam COST_W = 16;
+  localparam POINT_W = `KMC_POINT_W;
+  localparam SLOT_ROW = 0;
+  localparam SLOT_COL = 1;
+  localparam XSR_W = `KMC_XSR_W;
+  localparam COST_W = `KMC_SWITCH_COST_W;
   localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
 
   // Job states
@@ -104,9 +107,10 @@ module kmc_pwr #(
   localparam [STATE_W-1:0] JOB_RESUME = 4'd9;
 
   // Routine of the job
-  localparam [1:0] ROUTINE_TRAIN = 2'd0;
-  localparam [1:0] ROUTINE_PRE = 2'd1;
-  localparam [1:0] ROUTINE_POST = 2'd2;
+  localparam ROUTINE_W = 2;
+  localparam [ROUTINE_W-1:0] ROUTINE_TRAIN = 2'd0;
+  localparam [ROUTINE_W-1:0] ROUTINE_PRE = 2'd1;
+  localparam [ROUTINE_W-1:0] ROUTINE_POST = 2'd2;
 
   // =====================================================================
   // JOB STATE
@@ -115,10 +119,10 @@ module kmc_pwr #(
   reg [STATE_W-1:0] state_reg;
   reg switch_job_reg;  // the job is a frequency switch
   reg [NC-1:0] channels_reg;
-  reg [1:0] routine_reg;
+  reg [ROUTINE_W-1:0] routine_reg;
   reg switch_pending_reg;  // accepted, waiting for a training job to end
   reg target_sel_reg;
-  reg [1:0] target_point_reg;
+  reg [POINT_W-1:0] target_point_reg;
   reg run_req_reg;
   reg [NC-1:0] freq_req_reg;
   reg [NC-1:0] freq_acked_reg;
@@ -203,7 +207,7 @@ module kmc_pwr #(
       routine_reg        <= ROUTINE_TRAIN;
       switch_pending_reg <= 1'b0;
       target_sel_reg     <= 1'b0;
-      target_point_reg   <= 2'd0;
+      target_point_reg   <= {POINT_W{1'b0}};
       run_req_reg        <= 1'b0;
       freq_req_reg       <= {NC{1'b0}};
       freq_acked_reg     <= {NC{1'b0}};
@@ -269,8 +273,9 @@ module kmc_pwr #(
   reg switch_refused_reg;
   reg [COST_W-1:0] switch_cost_reg;
 
-  wire [11:0] xsr_new = target_sel_reg ? xsr1 : xsr0;
-  wire [COST_W-1:0] xsr_cycles = {{(COST_W - 11) {1'b0}}, xsr_new[11:1]} +
+  // tXSR of the new set in cycles, rounded up
+  wire [XSR_W-1:0] xsr_new = target_sel_reg ? xsr1 : xsr0;
+  wire [COST_W-1:0] xsr_cycles = {{(COST_W - XSR_W + 1) {1'b0}}, xsr_new[XSR_W-1:1]} +
         {{(COST_W - 1) {1'b0}}, xsr_new[0]};
   wire [COST_W-1:0] cost_net = cost_reg > xsr_cycles ? cost_reg - xsr_cycles : {COST_W{1'b0}};
 
@@ -278,9 +283,9 @@ module kmc_pwr #(
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_traffic
-      wire [`KMC_CMD_W-1:0] slot0 = phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W+:`KMC_CMD_W];
-      assign traffic_seen[c] = phy_cmd_valid[c*`KMC_SLOTS+1] |
-                (phy_cmd_valid[c*`KMC_SLOTS] & (slot0 == `KMC_CMD_ACT));
+      wire [`KMC_CMD_W-1:0] row_type = phy_cmd_type[(c*`KMC_SLOTS+SLOT_ROW)*`KMC_CMD_W+:`KMC_CMD_W];
+      assign traffic_seen[c] = phy_cmd_valid[c*`KMC_SLOTS+SLOT_COL] |
+                (phy_cmd_valid[c*`KMC_SLOTS+SLOT_ROW] & (row_type == `KMC_CMD_ACT));
     end
   endgenerate
 
@@ -298,7 +303,7 @@ module kmc_pwr #(
       cost_reg           <= {COST_W{1'b0}};
       switch_done_reg    <= 1'b0;
       switch_refused_reg <= 1'b0;
-      switch_cost_reg    <= 16'd0;
+      switch_cost_reg    <= {COST_W{1'b0}};
     end else begin
       switch_refused_reg <= refuse;
       switch_done_reg    <= count_end;
@@ -380,7 +385,7 @@ module kmc_pwr #(
 
       assign traffic_hold[c] = here & holding;
       assign ref_pay[c*NR+:NR] = {NR{here & in_wake & ~switch_job_reg}};
-      assign phy_freq_point[c*2+:2] = target_point_reg;
+      assign phy_freq_point[c*POINT_W+:POINT_W] = target_point_reg;
     end
   endgenerate
 
@@ -391,8 +396,8 @@ module kmc_pwr #(
   assign swap_req = swap_req_reg;
   assign phy_freq_req = freq_req_reg;
   assign run_req = run_req_reg;
-  assign run_entry       = routine_reg == ROUTINE_PRE ? uc_entry[8+:ADDR_W] :
-                           routine_reg == ROUTINE_POST ? uc_entry[16+:ADDR_W] : uc_entry[24+:ADDR_W];
+  assign run_entry       = routine_reg == ROUTINE_PRE ? uc_entry[`KMC_UC_ENTRY_PRE] :
+                           routine_reg == ROUTINE_POST ? uc_entry[`KMC_UC_ENTRY_POST] : uc_entry[`KMC_UC_ENTRY_TRAIN];
   assign run_channels = channels_reg;
   assign uc_point = switch_job_reg ? target_point_reg : active_point;
   assign switch_busy = busy;

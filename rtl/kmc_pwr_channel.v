@@ -6,13 +6,13 @@ module kmc_pwr_channel (
     input wire rst_n,
 
     // SETTINGS
-    input wire [15:0] pd_idle,
-    input wire [15:0] sr_idle,
-    input wire        pd_enable,
-    input wire        sr_enable,
-    input wire        sw_sr_request,
-    input wire        init_done,
-    input wire        wake,
+    input wire [`KMC_IDLE_W-1:0] pd_idle,
+    input wire [`KMC_IDLE_W-1:0] sr_idle,
+    input wire                   pd_enable,
+    input wire                   sr_enable,
+    input wire                   sw_sr_request,
+    input wire                   init_done,
+    input wire                   wake,
 
     // JOB STEP OF THIS CHANNEL
     input  wire job_wake,   // leave power-down and self-refresh, drain
@@ -59,7 +59,7 @@ module kmc_pwr_channel (
 
   localparam NR = `KMC_RANKS;
   localparam CMD_W = `KMC_CMD_W;
-  localparam IDLE_W = 16;
+  localparam IDLE_W = `KMC_IDLE_W;
   localparam BEATS_W = 9;
   localparam SETTLE = 3;
 
