@@ -340,6 +340,12 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
 * Debt per rank rises by one every refresh interval of its granularity and
   falls by one with every refresh command to the rank. Per-bank and
   per-2-bank commands go to the rotation's current target.
+* A REFAB that pays owed refresh after the PREA of a switch or a training
+  job counts as one full rotation of the granularity in force.
+  Every target's age restarts, and debt falls by the number of targets per
+  rotation (16 per-bank, 8 per-2-bank, 1 all-bank) but not below -L. A debt
+  that is already below -L stays where it is. The rotation pointer does not
+  move, and an interval of the same cycle is counted after the fall.
 * A refresh is requested while debt is positive. It is a pull-in while
   debt is zero or negative, allowed only while the target has no queued
   request and debt is above -L.
@@ -383,6 +389,10 @@ rank is converted once, in the swap cycle:
   rotation plus one, limited to +31.
 * The rotation goes on from the target that holds the bank the old
   rotation pointed to.
+
+Refresh that is urgent when the switch has closed a rank is paid by REFAB
+before SRE, so every rank enters self-refresh with debt below P and no
+target at its age limit.
 
 Settings committed while a switch runs are used from the cycle after the
 COMMIT, as at any other time. Because no MR4 poll is issued while traffic
@@ -806,9 +816,11 @@ cycle. Each channel of the job goes through these steps:
 #. Hold. The scheduler stops issuing traffic commands, as in a switch.
    Ranks in power-down or self-refresh are taken out. Urgent refresh is
    still served while the channel is held, the routine included.
-#. Every refresh the ranks owe is issued as urgent until their debt is zero
-   or below, and the read and write data of issued commands are drained.
-#. PREA to every rank.
+#. The read and write data of issued commands are drained.
+#. PREA to every rank. Once its PREA is on the PHY, a rank that owes
+   refresh (debt above zero) or has urgent refresh waiting gets REFAB, one
+   after another, until its debt is zero or below and none of its refresh
+   is urgent.
 #. The periodic training routine (UC_ENTRY bits 29:24) runs on the channels
    of the job. Its commands and ``train_req`` go to those channels only, and
    its TRAIN steps wait for their acknowledges alone.
@@ -839,7 +851,11 @@ clock follows the DRAM clock. The sequence is:
    get SRX. A rank already leaving either state finishes its exit, tXP or
    tXSR included. The read and write data of every issued command are
    drained.
-#. PREA to every rank.
+#. PREA to every rank. Once its PREA is on the PHY, a rank with urgent
+   refresh waiting (debt at P or above, or its rotation target at the age
+   limit) gets REFAB, one after another, until none of its refresh is
+   urgent. A per-bank or per-2-bank refresh that was requested before the
+   PREA can still issue between the PREA and the first REFAB.
 #. The switch pre routine (UC_ENTRY bits 13:8) runs on every channel, with
    every rank awake and the old timing set in force. MRWTBL in it uses the
    table of the target point.

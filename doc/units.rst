@@ -439,14 +439,23 @@ behind the state it shows:
   the rank is frozen,
 * ``poll_waiting`` per rank, an MR4 poll of that rank waiting to issue.
 
-``pay`` per rank makes a request with debt above zero urgent, so it is
-served under ``traffic_hold``. ``freeze`` stops the refresh clock, debt and
-ages in the cycle it is high. ``ev_postponed`` and ``ev_overrun`` (one bit
-per rank each) and ``ev_pullin`` are registered pulses. The register file
-adds both bits of ``ev_postponed`` of every channel to CNT_REF_POSTPONED,
-and likewise ``ev_overrun`` to CNT_REF_OVERRUN, so intervals of both ranks
-that pass in one cycle count twice. ``ev_overrun`` also feeds the refresh
-error log and IRQ_STATUS.ref_overrun.
+``pay`` per rank turns the rank to REFAB payment. Its request then asks for
+REFAB to bank 0, always urgent, while debt is above zero, or while the
+rotation target is at its age limit and debt is above -L. A grant in this
+mode restarts every age, lowers debt by the targets per rotation as the
+specification states, and leaves the rotation pointer where it is. The mode
+follows ``pay`` only after the rank's request has been low for two cycles,
+so a grant always finds the command type of the request it answers, also
+from a scheduler that grants one cycle later than ours. A REFAB request is
+also withheld in the cycle after its grant, the time the new debt takes to
+reach kmc_pwr and come back as a lower ``pay``. A change of ``pay`` reaches
+the request within three cycles. ``freeze`` stops the refresh clock, debt
+and ages in the cycle it is high. ``ev_postponed`` and ``ev_overrun`` (one
+bit per rank each) and ``ev_pullin`` are registered pulses. The register
+file adds both bits of ``ev_postponed`` of every channel to
+CNT_REF_POSTPONED, and likewise ``ev_overrun`` to CNT_REF_OVERRUN, so
+intervals of both ranks that pass in one cycle count twice. ``ev_overrun``
+also feeds the refresh error log and IRQ_STATUS.ref_overrun.
 
 Timing set swap
 ---------------
@@ -534,8 +543,9 @@ each channel of the job reports it done.
 state    done when
 =======  ==============================================================
 WAKE     every rank awake and ``rank_ready``, data drained, own command
-         port idle, and for training no ``ref_owed``
-CLOSE    a PREA taken for every rank, then no ``ref_due``
+         port idle
+CLOSE    a PREA taken for every rank, then no ``ref_due`` (for training
+         no ``ref_owed`` either)
 RUN      ``init_busy`` seen high (``run_req`` is high until then)
 ROUTINE  ``init_busy`` low again
 SLEEP    every rank in self-refresh (SRE once its ``ref_due`` is low)
@@ -546,20 +556,22 @@ RESUME   one cycle, ``traffic_hold`` low
 =======  ==============================================================
 
 ``traffic_hold`` is high for the job's channels in every state but IDLE and
-RESUME, and ``ref_pay`` in WAKE of a training job. ``run_entry``,
-``run_channels`` and ``uc_point`` are stable while ``run_req`` is high.
-``ref_step_target`` is high in FREQ and SWAP, when every rank is frozen and
-the step is unused. A switch runs WAKE, CLOSE, the pre routine, SLEEP,
-FREQ, SWAP, EXIT, the post routine and RESUME. A training job runs WAKE,
-CLOSE and its routine, and then returns to IDLE.
+RESUME. ``run_entry``, ``run_channels`` and ``uc_point`` are stable while
+``run_req`` is high. ``ref_step_target`` is high in FREQ and SWAP, when
+every rank is frozen and the step is unused. A switch runs WAKE, CLOSE, the
+pre routine, SLEEP, FREQ, SWAP, EXIT, the post routine and RESUME. A
+training job runs WAKE, CLOSE and its routine, and then returns to IDLE.
 
-After its PREAs, CLOSE waits for ``ref_due`` to fall on every rank of the
-channel, in switches and training alike. Maintenance wins the row pick
-over urgent refresh, so a refresh that is urgent when the routine starts
-would otherwise wait for every command of the routine. Most of these
-refreshes would be paid in SLEEP before SRE anyway, and with every bank
-closed they need no precharge. A refresh that turns urgent during the
-routine still waits for it, and SRE then waits for that refresh.
+In CLOSE, ``ref_pay`` of a rank is high from the cycle after its PREA is
+taken while the rank has ``ref_due``, or in a training job ``ref_owed`` or
+``ref_due``. kmc_ref then pays by REFAB, and one REFAB covers a whole
+rotation, so a rank at the postponement limit is paid with one or two
+commands of tRFCab each instead of a string of per-bank refreshes spaced
+by tpbR2pbR. CLOSE waits until the payment is done on every rank of the
+channel. Maintenance wins the row pick over urgent refresh, so a refresh
+that is urgent when the routine starts would otherwise wait for every
+command of the routine. A refresh that turns urgent during the routine
+still waits for it, and SRE then waits for that refresh.
 
 The cost count is set to one in the cycle after ``switch_start`` and grows
 by one in every cycle without a ``phy_freq_req`` high, until an ACT, RD or

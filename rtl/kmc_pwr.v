@@ -363,6 +363,7 @@ module kmc_pwr #(
           .ref_owed     (ref_owed[c*NR+:NR]),
           .ref_due      (ref_due[c*NR+:NR]),
           .poll_waiting (poll_waiting[c*NR+:NR]),
+          .ref_pay      (ref_pay[c*NR+:NR]),
           .phy_cmd_valid(phy_cmd_valid[c*`KMC_SLOTS+:`KMC_SLOTS]),
           .phy_cmd_type (phy_cmd_type[c*`KMC_SLOTS*`KMC_CMD_W+:`KMC_SLOTS*`KMC_CMD_W]),
           .phy_rd_valid (phy_rd_valid[c]),
@@ -384,7 +385,6 @@ module kmc_pwr #(
       );
 
       assign traffic_hold[c] = here & holding;
-      assign ref_pay[c*NR+:NR] = {NR{here & in_wake & ~switch_job_reg}};
       assign phy_freq_point[c*POINT_W+:POINT_W] = target_point_reg;
     end
   endgenerate

@@ -16,21 +16,22 @@ module kmc_pwr_channel (
 
     // JOB STEP OF THIS CHANNEL
     input  wire job_wake,   // leave power-down and self-refresh, drain
-    input  wire job_close,  // PREA to every rank, pay urgent refresh
+    input  wire job_close,  // PREA to every rank, pay refresh by REFab
     input  wire job_sleep,  // SRE to every rank
     input  wire job_exit,   // SRX to every rank
     input  wire job_keep,   // no command of our own
-    input  wire job_pay,    // wake also pays owed refresh
+    input  wire job_pay,    // close pays every owed refresh, not only urgent ones
     output wire step_done,
 
     // RANK STATE
-    input wire [`KMC_RANKS-1:0] rank_pending,
-    input wire [`KMC_RANKS-1:0] rank_pd,
-    input wire [`KMC_RANKS-1:0] rank_sr,
-    input wire [`KMC_RANKS-1:0] rank_ready,
-    input wire [`KMC_RANKS-1:0] ref_owed,
-    input wire [`KMC_RANKS-1:0] ref_due,
-    input wire [`KMC_RANKS-1:0] poll_waiting,
+    input  wire [`KMC_RANKS-1:0] rank_pending,
+    input  wire [`KMC_RANKS-1:0] rank_pd,
+    input  wire [`KMC_RANKS-1:0] rank_sr,
+    input  wire [`KMC_RANKS-1:0] rank_ready,
+    input  wire [`KMC_RANKS-1:0] ref_owed,
+    input  wire [`KMC_RANKS-1:0] ref_due,
+    input  wire [`KMC_RANKS-1:0] poll_waiting,
+    output wire [`KMC_RANKS-1:0] ref_pay,
 
     // PHY TRAFFIC SEEN
     input wire [           `KMC_SLOTS-1:0] phy_cmd_valid,
@@ -286,13 +287,18 @@ module kmc_pwr_channel (
 
   wire quiet = ~valid_reg;
 
-  // Close also waits for the urgent refreshes of the channel, because the
-  // routine that follows holds the row pick against them.
-  wire urgent_paid = ~|ref_due;
+  // REFab payment
+  // A rank closed by its PREA pays what it owes by REFab through kmc_ref.
+  // Close waits for the payment, because the routine that follows holds
+  // the row pick against urgent refresh.
+  wire [NR-1:0] pay_wanted = job_pay ? ref_owed | ref_due : ref_due;
+  wire paid = ~|pay_wanted;
+
+  assign ref_pay = {NR{job_close}} & closed_reg & pay_wanted;
 
   assign step_done = quiet & (
-        (job_wake & all_awake & all_ready & drained & ~(job_pay & |ref_owed)) |
-        (job_close & &closed_reg & urgent_paid) |
+        (job_wake & all_awake & all_ready & drained) |
+        (job_close & &closed_reg & paid) |
         (job_sleep & &rank_sr) |
         (job_exit & all_awake & exit_ready) |
         job_keep);

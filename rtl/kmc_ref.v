@@ -21,7 +21,7 @@ module kmc_ref (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   step_target,    // phase step from the target set
     input  wire                   swap_done,
-    input  wire [ `KMC_RANKS-1:0] pay,
+    input  wire [ `KMC_RANKS-1:0] pay,            // rank closed, pay owed refresh by REFab
     output wire                   step_ready,
     output wire [ `KMC_RANKS-1:0] ref_owed,
     output wire [ `KMC_RANKS-1:0] ref_due,
@@ -278,22 +278,14 @@ module kmc_ref (
   reg [RANKS-1:0] ref_req_reg;
   reg [RANKS-1:0] ref_urgent_reg;
   reg [RANKS*BANK_W-1:0] ref_bank_reg;
-  reg [CMD_W-1:0] ref_type_reg;
+  reg [RANKS*CMD_W-1:0] ref_type_reg;
   reg [RANKS-1:0] owed_reg;
   reg [RANKS-1:0] due_reg;
   wire [RANKS-1:0] postponed;
   wire [RANKS-1:0] pulled_in;
   wire [RANKS-1:0] overrun;
 
-  always @(posedge clk) begin
-    if (gran_pb) begin
-      ref_type_reg <= `KMC_CMD_REFPB;
-    end else if (gran_p2b) begin
-      ref_type_reg <= `KMC_CMD_REFP2B;
-    end else begin
-      ref_type_reg <= `KMC_CMD_REFAB;
-    end
-  end
+  wire [CMD_W-1:0] rotation_type = gran_pb ? `KMC_CMD_REFPB : gran_p2b ? `KMC_CMD_REFP2B : `KMC_CMD_REFAB;
 
   // Age rescaling at a granularity change, as a shift by the change of
   // log2 of the targets per rotation (0, 3 or 4)
@@ -319,6 +311,7 @@ module kmc_ref (
   wire [2:0] from_log = old_pb ? 3'd4 : old_p2b ? 3'd3 : 3'd0;
   wire [2:0] to_log = gran_pb ? 3'd4 : gran_p2b ? 3'd3 : 3'd0;
   wire [AGE_W-1:0] targets_new = gran_pb ? 9'd16 : gran_p2b ? 9'd8 : 9'd1;
+  wire signed [DEBT_W:0] targets_wide = {2'b00, targets_new[DEBT_W-2:0]};
 
   genvar rank;
   genvar bank;
@@ -396,13 +389,51 @@ module kmc_ref (
       wire [BANK_W-1:0] pointer_converted = (gran_ab | ~(old_pb | old_p2b)) ? {BANK_W{1'b0}} :
                 gran_p2b ? {1'b0, pair} : pointer_reg;
 
+      // REFab payment mode
+      // While pay is high the rank asks for REFab instead of its rotation
+      // target. The mode follows pay only after the request has been low
+      // for two cycles, so every grant finds the mode and command type of
+      // the request it answers, even from a scheduler that grants one
+      // cycle later.
+      reg refab_mode_reg;
+      reg req_last_reg;
+      reg grant_last_reg;
+      wire mode_settled = pay[rank] == refab_mode_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          refab_mode_reg <= 1'b0;
+          req_last_reg   <= 1'b0;
+          grant_last_reg <= 1'b0;
+        end else begin
+          if (!mode_settled && !ref_req_reg[rank] && !req_last_reg) begin
+            refab_mode_reg <= pay[rank];
+          end
+          req_last_reg   <= ref_req_reg[rank];
+          grant_last_reg <= ref_grant[rank];
+        end
+      end
+
       // Interval and grant
       // At saturation an interval is still counted when a grant pays one
       // in the same cycle. Without a grant it is lost and reported.
       wire tick = interval_done_reg & ~freeze[rank];
       wire grant = ref_grant[rank];
+      wire grant_refab = grant & refab_mode_reg;
+      wire grant_rotation = grant & ~refab_mode_reg;
       wire saturated = debt_reg == DEBT_MAX;
       wire debt_up = tick & ref_enable & (~saturated | grant);
+
+      // Debt after a REFab
+      // A REFab pays one rotation but leaves debt no lower than -L. A debt
+      // already below -L, after a COMMIT that lowered L, stays where it is.
+      // The interval of the same cycle is added after the fall.
+      wire signed [DEBT_W:0] debt_start = {debt_reg[DEBT_W-1], debt_reg};
+      wire signed [DEBT_W:0] floor_wide = -{3'b000, pullin};
+      wire signed [DEBT_W:0] fall_raw = debt_start - targets_wide;
+      wire signed [DEBT_W:0] fall_limit = debt_start < floor_wide ? debt_start : floor_wide;
+      wire [DEBT_W-1:0] fall = fall_raw < fall_limit ? fall_limit[DEBT_W-1:0] : fall_raw[DEBT_W-1:0];
+      wire [DEBT_W-1:0] debt_paid = fall + {{(DEBT_W - 1) {1'b0}}, debt_up};
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -412,14 +443,16 @@ module kmc_ref (
           debt_reg    <= debt_converted;
           pointer_reg <= pointer_converted;
         end else begin
-          if (debt_up && !grant) begin
+          if (grant_refab) begin
+            debt_reg <= debt_paid;
+          end else if (debt_up && !grant) begin
             debt_reg <= debt_reg + 1'b1;
           end else if (grant && !debt_up) begin
             debt_reg <= debt_reg - 1'b1;
           end
-          if (grant && gran_pb) begin
+          if (grant_rotation && gran_pb) begin
             pointer_reg <= pointer_reg + 1'b1;
-          end else if (grant && gran_p2b) begin
+          end else if (grant_rotation && gran_p2b) begin
             pointer_reg <= {1'b0, pair + 1'b1};
           end
         end
@@ -430,7 +463,7 @@ module kmc_ref (
         localparam integer PAIR_INDEX = bank % PAIRS;
         localparam integer PARTNER = (bank + PAIRS) % BANKS;
         localparam [PAIR_W-1:0] PAIR = PAIR_INDEX[PAIR_W-1:0];
-        wire refreshed = grant & (gran_ab | (gran_pb & (pointer_reg == BANK)) |
+        wire refreshed = grant & (gran_ab | refab_mode_reg | (gran_pb & (pointer_reg == BANK)) |
                     (gran_p2b & (pair == PAIR)));
         wire [AGE_W-1:0] age = age_reg[bank*AGE_W+:AGE_W];
         wire [AGE_W-1:0] partner_age = age_reg[PARTNER*AGE_W+:AGE_W];
@@ -481,8 +514,13 @@ module kmc_ref (
       wire debt_owed = debt_wide > 0;
       wire above_floor = debt_wide + pullin_wide > 0;
       wire at_limit = debt_wide >= postpone_wide;
-      wire request = ref_enable & ~freeze[rank] & ~grant &
-                (debt_owed | (above_floor & (target_idle | target_over)));
+      wire request_rotation = debt_owed | (above_floor & (target_idle | target_over));
+
+      // A REFab request also waits out the cycle after its grant, because
+      // pay falls only once the new debt has reached kmc_pwr and come back
+      wire request_refab = ~grant_last_reg & (debt_owed | (above_floor & target_over));
+      wire request = ref_enable & ~freeze[rank] & ~grant & mode_settled &
+                (refab_mode_reg ? request_refab : request_rotation);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -492,12 +530,13 @@ module kmc_ref (
           due_reg[rank]        <= 1'b0;
         end else begin
           ref_req_reg[rank]    <= request;
-          ref_urgent_reg[rank] <= request & (at_limit | target_over | (pay[rank] & debt_owed));
+          ref_urgent_reg[rank] <= request & (at_limit | target_over | refab_mode_reg);
           owed_reg[rank]       <= ref_enable & debt_owed;
           due_reg[rank]        <= ref_enable & ~freeze[rank] & (at_limit | target_over);
         end
-        ref_bank_reg[rank*BANK_W+:BANK_W] <= gran_p2b ? {1'b0, pair} :
-                    gran_pb ? pointer_reg : {BANK_W{1'b0}};
+        ref_type_reg[rank*CMD_W+:CMD_W] <= refab_mode_reg ? `KMC_CMD_REFAB : rotation_type;
+        ref_bank_reg[rank*BANK_W+:BANK_W] <= refab_mode_reg ? {BANK_W{1'b0}} :
+                    gran_p2b ? {1'b0, pair} : gran_pb ? pointer_reg : {BANK_W{1'b0}};
       end
 
       assign postponed[rank] = tick & ref_enable & debt_owed;
@@ -532,7 +571,7 @@ module kmc_ref (
 
   assign ref_req      = ref_req_reg;
   assign ref_urgent   = ref_urgent_reg;
-  assign ref_type     = {RANKS{ref_type_reg}};
+  assign ref_type     = ref_type_reg;
   assign ref_bank     = ref_bank_reg;
 
 endmodule

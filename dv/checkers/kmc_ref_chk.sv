@@ -9,6 +9,7 @@ module kmc_ref_chk (
     input logic [`KMC_RANKS-1:0] ref_req,
     input logic [`KMC_RANKS-1:0] ref_urgent,
     input logic [`KMC_RANKS*`KMC_BANK_W-1:0] ref_bank,
+    input logic [`KMC_RANKS*`KMC_CMD_W-1:0] ref_type,
     input logic [`KMC_RANKS-1:0] ref_grant,
     input logic mrr_req,
     input logic mrr_grant,
@@ -53,6 +54,7 @@ module kmc_ref_chk (
 
   logic [`KMC_RANKS-1:0] req_last;
   logic [`KMC_RANKS-1:0] grant_last;
+  logic [`KMC_RANKS-1:0] refab_last;  // the grant of the last cycle was a REFab
   logic mrr_req_last;
   logic [3:0] pullin_last;
   logic [3:0] pullin_formed;
@@ -61,6 +63,8 @@ module kmc_ref_chk (
   logic [WAIT_W-1:0] urgent_wait[`KMC_RANKS];
   logic [`KMC_RANKS-1:0] freeze_last;
   logic [1:0] granularity_last;
+  logic signed [6:0] debt_last[`KMC_RANKS];
+  logic swap_last;
   logic [WAIT_W-1:0] exit_grace[`KMC_RANKS];
 
   // No command reaches a rank for tXSR after its SRX, and a switch that
@@ -73,16 +77,37 @@ module kmc_ref_chk (
   wire signed [6:0] urgent_level = {3'b000, postpone};
   wire signed [6:0] debt_limit = urgent_level + 7'(DEBT_SLACK);
   wire signed [6:0] floor_granted = -{3'b000, pullin_granted};
+  wire signed [6:0] floor_last = -{3'b000, pullin_last};
+
+  // DEBT AFTER A REFAB
+  // A REFab outside all-bank refresh pays one rotation, leaves debt no
+  // lower than -L unless it was already below, and the interval of its
+  // cycle is added after the fall
+  wire signed [6:0] targets_last = granularity_last == `KMC_REFGRAN_PB ? 7'sd16 :
+      granularity_last == `KMC_REFGRAN_P2B ? 7'sd8 : 7'sd1;
+  wire all_bank_last = granularity_last == `KMC_REFGRAN_AB;
+  logic signed [6:0] refab_fall[`KMC_RANKS];
+
+  always_comb begin
+    for (int r = 0; r < `KMC_RANKS; r++) begin
+      logic signed [6:0] limit;
+      limit = debt_last[r] < floor_last ? debt_last[r] : floor_last;
+      refab_fall[r] = debt_last[r] - targets_last < limit ? limit : debt_last[r] - targets_last;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_last <= '0;
       grant_last <= '0;
+      refab_last <= '0;
       mrr_req_last <= 1'b0;
       pull_in_last <= '0;
     end else begin
       req_last <= ref_req;
       grant_last <= ref_grant;
+      for (int r = 0; r < `KMC_RANKS; r++)
+        refab_last[r] <= ref_grant[r] && ref_type[r*`KMC_CMD_W+:`KMC_CMD_W] == `KMC_CMD_REFAB;
       mrr_req_last <= mrr_req;
       for (int r = 0; r < `KMC_RANKS; r++) pull_in_last[r] <= ref_grant[r] && debt[r] <= 0;
     end
@@ -134,14 +159,13 @@ module kmc_ref_chk (
   longint postponed_seen[`KMC_RANKS];
   longint postponed_both;  // cycles in which both ranks passed a postponed interval
   int since_carry;  // cycles since the phase of either rank last carried
-  logic signed [6:0] debt_last[`KMC_RANKS];
   logic [23:0] phase_last[`KMC_RANKS];
-  logic swap_last;
   logic [`KMC_RANKS-1:0] postponed_now;
 
   always_comb begin
     for (int r = 0; r < `KMC_RANKS; r++)
-      postponed_now[r] = !swap_last && debt_last[r] > 0 && debt[r] == debt_last[r] + 7'sd1 - 7'(grant_last[r]);
+      postponed_now[r] = !swap_last && debt_last[r] > 0 &&
+          debt[r] == ((refab_last[r] ? refab_fall[r] : debt_last[r] - 7'(grant_last[r])) + 7'sd1);
   end
 
   always_ff @(posedge clk) begin
@@ -173,8 +197,14 @@ module kmc_ref_chk (
 
   // A pull-in leaves debt at or above -L. A debt already below a newly
   // lowered -L is legal and is repaid by the intervals that follow.
-  wire debt_floor = (!pull_in_last[0] || debt[0] >= floor_granted) &&
-      (!pull_in_last[1] || debt[1] >= floor_granted);
+  // A REFab that meets a raised L is judged by the L of its cycle.
+  wire signed [6:0] floor_refab = floor_last < floor_granted ? floor_last : floor_granted;
+  wire debt_floor = (!pull_in_last[0] || debt[0] >= (refab_last[0] ? floor_refab : floor_granted)) &&
+      (!pull_in_last[1] || debt[1] >= (refab_last[1] ? floor_refab : floor_granted));
+
+  wire refab_paid = (!refab_last[0] || all_bank_last || swap_last ||
+                     debt[0] == refab_fall[0] || debt[0] == refab_fall[0] + 7'sd1) &&
+      (!refab_last[1] || all_bank_last || swap_last || debt[1] == refab_fall[1] || debt[1] == refab_fall[1] + 7'sd1);
 
   // Debt stays within P plus a few intervals unless the refresh rate asked
   // for is above what the timing set can place. Then urgent refreshes must
@@ -208,6 +238,8 @@ module kmc_ref_chk (
   assert property (@(posedge clk) disable iff (!rst_n) debt_ceiling);
   a_quiet_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) quiet_after_grant);
+  a_refab_paid :
+  assert property (@(posedge clk) disable iff (!rst_n) refab_paid);
 
   // Immediate form for formal
   always @(posedge clk) begin
@@ -222,6 +254,7 @@ module kmc_ref_chk (
       f_debt_ceiling : assert (debt_ceiling);
       f_quiet_after_grant : assert (quiet_after_grant);
       f_convert_frozen : assert (convert_frozen);
+      f_refab_paid : assert (refab_paid);
     end
   end
 
@@ -236,6 +269,7 @@ bind kmc_ref kmc_ref_chk u_kmc_ref_chk (
     .ref_req      (ref_req),
     .ref_urgent   (ref_urgent),
     .ref_bank     (ref_bank),
+    .ref_type     (ref_type),
     .ref_grant    (ref_grant),
     .mrr_req      (mrr_req),
     .mrr_grant    (mrr_grant),

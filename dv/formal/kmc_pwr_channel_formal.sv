@@ -67,6 +67,7 @@ module kmc_pwr_channel_formal (
   wire [`KMC_MRD_W-1:0] maint_mrd;
   wire init_ready;
   wire step_done;
+  wire [NR-1:0] ref_pay;
   reg [NR-1:0] rank_pd;
   reg [NR-1:0] rank_sr;
   wire placed = maint_valid && maint_ready;
@@ -112,6 +113,7 @@ module kmc_pwr_channel_formal (
       .ref_owed     (ref_owed),
       .ref_due      (ref_due),
       .poll_waiting (poll_waiting),
+      .ref_pay      (ref_pay),
       .phy_cmd_valid(phy_cmd_valid),
       .phy_cmd_type (phy_cmd_type),
       .phy_rd_valid (phy_rd_valid),
@@ -152,6 +154,7 @@ module kmc_pwr_channel_formal (
       .ref_owed     (ref_owed),
       .ref_due      (ref_due),
       .poll_waiting (poll_waiting),
+      .ref_pay      (ref_pay),
       .phy_cmd_valid(phy_cmd_valid),
       .phy_cmd_type (phy_cmd_type),
       .phy_rd_valid (phy_rd_valid),

@@ -22,6 +22,7 @@ module kmc_pwr_channel_prop #(
     input logic [           `KMC_RANKS-1:0] ref_owed,
     input logic [           `KMC_RANKS-1:0] ref_due,
     input logic [           `KMC_RANKS-1:0] poll_waiting,
+    input logic [           `KMC_RANKS-1:0] ref_pay,
     input logic [            `KMC_SLOTS-1:0] phy_cmd_valid,
     input logic [`KMC_SLOTS*`KMC_CMD_W-1:0] phy_cmd_type,
     input logic                             phy_rd_valid,
@@ -56,6 +57,20 @@ module kmc_pwr_channel_prop #(
   wire behind_prea = prev_own && prev_rank == maint_rank &&
       ((prev_type == `KMC_CMD_PREA && prev_taken) || (prev_type == maint_type && !prev_taken));
   wire entry_chained = !own_entry || behind_prea || (job_sleep && maint_type == `KMC_CMD_SRE);
+
+  // REFAB PAYMENT BEHIND THE CLOSE
+  // A rank pays by REFab only in the close step, after its own PREA was
+  // taken there, and only while it owes refresh
+  logic [NR-1:0] closed_seen;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NR; r++) begin
+      if (!rst_n || !job_close) closed_seen[r] <= 1'b0;
+      else if (own && maint_ready && maint_type == `KMC_CMD_PREA && maint_rank == r) closed_seen[r] <= 1'b1;
+    end
+  end
+
+  wire pay_behind_close = (ref_pay & ~({NR{job_close}} & closed_seen & (ref_owed | ref_due))) == '0;
 
   // REACHABILITY AFTER TRAFFIC STOPS
   // The count runs while the channel is quiet and restarts on any traffic
@@ -137,10 +152,12 @@ module kmc_pwr_channel_prop #(
   // Concurrent form for simulation
 `ifndef FORMAL
   p_entry_chained: assert property (@(posedge clk) disable iff (!rst_n) entry_chained);
+  p_pay_behind_close: assert property (@(posedge clk) disable iff (!rst_n) pay_behind_close);
   p_pd_reachable: assert property (@(posedge clk) disable iff (!rst_n) pd_reachable);
   p_sr_reachable: assert property (@(posedge clk) disable iff (!rst_n) sr_reachable);
 
   p_seen_entry: cover property (@(posedge clk) disable iff (!rst_n) own_entry && behind_prea);
+  p_seen_pay: cover property (@(posedge clk) disable iff (!rst_n) |ref_pay);
   p_seen_pd: cover property (@(posedge clk) disable iff (!rst_n) |pd_seen);
   p_seen_sr: cover property (@(posedge clk) disable iff (!rst_n) |sr_seen);
 `endif
@@ -149,10 +166,12 @@ module kmc_pwr_channel_prop #(
   always @(posedge clk) begin
     if (rst_n) begin
       f_entry_chained: assert (entry_chained);
+      f_pay_behind_close: assert (pay_behind_close);
       f_pd_reachable: assert (pd_reachable);
       f_sr_reachable: assert (sr_reachable);
 `ifdef FORMAL
       f_seen_entry: cover (own_entry && behind_prea);
+      f_seen_pay: cover (|ref_pay);
       f_seen_pd: cover (|pd_seen);
       f_seen_sr: cover (|sr_seen);
 `endif

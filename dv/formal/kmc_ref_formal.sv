@@ -74,6 +74,7 @@ module kmc_ref_formal (
       .ref_cfg      (ref_cfg),
       .freeze       (freeze),
       .swap_done    (swap_done),
+      .pay          (pay),
       .ref_owed     (ref_owed),
       .ref_due      (ref_due),
       .ref_req      (ref_req),

@@ -482,6 +482,8 @@ module tb_kmc_pwr #(
   bit trace;
   bit owed_paid[NC][NR];
   bit due_paid[NC][NR];
+  bit closed_in_job[NC][NR];  // PREA taken in the close step of this job
+  int pay_cycles;
   bit [NC-1:0] hold_last;
 
   // Jobs as seen through hold, the routines and the PHY handshakes
@@ -524,17 +526,23 @@ module tb_kmc_pwr #(
         else if (!ref_owed[c*NR+r]) owed_paid[c][r] = 1;
         if (job == NO_JOB) due_paid[c][r] = 0;
         else if (!ref_due[c*NR+r]) due_paid[c][r] = 1;
+        if (job == NO_JOB || routines_done != 0 || routine_on) closed_in_job[c][r] = 0;
       end
     if (job != NO_JOB) begin
       check(hold == job_channels || (job == SWITCH_JOB && routines_done == 2 && hold == '0) ||
             (job == TRAIN_JOB && routines_done == 1 && hold == '0),
             $sformatf("hold %b during a job on %b", hold, job_channels));
       if (cycle - job_start > JOB_BOUND) fail("job does not end");
+      // REFab payment only for a rank closed by the job, before its first
+      // routine, while it owes refresh (training) or is urgent (switch)
       for (int c = 0; c < NC; c++) begin
-        if (!job_channels[c]) continue;
-        for (int r = 0; r < NR; r++)
-          check(ref_pay[c*NR+r] == (job == TRAIN_JOB && routines_done == 0 && !routine_on &&
-                                     !run_req) || !ref_pay[c*NR+r], "ref_pay outside training");
+        for (int r = 0; r < NR; r++) begin
+          bit wanted = job == TRAIN_JOB ? ref_owed[c*NR+r] || ref_due[c*NR+r] : ref_due[c*NR+r];
+          if (!ref_pay[c*NR+r]) continue;
+          pay_cycles++;
+          check(job_channels[c] && routines_done == 0 && !routine_on && !run_req && closed_in_job[c][r] && wanted,
+                $sformatf("ref_pay on channel %0d rank %0d outside the close step of a job", c, r));
+        end
       end
       if (hold == '0) begin
         if (job == SWITCH_JOB) begin
@@ -623,6 +631,7 @@ module tb_kmc_pwr #(
           check(awake(c, r), "PREA to a sleeping rank");
           bank_open[c][r] = 0;
           due_paid[c][r] = 0;
+          if (job != NO_JOB && job_channels[c] && routines_done == 0) closed_in_job[c][r] = 1;
         end
         `KMC_CMD_PDE: begin
           check(awake(c, r) && !bank_open[c][r], "PDE with a bank open or asleep");
@@ -1067,6 +1076,7 @@ module tb_kmc_pwr #(
     switches_done = 0;
     switches_refused = 0;
     trainings = 0;
+    pay_cycles = 0;
     pd_entries = 0;
     sr_entries = 0;
     pd_exits = 0;
@@ -1142,10 +1152,10 @@ module tb_kmc_pwr #(
     $display("switches %0d (cost mean %0d, max %0d), refused %0d, trainings %0d, urgent refresh after tXSR %0d",
              switches_done, switches_done == 0 ? 0 : cost_sum / switches_done, cost_max, switches_refused, trainings,
              exit_refreshes);
-    $display("power-down %0d entries %0d exits, self-refresh %0d entries %0d exits", pd_entries,
-             pd_exits, sr_entries, sr_exits);
+    $display("power-down %0d entries %0d exits, self-refresh %0d entries %0d exits, REFab payment %0d cycles",
+             pd_entries, pd_exits, sr_entries, sr_exits, pay_cycles);
     if (switches_done < 10 || switches_refused < 5 || trainings < 5 || exit_refreshes < 5 || pd_entries < 20 ||
-        sr_entries < 10 || pd_exits < 20 || sr_exits < 10)
+        sr_entries < 10 || pd_exits < 20 || sr_exits < 10 || pay_cycles < 20)
       fail("a sequence was exercised too rarely");
     $display("checks %0d errors %0d", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "TEST FAILED: %0d errors, %0d checks", errors, checks);

@@ -32,6 +32,7 @@ module tb_kmc_ref;
   logic step_target = 1'b0;
   logic swap_done = 1'b0;
   logic [RANKS-1:0] pay = '0;
+  logic [RANKS-1:0] pay_request = '0;
   logic step_ready;
   logic [RANKS-1:0] ref_owed;
   logic [RANKS-1:0] ref_due;
@@ -182,7 +183,12 @@ module tb_kmc_ref;
   longint rank_postponed[RANKS];  // pulses since reset, against the checker's count
   longint rank_overruns[RANKS];
   int expect_bank[RANKS];
-  int expect_type;
+  int expect_type[RANKS];
+
+  // REFab payment
+  bit refab_mode[RANKS];
+  bit req_last[RANKS];  // request output one cycle back
+  bit grant_last[RANKS];
 
   // MR4 polling
   longint poll_count;
@@ -203,7 +209,6 @@ module tb_kmc_ref;
     poll_count = 0;
     expect_mrr_req = 0;
     expect_mrr_rank = 0;
-    expect_type = 0;
     expect_pullin = 0;
     overrun_events = 0;
     for (int r = 0; r < RANKS; r++) begin
@@ -221,6 +226,10 @@ module tb_kmc_ref;
       expect_req[r] = 0;
       expect_urgent[r] = 0;
       expect_bank[r] = 0;
+      expect_type[r] = 0;
+      refab_mode[r] = 0;
+      req_last[r] = 0;
+      grant_last[r] = 0;
       for (int b = 0; b < BANKS; b++) begin
         age[r][b] = 0;
         exact_age[r][b] = 0;
@@ -282,6 +291,9 @@ module tb_kmc_ref;
       bit idle = 1;
       bit owed;
       bit request;
+      bit settled = pay[r] == refab_mode[r];
+      bit refab = grant && refab_mode[r];
+      bit req_now = expect_req[r];
 
       // Rate of this cycle, new code included
       if (mrr_valid && (mrr_ctag[0] || mrr_ctag[2]) && mrr_ctag[1] == r)
@@ -295,11 +307,22 @@ module tb_kmc_ref;
         end
       end
       owed = debt[r] > 0;
-      request = m_enable && !freeze[r] && !grant && (owed || (debt[r] > -m_pullin && (idle || over)));
+      if (refab_mode[r])
+        request = !grant_last[r] && (owed || (debt[r] > -m_pullin && over));
+      else
+        request = owed || (debt[r] > -m_pullin && (idle || over));
+      request = request && m_enable && !freeze[r] && !grant && settled;
       expect_req[r] = request;
-      expect_urgent[r] = request && (debt[r] >= m_postpone || over);
-      expect_bank[r] = m_granularity == 1 ? pointer[r] : m_granularity == 2 ? pointer[r] % 8 : 0;
-      if (pay[r] && owed) expect_urgent[r] = request;
+      expect_urgent[r] = request && (debt[r] >= m_postpone || over || refab_mode[r]);
+      expect_bank[r] = refab_mode[r] ? 0 : m_granularity == 1 ? pointer[r] : m_granularity == 2 ? pointer[r] % 8 : 0;
+      expect_type[r] = refab_mode[r] ? `KMC_CMD_REFAB : m_granularity == 1 ? `KMC_CMD_REFPB :
+          m_granularity == 2 ? `KMC_CMD_REFP2B : `KMC_CMD_REFAB;
+      if (refab) count_refab++;
+
+      // The mode follows pay once the request has been low for two cycles
+      if (!settled && !req_now && !req_last[r]) refab_mode[r] = pay[r];
+      req_last[r] = req_now;
+      grant_last[r] = grant;
       expect_owed[r] = m_enable && owed;
       expect_due[r] = m_enable && !freeze[r] && (debt[r] >= m_postpone || over);
       if (grant && debt[r] <= 0) expect_pullin = 1;
@@ -309,14 +332,22 @@ module tb_kmc_ref;
       expect_postponed[r] = tick && m_enable && debt[r] > 0;
       expect_overrun[r] = tick && m_enable && debt[r] == DEBT_MAX && !grant;
       if (expect_overrun[r]) overrun_events++;
-      if (tick && m_enable && (debt[r] < DEBT_MAX || grant)) debt[r]++;
-      if (grant) debt[r]--;
+      if (refab) begin
+        // One rotation paid, no lower than -L unless already below it,
+        // and the interval of the cycle added after the fall
+        int floor = debt[r] < -m_pullin ? debt[r] : -m_pullin;
+        int fallen = debt[r] - targets();
+        debt[r] = (fallen < floor ? floor : fallen) + int'(tick && m_enable);
+      end else begin
+        if (tick && m_enable && (debt[r] < DEBT_MAX || grant)) debt[r]++;
+        if (grant) debt[r]--;
+      end
       for (int b = 0; b < BANKS; b++) begin
-        if (grant && covers(r, b)) age[r][b] = 0;
+        if (grant && (refab || covers(r, b))) age[r][b] = 0;
         else if (tick && age[r][b] < AGE_MAX) age[r][b]++;
       end
       for (int b = 0; b < BANKS; b++) begin
-        if (grant && covers(r, b)) begin
+        if (grant && (refab || covers(r, b))) begin
           exact_age[r][b]   = 0;
           exact_valid[r][b] = m_enable;
         end else if (!freeze[r]) begin
@@ -324,8 +355,8 @@ module tb_kmc_ref;
         end
         if (!m_enable) exact_valid[r][b] = 0;
       end
-      if (grant && m_granularity == 1) pointer[r] = (pointer[r] + 1) % 16;
-      if (grant && m_granularity == 2) pointer[r] = (pointer[r] % 8 + 1) % 8;
+      if (grant && !refab && m_granularity == 1) pointer[r] = (pointer[r] + 1) % 16;
+      if (grant && !refab && m_granularity == 2) pointer[r] = (pointer[r] % 8 + 1) % 8;
 
       // Refresh clock
       interval_done[r] = 0;
@@ -338,8 +369,6 @@ module tb_kmc_ref;
       end
       rate[r] = code;
     end
-    expect_type = m_granularity == 1 ? `KMC_CMD_REFPB : m_granularity == 2 ? `KMC_CMD_REFP2B :
-            `KMC_CMD_REFAB;
 
     // The outputs of the swap cycle still come from the state before it
     if (convert) begin
@@ -395,6 +424,7 @@ module tb_kmc_ref;
   int count_urgent;
   int count_polls;
   int count_fast;
+  int count_refab;
   bit deadline_check;  // off only while the grants are slower than the rule allows
 
   `include "kmc_check.svh"
@@ -408,7 +438,8 @@ module tb_kmc_ref;
               "rank %0d urgency %0d, model %0d", r, ref_urgent[r], expect_urgent[r]));
         check(ref_bank[r*4+:4] == expect_bank[r], $sformatf(
               "rank %0d bank %0d, model %0d", r, ref_bank[r*4+:4], expect_bank[r]));
-        check(ref_type[r*4+:4] == expect_type, $sformatf("rank %0d type %0d", r, ref_type[r*4+:4]));
+        check(ref_type[r*4+:4] == expect_type[r], $sformatf(
+              "rank %0d type %0d, model %0d", r, ref_type[r*4+:4], expect_type[r]));
       end
       check(dut_debt[r] == debt[r], $sformatf(
             "rank %0d debt %0d, model %0d", r, dut_debt[r], debt[r]));
@@ -497,6 +528,7 @@ module tb_kmc_ref;
     logic [RANKS-1:0] grant = '0;
     bit granted = 0;
     freeze <= freeze_request;
+    pay <= pay_request;
 
     // Refresh grants. A request seen now is picked now and granted in
     // the next cycle, never right after a grant to the same rank.
@@ -691,6 +723,34 @@ module tb_kmc_ref;
     end
   endtask
 
+  // REFAB PAYMENT
+  // Busy banks and urgent-only grants hold debt at P. Pay then turns both
+  // ranks to REFab, each of which restarts every age and pays a rotation,
+  // until nothing is owed. Rank 1 pays only after rank 0 is done.
+  task automatic refab_run(int gran, int ticks, int p, int l);
+    int rotation_cycles = ticks * (gran == 1 ? 16 : gran == 2 ? 8 : 1) / 2;
+    int refab_before;
+    restart(gran, ticks, p, l);
+    busy_random  = 0;
+    busy_pattern = '1;
+    grant_policy = 0;
+    wait_cycles(rotation_cycles * (p + 2));
+    if (debt[0] < p - 1 || debt[1] < p - 1) fail($sformatf("debt %0d and %0d before the payment, P %0d", debt[0], debt[1], p));
+    refab_before = count_refab;
+    pay_request = 2'b01;
+    wait_cycles(300);
+    if (debt[0] > 0) fail($sformatf("rank 0 still owes %0d after the payment", debt[0]));
+    if (debt[1] < p - 1) fail($sformatf("rank 1 paid %0d without pay", debt[1]));
+    pay_request = 2'b11;
+    wait_cycles(300);
+    if (debt[1] > 0) fail($sformatf("rank 1 still owes %0d after the payment", debt[1]));
+    pay_request = '0;
+    if (count_refab - refab_before < 2) fail("no REFab grant in the payment");
+    $display("REFab payment granularity %0d P %0d L %0d: %0d REFab grants, debt %0d and %0d", gran, p, l,
+             count_refab - refab_before, debt[0], debt[1]);
+    wait_cycles(rotation_cycles);
+  endtask
+
   // A frequency switch: freeze both ranks, work out the step of the target
   // set, swap with a change of granularity, and resume
   int switches;
@@ -733,15 +793,14 @@ module tb_kmc_ref;
     busy_random  = 1;
     busy_level   = 60;
     grant_policy = 2;
-    pay          = '0;
+    pay_request  = '0;
     wait_cycles(5000);
     for (int i = 0; i < 6; i++) begin
       switch_run(grans[i], ticks[i]);
       wait_cycles(1500 + $urandom_range(3000));
-      // Paying owed refresh turns it urgent
-      pay = 2'b11;
+      pay_request = 2'($urandom_range(1, 3));
       wait_cycles($urandom_range(50, 400));
-      pay = '0;
+      pay_request = '0;
     end
   endtask
 
@@ -757,6 +816,7 @@ module tb_kmc_ref;
     count_urgent = 0;
     count_polls = 0;
     count_fast = 0;
+    count_refab = 0;
     urgent_bound = 6;
     deadline_check = 1;
     spacing = 0;
@@ -790,6 +850,10 @@ module tb_kmc_ref;
     limits_run(1, 120, 1, 15, 0);
     limits_run(2, 300, 15, 0, 1);
     lower_pullin_run();
+    refab_run(1, 200, 12, 3);
+    refab_run(1, 160, 4, 15);
+    refab_run(2, 300, 15, 0);
+    refab_run(0, 1600, 3, 8);
     overload_run(1, 16);
     overload_run(0, 16);
     events_run(16, 100);
@@ -836,8 +900,8 @@ module tb_kmc_ref;
     set_rate(2, 2);
     wait_cycles(3000);
 
-    if (count_grants == 0 || count_urgent == 0 || count_polls == 0 || count_fast == 0)
-      fail("grants, urgent grants or polls never happened");
+    if (count_grants == 0 || count_urgent == 0 || count_polls == 0 || count_fast == 0 || count_refab == 0)
+      fail("grants, urgent grants, REFab payments or polls never happened");
     $display("grants %0d urgent %0d polls %0d fast returns %0d", count_grants, count_urgent,
              count_polls, count_fast);
     $display("postponed events %0d, model %0d", postponed_seen, postponed_events);
