@@ -68,6 +68,7 @@ struct transition {
 /* Refresh time is kept in nanoseconds once a tick length is given, else in ticks. */
 struct refresh {
   int postpone;
+  int pullin;
   int check;
   int rate[PETRI_RANKS];
   int started;
@@ -77,6 +78,10 @@ struct refresh {
   double last[PETRI_RANKS][PETRI_BANKS];
   int overdue[PETRI_RANKS][PETRI_BANKS];
   double max_fraction[PETRI_RANKS][PETRI_BANKS];
+  double phase[PETRI_RANKS];                /* refresh time into the current interval */
+  int debt[PETRI_RANKS];
+  int overruns[PETRI_RANKS];
+  int intervals[PETRI_RANKS][PETRI_BANKS]; /* age in whole intervals */
 };
 
 struct net {
@@ -529,6 +534,7 @@ static void append_relations(struct net *n, const char *const *relations, int co
 }
 
 static void refresh_integrate(struct net *n, long long tick);
+static void refresh_paid(struct net *n, int type, int rank, int bank);
 
 /* A disabled transition still fires, so the net follows the device after an error. */
 int petri_fire(int channel, long long cycle, int slot, int type, int rank, int bank) {
@@ -585,13 +591,8 @@ int petri_fire(int channel, long long cycle, int slot, int type, int rank, int b
     if (a->kind == ARC_OUT) add_token(&n->places[a->place], tick);
   }
 
-  /* Refreshed banks restart their age */
-  for (i = 0; i < PETRI_BANKS; i++)
-    if (type == PETRI_REFAB || (type == PETRI_REFPB && i == bank) ||
-        (type == PETRI_REFP2B && (i & (PETRI_BANKS / 2 - 1)) == bank)) {
-      n->refresh.last[rank][i] = n->refresh.clock[rank];
-      n->refresh.overdue[rank][i] = 0;
-    }
+  if (type == PETRI_REFAB || type == PETRI_REFPB || type == PETRI_REFP2B)
+    refresh_paid(n, type, rank, bank);
 
   return n->violations != 0;
 }
@@ -637,10 +638,11 @@ void petri_set_timing(int channel, const svBitVecVal *image) {
   }
 }
 
+static void refresh_restart(struct refresh *state);
+
 int petri_reset(int channel) {
   struct net *n = net_of(channel);
   struct refresh *state;
-  int r, b;
 
   if (n == NULL) return -1;
   clear_marking(n);
@@ -651,23 +653,77 @@ int petri_reset(int channel) {
   /* Limits, rates and the worst ages seen outlive a DRAM reset */
   state = &n->refresh;
   state->started = 0;
-  for (r = 0; r < PETRI_RANKS; r++) {
-    state->clock[r] = 0;
-    for (b = 0; b < PETRI_BANKS; b++) {
-      state->last[r][b] = 0;
-      state->overdue[r][b] = 0;
-    }
-  }
+  refresh_restart(state);
   return 0;
 }
 
-/* REFRESH DEADLINE */
+/* REFRESH DEADLINE AND DEBT */
+
+#define DEBT_LIMIT 31
+#define AGE_LIMIT 4095
+
+static long long interval(const struct net *n) {
+  switch (n->timing[F_REFGRAN]) {
+    case GRAN_ALL_BANK:
+      return n->timing[F_REFI];
+    case GRAN_PER_BANK:
+      return n->timing[F_REFIPB];
+    case GRAN_PER_2_BANK:
+      return n->timing[F_REFIP2B];
+    default:
+      return 0;
+  }
+}
+
+static int targets_of(unsigned granularity) {
+  switch (granularity) {
+    case GRAN_PER_BANK:
+      return PETRI_BANKS;
+    case GRAN_PER_2_BANK:
+      return PETRI_BANKS / 2;
+    default:
+      return 1;
+  }
+}
+
+static long long rotation(const struct net *n) {
+  return (long long)targets_of(n->timing[F_REFGRAN]) * interval(n);
+}
+
+static void refresh_restart(struct refresh *state) {
+  int r, b;
+
+  for (r = 0; r < PETRI_RANKS; r++) {
+    state->clock[r] = 0;
+    state->phase[r] = 0;
+    state->debt[r] = 0;
+    state->overruns[r] = 0;
+    for (b = 0; b < PETRI_BANKS; b++) {
+      state->last[r][b] = 0;
+      state->overdue[r][b] = 0;
+      state->intervals[r][b] = 0;
+    }
+  }
+}
+
+/* One refresh interval of a rank: debt rises, saturating at +31, and every bank ages. */
+static void refresh_carry(struct refresh *state, int rank) {
+  int b;
+
+  if (state->debt[rank] < DEBT_LIMIT)
+    state->debt[rank]++;
+  else
+    state->overruns[rank]++;
+  for (b = 0; b < PETRI_BANKS; b++)
+    if (state->intervals[rank][b] < AGE_LIMIT) state->intervals[rank][b]++;
+}
 
 /* Refresh time advances with the MR4 rate and stands still in self-refresh. */
 static void refresh_integrate(struct net *n, long long tick) {
   struct refresh *state = &n->refresh;
   static const int scale[4] = {1, 2, 4, 4};
   long long delta;
+  double step, length;
   int r;
 
   if (!state->started) {
@@ -677,22 +733,74 @@ static void refresh_integrate(struct net *n, long long tick) {
   }
   delta = tick - state->tick;
   if (delta <= 0) return;
-  for (r = 0; r < PETRI_RANKS; r++)
-    if (n->places[n->self_refresh[r]].count == 0)
-      state->clock[r] += (double)delta * state->tick_ns * scale[state->rate[r] & 3];
+  length = (double)interval(n) * state->tick_ns;
+  for (r = 0; r < PETRI_RANKS; r++) {
+    if (n->places[n->self_refresh[r]].count != 0) continue;
+    step = (double)delta * state->tick_ns * scale[state->rate[r] & 3];
+    state->clock[r] += step;
+    if (length <= 0.0) continue;
+    state->phase[r] += step;
+    while (state->phase[r] >= length) {
+      state->phase[r] -= length;
+      refresh_carry(state, r);
+    }
+  }
   state->tick = tick;
 }
 
-static long long rotation(const struct net *n) {
-  switch (n->timing[F_REFGRAN]) {
-    case GRAN_ALL_BANK:
-      return n->timing[F_REFI];
-    case GRAN_PER_BANK:
-      return (long long)PETRI_BANKS * n->timing[F_REFIPB];
-    case GRAN_PER_2_BANK:
-      return (long long)(PETRI_BANKS / 2) * n->timing[F_REFIP2B];
-    default:
-      return 0;
+/*
+ * A REFAB counts as one full rotation of the granularity in force: every bank
+ * of the rank restarts its age and debt falls by the targets per rotation, but
+ * never below -L. A REFPB or REFP2B pays one interval of its own target.
+ */
+static void refresh_paid(struct net *n, int type, int rank, int bank) {
+  struct refresh *state = &n->refresh;
+  int i;
+
+  for (i = 0; i < PETRI_BANKS; i++)
+    if (type == PETRI_REFAB || (type == PETRI_REFPB && i == bank) ||
+        (type == PETRI_REFP2B && (i & (PETRI_BANKS / 2 - 1)) == bank)) {
+      state->last[rank][i] = state->clock[rank];
+      state->overdue[rank][i] = 0;
+      state->intervals[rank][i] = 0;
+    }
+  /* A REFAB never raises debt that a lowered L has left below -L */
+  if (type == PETRI_REFAB) {
+    if (state->debt[rank] - targets_of(n->timing[F_REFGRAN]) >= -state->pullin)
+      state->debt[rank] -= targets_of(n->timing[F_REFGRAN]);
+    else if (state->debt[rank] > -state->pullin)
+      state->debt[rank] = -state->pullin;
+  } else {
+    state->debt[rank]--;
+  }
+}
+
+/*
+ * A new granularity converts the refresh state of each rank once: a target
+ * takes the largest whole age of its banks, rescaled to the new targets per
+ * rotation and rounded up, and debt becomes the largest new age less the new
+ * targets per rotation plus one, limited to +31.
+ */
+static void refresh_convert(struct refresh *state, unsigned from, unsigned to) {
+  int old_targets = targets_of(from);
+  int new_targets = targets_of(to);
+  int r, b, i, target, oldest, age, largest;
+
+  for (r = 0; r < PETRI_RANKS; r++) {
+    largest = 0;
+    for (target = 0; target < new_targets; target++) {
+      oldest = 0;
+      for (i = 0; i < PETRI_BANKS / new_targets; i++) {
+        b = target + i * new_targets;
+        if (state->intervals[r][b] > oldest) oldest = state->intervals[r][b];
+      }
+      age = (oldest * new_targets + old_targets - 1) / old_targets;
+      if (age > AGE_LIMIT) age = AGE_LIMIT;
+      for (i = 0; i < PETRI_BANKS / new_targets; i++) state->intervals[r][target + i * new_targets] = age;
+      if (age > largest) largest = age;
+    }
+    state->debt[r] = largest - new_targets + 1;
+    if (state->debt[r] > DEBT_LIMIT) state->debt[r] = DEBT_LIMIT;
   }
 }
 
@@ -702,24 +810,44 @@ static double deadline_of(const struct net *n) {
 
 void petri_refresh_start(int channel, long long cycle) {
   struct net *n = net_of(channel);
-  int r, b;
 
   if (n == NULL) return;
   n->refresh.started = 1;
   n->refresh.tick = 2 * cycle;
-  for (r = 0; r < PETRI_RANKS; r++) {
-    n->refresh.clock[r] = 0;
-    for (b = 0; b < PETRI_BANKS; b++) {
-      n->refresh.last[r][b] = 0;
-      n->refresh.overdue[r][b] = 0;
-    }
-  }
+  refresh_restart(&n->refresh);
 }
 
 void petri_set_refresh_limits(int channel, int postpone) {
   struct net *n = net_of(channel);
 
   if (n) n->refresh.postpone = postpone;
+}
+
+void petri_set_refresh_pullin(int channel, int pullin) {
+  struct net *n = net_of(channel);
+
+  if (n) n->refresh.pullin = pullin;
+}
+
+int petri_refresh_debt(int channel, int rank) {
+  struct net *n = net_of(channel);
+
+  if (n == NULL || rank < 0 || rank >= PETRI_RANKS) return 0;
+  return n->refresh.debt[rank];
+}
+
+int petri_refresh_overruns(int channel, int rank) {
+  struct net *n = net_of(channel);
+
+  if (n == NULL || rank < 0 || rank >= PETRI_RANKS) return 0;
+  return n->refresh.overruns[rank];
+}
+
+int petri_refresh_age(int channel, int rank, int bank) {
+  struct net *n = net_of(channel);
+
+  if (n == NULL || rank < 0 || rank >= PETRI_RANKS || bank < 0 || bank >= PETRI_BANKS) return 0;
+  return n->refresh.intervals[rank][bank];
 }
 
 void petri_set_refresh_rate(int channel, int rank, int code) {
@@ -743,6 +871,7 @@ void petri_refresh_clear(int channel) {
     for (b = 0; b < PETRI_BANKS; b++) {
       n->refresh.last[r][b] = n->refresh.clock[r];
       n->refresh.overdue[r][b] = 0;
+      n->refresh.intervals[r][b] = 0;
     }
 }
 
@@ -764,27 +893,35 @@ double petri_tick(int channel) {
  * frequency acknowledge. Refresh time before it is counted at the old tick
  * length. An age keeps its share of the rotation interval, because the
  * specification holds ages as whole intervals, so a change of granularity
- * moves the deadline with the age.
+ * moves the deadline with the age. The interval phase keeps its fraction.
  */
 void petri_switch(int channel, long long cycle, const svBitVecVal *image, double tick_ns) {
   struct net *n = net_of(channel);
   struct refresh *state;
-  double before, after, age;
+  double before, after, age, old_interval, new_interval;
+  unsigned old_granularity;
   int r, b;
 
   if (n == NULL || tick_ns <= 0.0) return;
   state = &n->refresh;
   refresh_integrate(n, 2 * cycle);
   before = (double)rotation(n) * state->tick_ns;
+  old_interval = (double)interval(n) * state->tick_ns;
+  old_granularity = n->timing[F_REFGRAN];
   petri_set_timing(channel, image);
   state->tick_ns = tick_ns;
   after = (double)rotation(n) * state->tick_ns;
+  new_interval = (double)interval(n) * state->tick_ns;
   if (before > 0.0 && after > 0.0 && before != after)
     for (r = 0; r < PETRI_RANKS; r++)
       for (b = 0; b < PETRI_BANKS; b++) {
         age = state->clock[r] - state->last[r][b];
         state->last[r][b] = state->clock[r] - age * after / before;
       }
+  if (old_interval > 0.0 && new_interval > 0.0)
+    for (r = 0; r < PETRI_RANKS; r++) state->phase[r] *= new_interval / old_interval;
+  if (old_granularity != n->timing[F_REFGRAN])
+    refresh_convert(state, old_granularity, n->timing[F_REFGRAN]);
   n->switch_tick = 2 * cycle;
   n->switches++;
 }

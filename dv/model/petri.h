@@ -45,11 +45,15 @@ int petri_violations(int channel);
 const char *petri_error(int channel);
 int petri_rank_state(int channel, int rank);
 
-/* REFRESH DEADLINE */
-/* Ages count from the last petri_refresh_start, the end of initialization.
+/* REFRESH DEADLINE AND DEBT */
+/* Ages and debt count from the last petri_refresh_start, the end of initialization.
    Until the first start after a reset they count from the reset release. */
 void petri_refresh_start(int channel, long long cycle);
 void petri_set_refresh_limits(int channel, int postpone);
+void petri_set_refresh_pullin(int channel, int pullin);
+int petri_refresh_debt(int channel, int rank);
+int petri_refresh_overruns(int channel, int rank);
+int petri_refresh_age(int channel, int rank, int bank);
 void petri_set_refresh_rate(int channel, int rank, int code);
 void petri_refresh_check(int channel, int enable);
 void petri_refresh_clear(int channel);

@@ -10,7 +10,7 @@ enum {
   TCCDS = 4, TCCDL = 8, TWTRS = 6, TWTRL = 10, TWR = 15, TRTW = 6, TCCDR = 6, TMRD = 8,
   TMRW = 10, TMRR = 6, TXP = 6, TCKE = 4, TRFCAB = 100, TRFCPB = 50, TXSR = 110, TSR = 30,
   TPBR2PBR = 20, TPBR2ACT = 8, WL = 4, RL = 6, TREFI = 1000, TREFIPB = 100, TREFIP2B = 200,
-  GRAN_PER_BANK = 1
+  GRAN_ALL_BANK = 0, GRAN_PER_BANK = 1, GRAN_PER_2_BANK = 2
 };
 
 enum {
@@ -33,7 +33,7 @@ static void put(int lsb, int width, unsigned value) {
   }
 }
 
-static void load_timing(void) {
+static void build_timing(int granularity) {
   memset(image, 0, sizeof(image));
   put(0, 8, TRCD);
   put(8, 8, TRPPB);
@@ -66,9 +66,15 @@ static void load_timing(void) {
   put(256, 16, TREFI);
   put(272, 16, TREFIPB);
   put(288, 16, TREFIP2B);
-  put(304, 2, GRAN_PER_BANK);
+  put(304, 2, (unsigned)granularity);
+}
+
+static void load_timing_gran(int granularity) {
+  build_timing(granularity);
   petri_set_timing(0, image);
 }
+
+static void load_timing(void) { load_timing_gran(GRAN_PER_BANK); }
 
 static void check(int condition, const char *format, const char *name, const char *detail) {
   checks++;
@@ -419,6 +425,141 @@ static void test_refresh(void) {
   check(petri_rank_state(0, 1) == PETRI_STATE_SELF_REF, "rank 1 state %s", "state", "wrong");
 }
 
+/* REFRESH DEBT */
+static void expect_debt(const char *name, int rank, int expected) {
+  char detail[96];
+
+  snprintf(detail, sizeof(detail), "rank %d debt %d, expected %d", rank, petri_refresh_debt(0, rank),
+           expected);
+  check(petri_refresh_debt(0, rank) == expected, "%s", name, detail);
+}
+
+static void expect_ages(const char *name, int rank, int expected) {
+  char detail[96];
+  int b, wrong = 0;
+
+  for (b = 0; b < PETRI_BANKS; b++)
+    if (petri_refresh_age(0, rank, b) != expected) wrong++;
+  snprintf(detail, sizeof(detail), "%d banks of rank %d not at age %d (bank 0 at %d)", wrong, rank,
+           expected, petri_refresh_age(0, rank, 0));
+  check(wrong == 0, "%s", name, detail);
+}
+
+/* Intervals run out every TREFIPB / 2 cycles in per-bank mode, TREFIP2B / 2 in per-2-bank
+   mode and TREFI / 2 in all-bank mode, so debt at a cycle is the count of whole intervals. */
+static void test_refresh_debt(void) {
+  const long long deadline_cycle = 3 * 16 * TREFIPB / 2;
+  int overdue;
+
+  petri_set_refresh_limits(0, 2);
+  petri_set_refresh_pullin(0, 4);
+
+  /* Per-bank: one REFPB pays one interval, a REFAB a whole rotation */
+  load_timing_gran(GRAN_PER_BANK);
+  petri_reset(0);
+  advance_to(0, 275, &overdue);
+  expect_debt("per-bank intervals", 0, 5);
+  expect_ages("per-bank ages", 0, 5);
+  check(!petri_fire(0, 276, 0, REFPB, 0, 3), "REFPB refused: %s", "per-bank REFPB", petri_error(0));
+  expect_debt("per-bank REFPB pays one", 0, 4);
+  check(petri_refresh_age(0, 0, 3) == 0 && petri_refresh_age(0, 0, 4) == 5, "%s",
+        "per-bank REFPB restarts its bank alone", "wrong ages");
+  petri_set_refresh_pullin(0, 15);
+  check(!petri_fire(0, 290, 0, REFAB, 0, 0), "REFAB refused: %s", "per-bank REFAB", petri_error(0));
+  expect_debt("per-bank REFAB pays a rotation", 0, 4 - 16 < -15 ? -15 : 4 - 16);
+  expect_ages("per-bank REFAB restarts every bank", 0, 0);
+  expect_debt("per-bank REFAB leaves the other rank", 1, 5);
+  expect_ages("per-bank REFAB leaves the other rank's ages", 1, 5);
+  advance_to(291, 290 + deadline_cycle - 1, &overdue);
+  expect_overdue("per-bank REFAB, rank 1 alone overdue first", overdue, PETRI_BANKS);
+  advance_to(290 + deadline_cycle, 290 + deadline_cycle, &overdue);
+  expect_overdue("per-bank REFAB deadline of rank 0", overdue, PETRI_BANKS);
+
+  /* Per-bank floor: debt 5 less 16 stops at -L */
+  petri_set_refresh_pullin(0, 4);
+  petri_reset(0);
+  advance_to(0, 275, &overdue);
+  petri_fire(0, 280, 0, REFAB, 1, 0);
+  expect_debt("per-bank REFAB floored at -L", 1, -4);
+  expect_ages("per-bank floored REFAB still restarts every bank", 1, 0);
+  advance_to(281, 300, &overdue);
+  expect_debt("per-bank interval after the floor", 1, -3);
+  petri_fire(0, 301, 0, REFAB, 1, 0);
+  expect_debt("per-bank REFAB at -L stays at -L", 1, -4);
+  petri_set_refresh_pullin(0, 0);
+  advance_to(302, 600, &overdue);
+  expect_debt("per-bank intervals after the floor", 1, 2);
+  petri_fire(0, 601, 0, REFAB, 1, 0);
+  expect_debt("per-bank REFAB with L = 0", 1, 0);
+
+  /* Per-2-bank: a REFP2B restarts its pair, a REFAB pays 8 */
+  petri_set_refresh_pullin(0, 15);
+  load_timing_gran(GRAN_PER_2_BANK);
+  petri_reset(0);
+  advance_to(0, 1150, &overdue);
+  expect_debt("per-2-bank intervals", 0, 11);
+  check(!petri_fire(0, 1151, 0, REFP2B, 0, 2), "REFP2B refused: %s", "per-2-bank REFP2B",
+        petri_error(0));
+  expect_debt("per-2-bank REFP2B pays one", 0, 10);
+  check(petri_refresh_age(0, 0, 2) == 0 && petri_refresh_age(0, 0, 10) == 0 &&
+            petri_refresh_age(0, 0, 3) == 11,
+        "%s", "per-2-bank REFP2B restarts its pair", "wrong ages");
+  check(!petri_fire(0, 1170, 0, REFAB, 0, 0), "REFAB refused: %s", "per-2-bank REFAB", petri_error(0));
+  expect_debt("per-2-bank REFAB pays a rotation", 0, 2);
+  expect_ages("per-2-bank REFAB restarts every bank", 0, 0);
+  petri_fire(0, 1190, 0, REFAB, 0, 0);
+  expect_debt("per-2-bank second REFAB", 0, -6);
+  petri_set_refresh_pullin(0, 3);
+  petri_fire(0, 1195, 0, REFAB, 0, 0);
+  expect_debt("per-2-bank REFAB below a lowered -L keeps debt", 0, -6);
+  petri_fire(0, 1196, 0, REFAB, 1, 0);
+  expect_debt("per-2-bank REFAB of rank 1", 1, 3);
+  petri_fire(0, 1197, 0, REFAB, 1, 0);
+  expect_debt("per-2-bank REFAB floored at -L", 1, -3);
+
+  /* All-bank: a REFAB pays one interval */
+  petri_set_refresh_pullin(0, 2);
+  load_timing_gran(GRAN_ALL_BANK);
+  petri_reset(0);
+  advance_to(0, 1600, &overdue);
+  expect_debt("all-bank intervals", 0, 3);
+  petri_fire(0, 1601, 0, REFAB, 0, 0);
+  expect_debt("all-bank REFAB pays one", 0, 2);
+  petri_fire(0, 1700, 0, REFAB, 0, 0);
+  petri_fire(0, 1750, 0, REFAB, 0, 0);
+  petri_fire(0, 1800, 0, REFAB, 0, 0);
+  petri_fire(0, 1850, 0, REFAB, 0, 0);
+  expect_debt("all-bank REFAB down to -L", 0, -2);
+  petri_fire(0, 1900, 0, REFAB, 0, 0);
+  expect_debt("all-bank REFAB floored at -L", 0, -2);
+
+  /* Debt saturates at +31 and later intervals are overruns */
+  load_timing_gran(GRAN_PER_BANK);
+  petri_reset(0);
+  advance_to(0, 33 * TREFIPB / 2, &overdue);
+  expect_debt("debt saturates", 0, 31);
+  check(petri_refresh_overruns(0, 0) == 2, "%s", "overruns beyond +31", "wrong count");
+  petri_fire(0, 33 * TREFIPB / 2 + 1, 0, REFAB, 0, 0);
+  expect_debt("REFAB at +31", 0, 15);
+
+  /* A switch from all-bank to per-bank converts ages and debt */
+  petri_set_refresh_limits(0, 8);
+  load_timing_gran(GRAN_ALL_BANK);
+  petri_reset(0);
+  advance_to(0, 3 * TREFI / 2 + 10, &overdue);
+  expect_debt("all-bank before the switch", 0, 3);
+  build_timing(GRAN_PER_BANK);
+  petri_switch(0, 3 * TREFI / 2 + 20, image, 1.0);
+  expect_debt("per-bank debt after the switch limited to +31", 0, 31);
+  expect_ages("per-bank ages after the switch", 0, 48);
+  petri_fire(0, 3 * TREFI / 2 + 30, 0, REFAB, 0, 0);
+  expect_debt("per-bank REFAB after the switch", 0, 15);
+
+  load_timing();
+  petri_set_refresh_limits(0, 2);
+  petri_set_refresh_pullin(0, 0);
+}
+
 int main(void) {
   load_timing();
   test_timing();
@@ -427,6 +568,7 @@ int main(void) {
   test_bus();
   test_timing_change();
   test_refresh();
+  test_refresh_debt();
 
   printf("%d checks, %d failures\n", checks, failures);
   if (failures != 0 || checks == 0) {

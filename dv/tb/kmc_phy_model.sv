@@ -52,6 +52,19 @@ module kmc_phy_model #(
     input int channel,
     input int postpone
   );
+  import "DPI-C" function void petri_set_refresh_pullin(
+    input int channel,
+    input int pullin
+  );
+  import "DPI-C" function int petri_refresh_debt(
+    input int channel,
+    input int rank
+  );
+  import "DPI-C" function int petri_refresh_age(
+    input int channel,
+    input int rank,
+    input int bank
+  );
   import "DPI-C" function void petri_set_refresh_rate(
     input int channel,
     input int rank,
@@ -239,6 +252,18 @@ module kmc_phy_model #(
 
   function automatic void set_refresh_limits(input int postpone);
     petri_set_refresh_limits(CHANNEL, postpone);
+  endfunction
+
+  function automatic void set_refresh_pullin(input int pullin);
+    petri_set_refresh_pullin(CHANNEL, pullin);
+  endfunction
+
+  function automatic int refresh_debt(input int rank);
+    return petri_refresh_debt(CHANNEL, rank);
+  endfunction
+
+  function automatic int refresh_age(input int rank, input int bank);
+    return petri_refresh_age(CHANNEL, rank, bank);
   endfunction
 
   function automatic void set_mr4(input logic [7:0] value);

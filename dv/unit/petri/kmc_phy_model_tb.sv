@@ -391,6 +391,51 @@ module kmc_phy_model_tb;
     idle(40);
   endtask
 
+  // Returns in the cycle after the rank's debt first reaches the level
+  task automatic wait_debt(input int rank, input int level);
+    int waited;
+    waited = 0;
+    while (phy.refresh_debt(rank) < level && waited < 20000) begin
+      idle(1);
+      waited++;
+    end
+    check(phy.refresh_debt(rank) == level, $sformatf("rank %0d debt %0d after %0d cycles, %0d expected", rank,
+                                                      phy.refresh_debt(rank), waited, level));
+  endtask
+
+  // Returns in the cycle after the rank's next interval carry, with the debt it left
+  task automatic next_carry(input int rank, output int debt);
+    int previous;
+    int waited;
+    previous = phy.refresh_debt(rank);
+    waited = 0;
+    while (phy.refresh_debt(rank) == previous && waited < 20000) begin
+      idle(1);
+      waited++;
+    end
+    debt = phy.refresh_debt(rank);
+    check(debt == previous + 1, $sformatf("rank %0d debt went from %0d to %0d in %0d cycles", rank,
+                                          previous, debt, waited));
+  endtask
+
+  // Nothing flagged since the last mark
+  task automatic expect_quiet(input string what);
+    int fired;
+    fired = 0;
+    for (int i = 0; i < protocol.RELATIONS; i++)
+      fired += int'(protocol.concurrent_fails[i] - concurrent_before[i]) +
+        int'(protocol.immediate_fails[i] - immediate_before[i]);
+    check(phy.error_count == phy_errors_before, $sformatf("%s: net flagged '%s'", what, phy.last_error));
+    check(fired == 0, $sformatf("%s: %0d checker assertions fired", what, fired));
+  endtask
+
+  function automatic int oldest_age(input int rank);
+    int oldest;
+    oldest = 0;
+    for (int b = 0; b < 16; b++) if (phy.refresh_age(rank, b) > oldest) oldest = phy.refresh_age(rank, b);
+    return oldest;
+  endfunction
+
   task automatic handshake_train(input logic [3:0] step, input int hold);
     int waited;
     @(posedge clk);
@@ -423,6 +468,7 @@ module kmc_phy_model_tb;
   // SEQUENCE
   initial begin
     int waited;
+    int debt;
     logic [511:0] line;
 
     rst_n = 1'b0;
@@ -665,6 +711,49 @@ module kmc_phy_model_tb;
     put(NONE, command(`KMC_CMD_RD, 0, 0, 3));
     idle(RL + 4);
     check(expected_reads.size() == 0, "read after reset not returned");
+
+    // REFAB UNDER PER-BANK AND PER-2-BANK REFRESH
+    // A REFAB pays a whole rotation of the granularity in force, floored at -L. Each step
+    // starts right after an interval carry, so no carry falls between the debt reads.
+    mark();
+    timing = timing_set(200);
+    phy.set_timing(timing);
+    phy.set_refresh_pullin(15);
+    close_all();
+    wait_debt(0, 6);
+    put(command(`KMC_CMD_REFAB, 0));
+    idle(1);
+    check(phy.refresh_debt(0) == 6 - 16, $sformatf(
+          "per-bank REFAB from debt 6 left debt %0d, -10 expected", phy.refresh_debt(0)));
+    check(oldest_age(0) == 0, $sformatf("per-bank REFAB left a bank at age %0d", oldest_age(0)));
+    check(oldest_age(1) >= 6, $sformatf("rank 1 at age %0d after a REFAB of rank 0", oldest_age(1)));
+
+    next_carry(0, debt);
+    put(command(`KMC_CMD_REFPB, 0, 5));
+    idle(1);
+    check(phy.refresh_debt(0) == debt - 1 && phy.refresh_age(0, 5) == 0 && phy.refresh_age(0, 6) == 1,
+          $sformatf("REFPB from debt %0d after the REFAB: debt %0d, bank 5 age %0d, bank 6 age %0d",
+                    debt, phy.refresh_debt(0), phy.refresh_age(0, 5), phy.refresh_age(0, 6)));
+
+    timing[`KMC_T_REFGRAN] = `KMC_REFGRAN_P2B;
+    timing[`KMC_T_REFIP2B] = 16'd1000;
+    phy.set_timing(timing);
+    phy.set_refresh_pullin(4);
+    next_carry(1, debt);
+    for (int i = 0; i < 3; i++) begin
+      int expected;
+      expected = debt - 8 < -4 ? -4 : debt - 8;
+      put(command(`KMC_CMD_REFAB, 1));
+      idle(1);
+      check(phy.refresh_debt(1) == expected, $sformatf(
+            "per-2-bank REFAB %0d from debt %0d with L 4 left debt %0d, %0d expected", i, debt,
+            phy.refresh_debt(1), expected));
+      check(oldest_age(1) == 0, $sformatf("per-2-bank REFAB left a bank at age %0d", oldest_age(1)));
+      debt = phy.refresh_debt(1);
+      idle(60);
+    end
+    check(debt == -4, $sformatf("three per-2-bank REFABs ended at debt %0d, not at the floor", debt));
+    expect_quiet("REFAB under per-bank and per-2-bank refresh");
 
     // Refresh deadline, net only
     mark();
