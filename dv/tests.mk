@@ -293,9 +293,9 @@ TOP_TESTS += top_train_timeout_single
 .PHONY: top_train_timeout_single
 
 top_set1_refresh: $(TB_FULL)
-	$(call run_test,$@,$(TB_FULL) +test=set1_refresh +seed=321 +verilator+seed+321 $(TB_RUN))
+	$(call run_test,$@,$(TB_FULL) +test=set1_refresh +seed=321 +verilator+seed+321 +switch_cost_limit=600 $(TB_RUN))
 top_set1_refresh_single: $(TB_SINGLE)
-	$(call run_test,$@,$(TB_SINGLE) +test=set1_refresh +seed=322 +verilator+seed+322 $(TB_RUN))
+	$(call run_test,$@,$(TB_SINGLE) +test=set1_refresh +seed=322 +verilator+seed+322 +switch_cost_limit=600 $(TB_RUN))
 top_train_idle: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=train_idle +seed=323 +verilator+seed+323 $(TB_RUN))
 top_train_idle_single: $(TB_SINGLE)
@@ -305,9 +305,11 @@ top_train_timeout_single: $(TB_SINGLE)
 
 # LIVE CHANGES AND REVIEW ROWS
 TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
+TOP_TESTS += top_live_changes_271 top_switch_debt top_switch_debt_single
 TOP_TESTS += top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 .PHONY: top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
+.PHONY: top_live_changes_271 top_switch_debt top_switch_debt_single
 .PHONY: top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 $(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_live.sv dv/tb/kmc_tests_review.sv
@@ -318,6 +320,12 @@ top_live_changes_2: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=273 +verilator+seed+273 $(TB_RUN))
 top_live_changes_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=live_changes +seed=262 +verilator+seed+262 $(TB_RUN))
+top_live_changes_271: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=271 +verilator+seed+271 +switch_cost_limit=600 $(TB_RUN))
+top_switch_debt: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_debt +seed=291 +verilator+seed+291 $(TB_RUN))
+top_switch_debt_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=switch_debt +seed=292 +verilator+seed+292 $(TB_RUN))
 top_live_cap_zero: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=live_cap_zero +seed=266 +verilator+seed+266 $(TB_RUN))
 top_er1: $(TB_FULL)

@@ -276,5 +276,158 @@
     set_knobs(100, 100, 100);
   endtask
 
+  // SWITCH COST LIMIT
+  // A run given +switch_cost_limit=N counts every switch that ends against N cycles, the
+  // cost reported in SWITCH_STATUS.
+  int cost_limit = -1;
+  int cost_seen;
+
+  initial void'($value$plusargs("switch_cost_limit=%d", cost_limit));
+
+  always @(posedge clk) begin
+    if (cost_limit >= 0 && switches_finished != cost_seen) begin
+      cost_seen = switches_finished;
+      $display("[%0d] switch %0d from set %0d: cost %0d reported, %0d measured, limit %0d", cycle, cost_seen,
+               last_switch.from_set, last_switch.reported, last_switch.measured, cost_limit);
+      metric("switch_cost", real'(last_switch.reported), real'(cost_limit), 1'b0);
+    end
+  end
+
+  // SWITCH AT A PER-BANK REFRESH DEBT OF +31
+  // P is at most 15, so a legal set takes per-bank debt above it only by the conversion of a
+  // granularity change. Set 0 refreshes all-bank and set 1 per-bank. With REF0.enable low the
+  // ages keep running while debt holds, so after four all-bank intervals the switch to set 1
+  // leaves debt at 16 x 4 - 15, limited to +31, which holds until refresh is enabled again.
+  // The next switch is started at once, and the COMMIT that enables refresh with a lower P
+  // follows the start, so that no refresh can come before the accept.
+  localparam int DEBT_FULL = 31;
+  localparam int DEBT_POSTPONE = 15;
+  localparam int DEBT_LOWERED = 8;
+  localparam int DEBT_PULLIN = 4;
+  localparam int DEBT_HELD_INTERVALS = 4;
+  localparam int DEBT_ACCEPT_LIMIT = 1000;
+  localparam int DEBT_COST_LIMIT = 600;
+  localparam int DEBT_LINES = 2048;
+  localparam longint DEBT_BASE = 64'h2400_0000;
+
+  // Design debt of channel 0, as the refresh checker holds it
+  wire signed [6:0] debt_rank[2];
+  assign debt_rank[0] = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
+  assign debt_rank[1] = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[1];
+  wire debt_accept = u_dut.u_build.u_top.u_pwr.u_kmc_pwr_chk.accept;
+
+  longint debt_accept_at;
+  int     debt_at_accept[2];
+  int     debt_model_at_accept[NUM_CHANNELS][2];
+  real    debt_worst_age[NUM_CHANNELS];
+  event   debt_sample;
+
+  always @(posedge clk) begin
+    if (rst_n && debt_accept) begin
+      debt_accept_at = cycle;
+      debt_at_accept[0] = int'(debt_rank[0]);
+      debt_at_accept[1] = int'(debt_rank[1]);
+    end
+  end
+
+  // The net of each channel takes L with P, and reports its debt and the oldest bank
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_debt_net
+    always @(phy_update) g_channel[c].u_phy.set_refresh_pullin(int'(u_fw.ref0[11:8]));
+
+    always @(posedge clk)
+      if (rst_n && debt_accept)
+        for (int r = 0; r < 2; r++) debt_model_at_accept[c][r] = g_channel[c].u_phy.refresh_debt(r);
+
+    always @(debt_sample) begin
+      debt_worst_age[c] = 0.0;
+      for (int r = 0; r < 2; r++)
+        for (int b = 0; b < 16; b++)
+          if (g_channel[c].u_phy.stat_refresh(r, b) > debt_worst_age[c])
+            debt_worst_age[c] = g_channel[c].u_phy.stat_refresh(r, b);
+    end
+  end
+
+  task automatic test_switch_debt();
+    traffic_t t;
+    switch_t  sw;
+    int       finished;
+    int       reported;
+    int       measured;
+    int       debt_after;
+    longint   limit;
+    u_fw.defaults(1'b0);
+    u_fw.timing[0].gran = `KMC_REFGRAN_AB;
+    u_fw.timing[1].gran = `KMC_REFGRAN_PB;
+    u_fw.ref0 = u_fw.ref_word(1'b1, DEBT_POSTPONE, DEBT_PULLIN, 1'b1);
+    u_fw.ref1 = 1000;
+    phy_freq_latency = 120;
+    pwr_boot();
+
+    t = line_traffic(DEBT_BASE, DEBT_LINES, 50);
+    t.ids = 8;
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 8);
+    idle(u_fw.refresh_interval(0));
+
+    // Ages run with refresh off, then the switch converts them to per-bank debt
+    u_fw.set_refresh(1'b0, DEBT_POSTPONE, DEBT_PULLIN, 1'b1, 1000);
+    idle(DEBT_HELD_INTERVALS * (u_fw.refresh_interval(0) + 1) / 2);
+    run_switch(sw, 1'b0, "switch to per-bank with refresh off");
+    debt_after = int'(debt_rank[0]);
+    $display("[%0d] switch debt: channel 0 debt %0d and %0d after the switch to set 1, net debt %0d and %0d", cycle,
+             debt_rank[0], debt_rank[1], g_channel[0].u_phy.refresh_debt(0), g_channel[0].u_phy.refresh_debt(1));
+
+    // Next switch at once, then refresh on with a lower P
+    debt_accept_at = -1;
+    finished = switches_finished;
+    fork
+      background_switch("switch at debt +31");
+    join_none
+    limit = cycle + DEBT_ACCEPT_LIMIT;
+    while (debt_accept_at < 0 && cycle < limit) @(posedge clk);
+    u_fw.set_refresh(1'b1, DEBT_LOWERED, DEBT_PULLIN, 1'b1, 1000);
+    phy_postpone = DEBT_LOWERED;
+    ->phy_update;
+    if (debt_accept_at < 0) begin
+      tb_error($sformatf("switch debt: start not accepted within %0d cycles", DEBT_ACCEPT_LIMIT));
+    end else begin
+      $display("[%0d] switch debt: start accepted at %0d with channel 0 debt %0d and %0d, then P %0d and L %0d committed, net debt %0d and %0d",
+               cycle, debt_accept_at, debt_at_accept[0], debt_at_accept[1], DEBT_LOWERED, DEBT_PULLIN,
+               debt_model_at_accept[0][0], debt_model_at_accept[0][1]);
+      if (debt_at_accept[0] != DEBT_FULL)
+        tb_error($sformatf("switch debt: channel 0 rank 0 debt %0d at the accept (%0d after the first switch), +%0d expected",
+                           debt_at_accept[0], debt_after, DEBT_FULL));
+    end
+    wait_switches(finished + 1);
+    reported = last_switch.reported;
+    measured = last_switch.measured;
+    $display("[%0d] switch debt: cost %0d reported, %0d measured, at most %0d allowed", cycle, reported, measured,
+             DEBT_COST_LIMIT);
+    metric("switch_debt_cost", real'(reported), real'(DEBT_COST_LIMIT), 1'b0);
+    if (measured < 0) tb_error("switch debt: no ACT, RD or WR after the switch");
+
+    // Traffic after the switch, then every line of the region read back
+    idle(4 * u_fw.refresh_interval(timing_active));
+    stop_traffic();
+    drain();
+    /* verilator unroll_disable */
+    for (int i = 0; i < DEBT_LINES; i++) begin
+      int port = i % NUM_PORTS;
+      wait_queue(port, 8);
+      queue_read(port, range(0, 7), DEBT_BASE + 64 * longint'(i), 2, 5, BURST_INCR);
+    end
+    drain();
+
+    ->debt_sample;
+    @(posedge clk);
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      $display("[%0d] switch debt: channel %0d oldest bank at %0.3f of its deadline", cycle, c, debt_worst_age[c]);
+      if (debt_worst_age[c] <= 0.0 || debt_worst_age[c] >= 1.0)
+        tb_error($sformatf("switch debt: channel %0d oldest bank at %0.3f of its deadline", c, debt_worst_age[c]));
+    end
+  endtask
+
+  `KMC_TOP_TEST("switch_debt", test_switch_debt())
   `KMC_TOP_TEST("live_changes", test_live_changes())
   `KMC_TOP_TEST("live_cap_zero", test_live_cap_zero())
