@@ -229,6 +229,17 @@ target counts as an error, so the test fails.
      - top_switch_cost, top_switch_live, top_switch_live_single
      - metric ``switch_cost``, SWITCH_STATUS cost equal to the cost measured
        at the ports, transaction model across every switch
+   * - frequency switch cost at most 600 cycles at any refresh debt
+     - top_switch_debt, top_switch_debt_single, top_set1_refresh,
+       top_set1_refresh_single, top_live_changes_271
+     - metric ``switch_debt_cost`` of a start accepted while rank 0 of
+       channel 0 owes +31 per-bank refreshes, with the test failing if the
+       debt read from the refresh checker at the accept is not +31. Set 0
+       breaks the refresh rule at the 4x rate so that debt can pass P.
+       The net's deadline and the transaction model on a read-back of every
+       line of the region follow. The other three runs pass
+       ``+switch_cost_limit=600``, which adds metric ``switch_cost`` to every
+       switch they make
 
 Protocol model, properties and invariants
 -----------------------------------------
@@ -244,6 +255,14 @@ Protocol model, properties and invariants
        disabled transition fails the test
      - every top-level test, petri-selftest
      - ``petri_fire`` in the PHY model on every command
+   * - a REFAB pays one whole rotation of the granularity in force (16
+       per-bank, 8 per-2-bank, 1 all-bank), restarts the age of every bank
+       of its rank and never takes debt below -L
+     - petri-selftest, phy-model-test
+     - debt and whole-interval ages of the net after REFABs, REFPBs and
+       REFP2Bs in each granularity, at +31, at and below -L and after a
+       switch from all-bank to per-bank, against values worked out from the
+       rule
    * - bound checkers mirror the arcs, SymbiYosys proves them at two banks
        with short timings
      - every top-level test, formal kmc_bank, kmc_bank_col, kmc_bank_ranks
@@ -1100,6 +1119,11 @@ Without a passing test
 
 * Coverage has only partial figures, from the first 64 tests on both
   builds, because ``make coverage`` has not run to its end.
+* The switch cost at any refresh debt fails on the present tree, because
+  the refresh owed at the switch is paid by one REFPB or REFP2B per
+  tpbR2pbR before SRE. top_switch_debt and top_switch_debt_single report
+  782 and 784 cycles at debt +31, and top_set1_refresh and
+  top_set1_refresh_single 745 and 693 cycles, against the target of 600.
 * Timing of the whole design at 575 MHz has no run. Only kmc_arb,
   kmc_ref, kmc_init, kmc_pwr and kmc_axi_port_split have been through
   ``make pnr``, and ``make gls`` fails on the netlist of kmc_single.

@@ -322,11 +322,36 @@
   real    debt_worst_age[NUM_CHANNELS];
   event   debt_sample;
 
+  // Refresh commands of channel 0 from the armed accept to the rise of freq_req
+  bit     debt_armed;
+  bit     debt_counting;
+  int     debt_refab;
+  int     debt_refpb;
+  int     debt_refp2b;
+
   always @(posedge clk) begin
+    if (rst_n && debt_counting) begin
+      if (phy_freq_req[0]) begin
+        debt_counting = 1'b0;
+      end else begin
+        for (int s = 0; s < 2; s++)
+          if (phy_cmd_valid[s])
+            case (phy_cmd_type[s*4+:4])
+              `KMC_CMD_REFAB:  debt_refab++;
+              `KMC_CMD_REFPB:  debt_refpb++;
+              `KMC_CMD_REFP2B: debt_refp2b++;
+              default: ;
+            endcase
+      end
+    end
     if (rst_n && debt_accept) begin
       debt_accept_at = cycle;
       debt_at_accept[0] = int'(debt_rank[0]);
       debt_at_accept[1] = int'(debt_rank[1]);
+      if (debt_armed) begin
+        debt_counting = 1'b1;
+        debt_armed = 1'b0;
+      end
     end
   end
 
@@ -378,6 +403,10 @@
              debt_rank[0], debt_rank[1], g_channel[0].u_phy.refresh_debt(0), g_channel[0].u_phy.refresh_debt(1));
 
     // Next switch at once, then refresh on with a lower P
+    debt_refab = 0;
+    debt_refpb = 0;
+    debt_refp2b = 0;
+    debt_armed = 1'b1;
     debt_accept_at = -1;
     finished = switches_finished;
     fork
@@ -403,6 +432,9 @@
     measured = last_switch.measured;
     $display("[%0d] switch debt: cost %0d reported, %0d measured, at most %0d allowed", cycle, reported, measured,
              DEBT_COST_LIMIT);
+    $display("[%0d] switch debt: channel 0 placed %0d REFAB, %0d REFPB and %0d REFP2B under per-bank refresh before freq_req",
+             cycle, debt_refab, debt_refpb, debt_refp2b);
+    if (debt_counting) tb_error("switch debt: freq_req never rose on channel 0");
     metric("switch_debt_cost", real'(reported), real'(DEBT_COST_LIMIT), 1'b0);
     if (measured < 0) tb_error("switch debt: no ACT, RD or WR after the switch");
 
