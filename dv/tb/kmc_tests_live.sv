@@ -426,6 +426,9 @@
       if (debt_at_accept[0] != DEBT_FULL)
         tb_error($sformatf("switch debt: channel 0 rank 0 debt %0d at the accept (%0d after the first switch), +%0d expected",
                            debt_at_accept[0], debt_after, DEBT_FULL));
+      if (debt_model_at_accept[0][0] != DEBT_FULL)
+        tb_error($sformatf("switch debt: the net holds debt %0d for channel 0 rank 0 at the accept, +%0d expected",
+                           debt_model_at_accept[0][0], DEBT_FULL));
     end
     wait_switches(finished + 1);
     reported = last_switch.reported;
