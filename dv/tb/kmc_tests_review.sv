@@ -27,6 +27,9 @@
     wire        [ 1:0] freeze_now = `KMC_REVIEW_REF(c).freeze;
     wire               enable_now = `KMC_REVIEW_REF(c).enable;
     wire               swap_now = `KMC_REVIEW_REF(c).swap_done;
+    wire        [ 7:0] type_now = `KMC_REVIEW_REF(c).ref_type;
+    wire        [ 3:0] pullin_now = `KMC_REVIEW_REF(c).pullin;
+    wire        [ 1:0] gran_now = `KMC_REVIEW_REF(c).timing_active[`KMC_T_REFGRAN];
     assign debt_now[0]  = `KMC_REVIEW_REF(c).debt0;
     assign debt_now[1]  = `KMC_REVIEW_REF(c).debt1;
     assign phase_now[0] = `KMC_REVIEW_REF(c).phase0;
@@ -35,6 +38,9 @@
     logic signed [5:0] debt_last[2];
     logic [23:0] phase_last[2];
     logic [1:0] grant_last;
+    logic [1:0] pay_last;  // the grant was a REFab that pays a rotation
+    logic [1:0] gran_last;
+    logic [3:0] pullin_last;
     logic [1:0] freeze_last;
     logic enable_last;
     logic swap_last;
@@ -53,7 +59,14 @@
                 phy_cmd_type[(c*2+s)*4+:4] inside {`KMC_CMD_REFAB, `KMC_CMD_REFPB, `KMC_CMD_REFP2B})
               review_phy_refreshes[c][r]++;
           if (review_watch && primed && !swap_last && !freeze_last[r]) begin
-            step = int'(debt_now[r]) - int'(debt_last[r]) + int'(grant_last[r]);
+            if (pay_last[r]) begin
+              // A REFab pays a rotation, never below -L, before the interval
+              int limit = int'(debt_last[r]) < -int'(pullin_last) ? int'(debt_last[r]) : -int'(pullin_last);
+              int fall = int'(debt_last[r]) - (gran_last == `KMC_REFGRAN_PB ? 16 : 8);
+              step = int'(debt_now[r]) - (fall < limit ? limit : fall);
+            end else begin
+              step = int'(debt_now[r]) - int'(debt_last[r]) + int'(grant_last[r]);
+            end
             if (enable_last && phase_now[r] < phase_last[r]) review_carries[c][r]++;
             if (int'(debt_last[r]) >= REVIEW_SATURATED) begin
               review_saturated++;
@@ -81,6 +94,10 @@
         end
         if (postponed[0] && postponed[1]) review_both[c]++;
         grant_last = grant_now;
+        for (int r = 0; r < 2; r++)
+          pay_last[r] = grant_now[r] && type_now[r*4+:4] == `KMC_CMD_REFAB && gran_now != `KMC_REFGRAN_AB;
+        gran_last = gran_now;
+        pullin_last = pullin_now;
         freeze_last = freeze_now;
         enable_last = enable_now;
         swap_last = swap_now;

@@ -489,12 +489,23 @@ module tb_top #(
     return mr4[1:0] == 2'd0 ? 1 : mr4[1:0] == 2'd1 ? 2 : 4;
   endfunction
 
+  // Refreshes a command pays. A REFab counts as one full rotation of the
+  // granularity in force.
+  function automatic int refresh_weight(logic [3:0] kind);
+    if (kind != `KMC_CMD_REFAB) return 1;
+    case (u_fw.timing[timing_active].gran)
+      `KMC_REFGRAN_PB:  return 16;
+      `KMC_REFGRAN_P2B: return 8;
+      default:          return 1;
+    endcase
+  endfunction
+
   // Every refresh target advances in rotation; the gap per bank is kept in
   // 1x ticks for the deadline check.
   function automatic void note_refresh(int c, phy_cmd_t cmd);
     int banks[$];
     int target;
-    refresh_commands[c][cmd.rank]++;
+    refresh_commands[c][cmd.rank] += refresh_weight(cmd.kind);
     case (cmd.kind)
       `KMC_CMD_REFAB: begin
         /* verilator unroll_disable */
