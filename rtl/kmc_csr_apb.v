@@ -12,22 +12,22 @@ module kmc_csr_apb #(
     input  wire                       apb_penable,
     input  wire                       apb_pwrite,
     input  wire [`KMC_APB_ADDR_W-1:0] apb_paddr,
-    input  wire [               31:0] apb_pwdata,
-    input  wire [                3:0] apb_pstrb,
-    output wire [               31:0] apb_prdata,
+    input  wire [`KMC_APB_DATA_W-1:0] apb_pwdata,
+    input  wire [`KMC_APB_STRB_W-1:0] apb_pstrb,
+    output wire [`KMC_APB_DATA_W-1:0] apb_prdata,
     output wire                       apb_pready,
     output wire                       apb_pslverr,
 
     // CAPTURED ACCESS
-    output wire                    store_wr_table,
-    output wire [`KMC_UC_ADDR_W:0] store_index,
-    output wire [            31:0] wdata,
-    output wire [            31:0] byte_mask,
-    output wire [             2:0] map_index,
-    output wire [ `KMC_PORT_W-1:0] qos_port,
-    output wire                    qos_word,
-    output wire                    tset_index,
-    output wire [             3:0] tset_word,
+    output wire                        store_wr_table,
+    output wire [    `KMC_UC_ADDR_W:0] store_index,
+    output wire [ `KMC_APB_DATA_W-1:0] wdata,
+    output wire [ `KMC_APB_DATA_W-1:0] byte_mask,
+    output wire [`KMC_MAP_INDEX_W-1:0] map_index,
+    output wire [     `KMC_PORT_W-1:0] qos_port,
+    output wire                        qos_word,
+    output wire                        tset_index,
+    output wire [`KMC_TSET_WORD_W-1:0] tset_word,
 
     // WRITE STROBES
     output wire write_ctrl,
@@ -60,47 +60,50 @@ module kmc_csr_apb #(
     input  wire [            `KMC_TSET_W-1:0] timing_set0,
     input  wire [            `KMC_TSET_W-1:0] timing_set1,
     input  wire                               timing_sel,
-    input  wire [                       31:0] store_rd_data,
-    output wire [                        4:0] cnt_index,
+    input  wire [        `KMC_APB_DATA_W-1:0] store_rd_data,
+    output wire [       `KMC_CNT_INDEX_W-1:0] cnt_index,
     input  wire                               cnt_present,
-    input  wire [                       31:0] cnt_value,
+    input  wire [        `KMC_APB_DATA_W-1:0] cnt_value,
     input  wire                               ecc_enable,
     input  wire                               init_done,
     input  wire                               init_busy,
     input  wire                               init_error,
     input  wire                               switch_busy,
     input  wire                               switch_error,
-    input  wire [                       15:0] switch_cost,
-    input  wire [                        6:0] irq_status,
-    input  wire [                        6:0] irq_enable,
-    input  wire [                       15:0] mrr_result,
-    input  wire [                       31:0] uc_entry,
-    input  wire [                       23:0] train_timeout,
+    input  wire [     `KMC_SWITCH_COST_W-1:0] switch_cost,
+    input  wire [             `KMC_IRQ_W-1:0] irq_status,
+    input  wire [             `KMC_IRQ_W-1:0] irq_enable,
+    input  wire [      `KMC_MRR_RESULT_W-1:0] mrr_result,
+    input  wire [        `KMC_APB_DATA_W-1:0] uc_entry,
+    input  wire [         `KMC_TIMEOUT_W-1:0] train_timeout,
     input  wire [        `KMC_SCHEDCFG_W-1:0] sched_shadow,
     input  wire [          `KMC_REFCFG_W-1:0] ref_shadow,
-    input  wire [                       63:0] pwr_shadow,
-    input  wire [                       31:0] ecc_ctrl_shadow,
-    input  wire [                       31:0] ecc_scrub0_shadow,
-    input  wire [                       31:0] ecc_scrub1_shadow,
+    input  wire [          `KMC_PWRCFG_W-1:0] pwr_shadow,
+    input  wire [        `KMC_APB_DATA_W-1:0] ecc_ctrl_shadow,
+    input  wire [        `KMC_APB_DATA_W-1:0] ecc_scrub0_shadow,
+    input  wire [        `KMC_APB_DATA_W-1:0] ecc_scrub1_shadow,
     input  wire                               err_valid,
     input  wire                               err_overflow,
     input  wire [         `KMC_ECC_ERR_W-1:0] err_entry,
-    input  wire [                        1:0] err_channel,
+    input  wire [         `KMC_CHANNEL_W-1:0] err_channel,
     input  wire                               ref_err_valid,
     input  wire                               ref_err_overflow,
     input  wire                               ref_err_rank,
-    input  wire [                        1:0] ref_err_channel
+    input  wire [         `KMC_CHANNEL_W-1:0] ref_err_channel
 );
 
   localparam NP = NUM_PORTS;
-  localparam WORD_W = 32;
-  localparam STRB_W = 4;
+  localparam WORD_W = `KMC_APB_DATA_W;
+  localparam STRB_W = `KMC_APB_STRB_W;
   localparam ADDR_W = `KMC_APB_ADDR_W;
   localparam QOS_SLOTS = 1 << `KMC_PORT_W;
-  localparam IRQ_W = 7;
-  localparam CHANNEL_W = 2;
+  localparam IRQ_W = `KMC_IRQ_W;
+  localparam CHANNEL_W = `KMC_CHANNEL_W;
+  localparam CNT_INDEX_W = `KMC_CNT_INDEX_W;
   localparam OLD_COUNTERS = 6;
-  localparam TIMEOUT_W = 24;
+  localparam TIMEOUT_W = `KMC_TIMEOUT_W;
+  localparam MAP_INDEX_W = `KMC_MAP_INDEX_W;
+  localparam TSET_WORD_W = `KMC_TSET_WORD_W;
 
   // ADDRESS BLOCKS
   localparam [ADDR_W-1:0] BLOCK32_MASK = 12'hFE0;  // MAP, QOS and counter blocks
@@ -110,6 +113,13 @@ module kmc_csr_apb #(
   localparam [ADDR_W-1:0] CNT_BLOCK = 12'h400;
   localparam [ADDR_W-1:0] WORD_MASK = 12'hFFC;
 
+  // ADDRESS FIELDS
+  localparam WORD_LSB = 2;
+  localparam BLOCK32_INDEX_W = 3;  // words of a 32-byte block
+  localparam QOS_PORT_LSB = WORD_LSB + 1;
+  localparam TSET_INDEX_BIT = WORD_LSB + TSET_WORD_W;
+  localparam STORE_ADDR_W = `KMC_UC_ADDR_W + 1;  // table select above the word index
+
   // FIELDS
   localparam CTRL_INIT_START = 0;
   localparam CTRL_ECC_ENABLE = 1;
@@ -118,9 +128,26 @@ module kmc_csr_apb #(
   localparam ERR_INFO_VALID = 31;
   localparam ERR_INFO_OVERFLOW = 30;
   localparam REF_ERR_RANK = 4;
+  localparam STATUS_INIT_DONE = 0;
+  localparam STATUS_INIT_BUSY = 1;
+  localparam STATUS_INIT_ERROR = 2;
+  localparam STATUS_TIMING_SEL = 4;
+  localparam STATUS_SWITCH_BUSY = 8;
+  localparam STATUS_SWITCH_ERROR = 9;
+  localparam SWITCH_STATUS_BUSY = 0;
+  localparam SWITCH_STATUS_ERROR = 1;
+  localparam SWITCH_STATUS_COST_LSB = 16;
+  localparam ERR_INFO_KIND_LSB = 8;
+  localparam ERR_INFO_KIND_W = 2;
+  localparam ERR_INFO_WORD_LSB = 4;
+  localparam ERR_INFO_WORD_W = 3;
+
+  // Byte lanes that must be written for a flag to take effect
+  localparam FLAG_BYTE = 0;  // start, commit and switch bits
+  localparam ERR_CLEAR_BYTE = 3;  // W1C valid and overflow bits
 
   // WL field of a timing set and the range the write datapath supports
-  localparam [3:0] TSET_WL_WORD = 4'd7;
+  localparam [TSET_WORD_W-1:0] TSET_WL_WORD = 4'd7;
   localparam TSET_WL_LSB = 16;
   localparam TSET_WL_BYTE = 2;
   localparam LAT_W = 8;
@@ -160,18 +187,24 @@ module kmc_csr_apb #(
     end
   end
 
-  assign byte_mask = {{8{strb_reg[3]}}, {8{strb_reg[2]}}, {8{strb_reg[1]}}, {8{strb_reg[0]}}};
+  genvar lane;
+  generate
+    for (lane = 0; lane < STRB_W; lane = lane + 1) begin : g_byte_mask
+      assign byte_mask[lane*8+:8] = {8{strb_reg[lane]}};
+    end
+  endgenerate
 
   // DECODE
   wire in_old_cnt_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_CNT0;
   wire in_cnt_block = (addr_reg & CNT_BLOCK_MASK) == CNT_BLOCK;
 
-  assign map_index  = addr_reg[4:2];
-  assign qos_port   = addr_reg[4:3];
-  assign qos_word   = addr_reg[2];
-  assign tset_index = addr_reg[6];
-  assign tset_word  = addr_reg[5:2];
-  assign cnt_index  = in_cnt_block ? addr_reg[6:2] : {2'b00, addr_reg[4:2]};
+  assign map_index = addr_reg[WORD_LSB+:MAP_INDEX_W];
+  assign qos_port = addr_reg[QOS_PORT_LSB+:`KMC_PORT_W];
+  assign qos_word = addr_reg[WORD_LSB];
+  assign tset_index = addr_reg[TSET_INDEX_BIT];
+  assign tset_word = addr_reg[WORD_LSB+:TSET_WORD_W];
+  assign cnt_index  = in_cnt_block ? addr_reg[WORD_LSB+:CNT_INDEX_W] :
+      {{(CNT_INDEX_W - BLOCK32_INDEX_W) {1'b0}}, addr_reg[WORD_LSB+:BLOCK32_INDEX_W]};
 
   wire in_map_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_MAP0;
   wire in_qos_block = (addr_reg & BLOCK32_MASK) == `KMC_REG_QOS0;
@@ -239,16 +272,13 @@ module kmc_csr_apb #(
           read_value[CTRL_ECC_ENABLE] = ecc_enable;
         end
         `KMC_REG_STATUS: begin
-          read_value[0] = init_done;
-          read_value[1] = init_busy;
-          read_value[2] = init_error;
-          read_value[4] = timing_sel;
-          read_value[8] = switch_busy;
-          read_value[9] = switch_error;
+          read_value[STATUS_INIT_DONE] = init_done;
+          read_value[STATUS_INIT_BUSY] = init_busy;
+          read_value[STATUS_INIT_ERROR] = init_error;
+          read_value[STATUS_TIMING_SEL] = timing_sel;
+          read_value[STATUS_SWITCH_BUSY] = switch_busy;
+          read_value[STATUS_SWITCH_ERROR] = switch_error;
           reg_read_only = 1'b1;
-        end
-        `KMC_REG_COMMIT: begin
-          read_value = {WORD_W{1'b0}};
         end
         `KMC_REG_IRQ_STATUS: begin
           read_value[IRQ_W-1:0] = irq_status;
@@ -257,7 +287,7 @@ module kmc_csr_apb #(
           read_value[IRQ_W-1:0] = irq_enable;
         end
         `KMC_REG_MRR_RESULT: begin
-          read_value[15:0] = mrr_result;
+          read_value[`KMC_MRR_RESULT_W-1:0] = mrr_result;
           reg_read_only    = 1'b1;
         end
         `KMC_REG_UC_ENTRY: begin
@@ -284,13 +314,13 @@ module kmc_csr_apb #(
         `KMC_REG_PWR1: begin
           read_value = pwr_shadow[WORD_W+:WORD_W];
         end
-        `KMC_REG_SWITCH_CTRL: begin
+        `KMC_REG_COMMIT, `KMC_REG_SWITCH_CTRL: begin
           read_value = {WORD_W{1'b0}};
         end
         `KMC_REG_SWITCH_STATUS: begin
-          read_value[0] = switch_busy;
-          read_value[1] = switch_error;
-          read_value[31:16] = switch_cost;
+          read_value[SWITCH_STATUS_BUSY] = switch_busy;
+          read_value[SWITCH_STATUS_ERROR] = switch_error;
+          read_value[SWITCH_STATUS_COST_LSB+:`KMC_SWITCH_COST_W] = switch_cost;
           reg_read_only = 1'b1;
         end
         `KMC_REG_ECC_CTRL: begin
@@ -309,8 +339,8 @@ module kmc_csr_apb #(
         `KMC_REG_ECC_ERR_INFO: begin
           read_value[ERR_INFO_VALID] = err_valid;
           read_value[ERR_INFO_OVERFLOW] = err_overflow;
-          read_value[9:8] = err_entry[`KMC_ECC_LOG_KIND];
-          read_value[6:4] = err_entry[`KMC_ECC_LOG_WORD];
+          read_value[ERR_INFO_KIND_LSB+:ERR_INFO_KIND_W] = err_entry[`KMC_ECC_LOG_KIND];
+          read_value[ERR_INFO_WORD_LSB+:ERR_INFO_WORD_W] = err_entry[`KMC_ECC_LOG_WORD];
           read_value[CHANNEL_W-1:0] = err_channel;
         end
         `KMC_REG_REF_ERR: begin
@@ -342,6 +372,7 @@ module kmc_csr_apb #(
   // WRITE STROBES
   wire write_commit = write_ok & (addr_reg == `KMC_REG_COMMIT);
   wire write_switch_ctrl = write_ok & (addr_reg == `KMC_REG_SWITCH_CTRL);
+  wire err_clear_lane = strb_reg[ERR_CLEAR_BYTE];
 
   assign write_ctrl          = write_ok & (addr_reg == `KMC_REG_CTRL);
   assign write_irq_status    = write_ok & (addr_reg == `KMC_REG_IRQ_STATUS);
@@ -357,28 +388,29 @@ module kmc_csr_apb #(
   assign write_ecc_ctrl      = write_ok & (addr_reg == `KMC_REG_ECC_CTRL);
   assign write_ecc_scrub0    = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB0);
   assign write_ecc_scrub1    = write_ok & (addr_reg == `KMC_REG_ECC_SCRUB1);
-  assign write_err_info      = write_ok & (addr_reg == `KMC_REG_ECC_ERR_INFO) & strb_reg[3];
-  assign write_ref_err       = write_ok & (addr_reg == `KMC_REG_REF_ERR) & strb_reg[3];
+  assign write_err_info      = write_ok & (addr_reg == `KMC_REG_ECC_ERR_INFO) & err_clear_lane;
+  assign write_ref_err       = write_ok & (addr_reg == `KMC_REG_REF_ERR) & err_clear_lane;
   assign write_map           = write_ok & in_map_block;
   assign write_qos           = write_ok & in_qos_block;
   assign write_tset          = write_ok & in_tset_block;
   assign write_store         = write_ok & in_store_block;
 
-  assign commit              = write_commit & strb_reg[0] & wdata_reg[COMMIT_APPLY];
-  assign start_request       = write_ctrl & strb_reg[0] & wdata_reg[CTRL_INIT_START];
-  assign switch_request      = write_switch_ctrl & strb_reg[0] & wdata_reg[SWITCH_START];
+  assign commit              = write_commit & strb_reg[FLAG_BYTE] & wdata_reg[COMMIT_APPLY];
+  assign start_request       = write_ctrl & strb_reg[FLAG_BYTE] & wdata_reg[CTRL_INIT_START];
+  assign switch_request      = write_switch_ctrl & strb_reg[FLAG_BYTE] & wdata_reg[SWITCH_START];
 
   // STORE ADDRESS
   // The store address is taken from the bus in the setup cycle, because
   // kmc_init registers its read and answers one cycle later.
-  wire [8:2] store_addr = (apb_psel & ~apb_penable) ? apb_paddr[8:2] : addr_reg[8:2];
+  wire [STORE_ADDR_W-1:0] store_addr = (apb_psel & ~apb_penable) ? apb_paddr[WORD_LSB+:STORE_ADDR_W] :
+      addr_reg[WORD_LSB+:STORE_ADDR_W];
 
   // OUTPUTS
   assign apb_pready     = pready_reg & rst_n;
   assign apb_pslverr    = pslverr_reg;
   assign apb_prdata     = prdata_reg;
-  assign store_wr_table = store_addr[8];
-  assign store_index    = {1'b0, store_addr[7:2]};
+  assign store_wr_table = store_addr[`KMC_UC_ADDR_W];
+  assign store_index    = {1'b0, store_addr[`KMC_UC_ADDR_W-1:0]};
   assign wdata          = wdata_reg;
 
 endmodule

@@ -276,4 +276,16 @@
 
 `define KMC_ID_VALUE      32'h4B4D_4301
 
+// APB REGISTER FILE
+`define KMC_APB_DATA_W    32
+`define KMC_APB_STRB_W    4
+`define KMC_IRQ_W         7
+`define KMC_CNT_INDEX_W   5
+`define KMC_CHANNEL_W     2
+`define KMC_TIMEOUT_W     24
+`define KMC_MRR_RESULT_W  16
+`define KMC_SWITCH_COST_W 16
+`define KMC_MAP_INDEX_W   3
+`define KMC_TSET_WORD_W   4
+
 `endif
