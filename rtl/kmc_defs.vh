@@ -276,6 +276,24 @@
 
 `define KMC_ID_VALUE      32'h4B4D_4301
 
+// ECC CACHE AND SCRUBBER
+// Line of a request, {rank, bank, row, line column}
+`define KMC_LINE_W        28
+`define KMC_LINE_LCOL     4:0
+`define KMC_LINE_ROW      22:5
+`define KMC_LINE_BANK     26:23
+`define KMC_LINE_RANK     27
+// Line column bits that pick a data line inside its check-byte line, and
+// the bits above them, which name the check-byte line of the row
+`define KMC_ECC_SUB_W     3
+`define KMC_ECC_SUB       2:0
+`define KMC_ECC_GROUP_W   2
+`define KMC_ECC_GROUP     4:3
+`define KMC_ECC_WORDS     8
+`define KMC_ECC_CHECK_W   64
+`define KMC_ECC_INTERVAL_W 24
+`define KMC_INT_KIND_W    2
+
 // APB REGISTER FILE
 `define KMC_APB_DATA_W    32
 `define KMC_APB_STRB_W    4

@@ -10,17 +10,17 @@ module kmc_ecc #(
     input wire ecc_on,
 
     // SCRUB SETTINGS AND EVENTS
-    input  wire                  scrub_enable,
-    input  wire [          23:0] scrub_interval,
-    input  wire [`KMC_ROW_W-1:0] scrub_first_row,
-    input  wire [`KMC_ROW_W-1:0] scrub_last_row,
-    output wire                  ev_scrub_corr,
-    output wire                  ev_scrub_drop,
+    input  wire                           scrub_enable,
+    input  wire [`KMC_ECC_INTERVAL_W-1:0] scrub_interval,
+    input  wire [         `KMC_ROW_W-1:0] scrub_first_row,
+    input  wire [         `KMC_ROW_W-1:0] scrub_last_row,
+    output wire                           ev_scrub_corr,
+    output wire                           ev_scrub_drop,
 
     // LINES AT THE HEADS OF THE ARBITER'S REQUEST FIFOS
     // Reads of ports 0 to NUM_PORTS - 1 and then writes, each as
     // {rank, bank, row, line column}
-    input wire [2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
+    input wire [2*NUM_PORTS*`KMC_LINE_W-1:0] arb_head_line,
 
     // GRANT LOOKUP
     input  wire                   grant_valid,
@@ -46,13 +46,13 @@ module kmc_ecc #(
     input wire [CIDX_W-1:0] fill_pick_index,
 
     // INTERNAL REQUESTS
-    output wire                      int_valid,
-    output wire [    `KMC_REQ_W-1:0] int_req,
-    output wire [               1:0] int_kind,
-    output wire                      int_wait,
-    output wire [`KMC_WRQ_IDX_W-1:0] int_target,
-    input  wire                      int_ready,
-    input  wire [`KMC_WRQ_IDX_W-1:0] int_slot,
+    output wire                       int_valid,
+    output wire [     `KMC_REQ_W-1:0] int_req,
+    output wire [`KMC_INT_KIND_W-1:0] int_kind,
+    output wire                       int_wait,
+    output wire [ `KMC_WRQ_IDX_W-1:0] int_target,
+    input  wire                       int_ready,
+    input  wire [ `KMC_WRQ_IDX_W-1:0] int_slot,
 
     // READ-MODIFY-WRITE REQUESTS
     input wire                      rmw_req_valid,
@@ -82,44 +82,61 @@ module kmc_ecc #(
     input  wire                      ib_ready,
 
     // RETURN PATH
-    input  wire                   look_valid,
-    input  wire [     CIDX_W-1:0] look_index,
-    input  wire [            2:0] look_sub,
-    output wire [           63:0] look_check,
-    input  wire                   fill_valid,
-    input  wire [     CIDX_W-1:0] fill_index,
-    input  wire                   fill_half,
-    input  wire [`KMC_DATA_W-1:0] fill_data,
-    input  wire                   upd_valid,
-    input  wire [     CIDX_W-1:0] upd_index,
-    input  wire [            2:0] upd_sub,
-    input  wire [           63:0] upd_check,
-    input  wire [            7:0] upd_words,
-    output wire                   upd_ready
+    input  wire                        look_valid,
+    input  wire [          CIDX_W-1:0] look_index,
+    input  wire [  `KMC_ECC_SUB_W-1:0] look_sub,
+    output wire [`KMC_ECC_CHECK_W-1:0] look_check,
+    input  wire                        fill_valid,
+    input  wire [          CIDX_W-1:0] fill_index,
+    input  wire                        fill_half,
+    input  wire [     `KMC_DATA_W-1:0] fill_data,
+    input  wire                        upd_valid,
+    input  wire [          CIDX_W-1:0] upd_index,
+    input  wire [  `KMC_ECC_SUB_W-1:0] upd_sub,
+    input  wire [`KMC_ECC_CHECK_W-1:0] upd_check,
+    input  wire [  `KMC_ECC_WORDS-1:0] upd_words,
+    output wire                        upd_ready
 );
 
   localparam ENTRIES = 1 << CIDX_W;
   localparam LINE_BYTES = `KMC_LINE_BYTES;
   localparam HALF_BYTES = `KMC_STRB_W;
-  localparam TAG_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + 2;
+  localparam LINE_W = `KMC_LINE_W;
+  localparam LCOL_W = `KMC_LCOL_W;
+  localparam SUB_W = `KMC_ECC_SUB_W;
+  localparam GROUP_W = `KMC_ECC_GROUP_W;
+  localparam WORDS = `KMC_ECC_WORDS;  // check bytes of one data line
+  localparam CHECK_W = `KMC_ECC_CHECK_W;
+  localparam SUBS = 1 << SUB_W;  // data lines of one check-byte line
+  localparam HALF_SUB_W = SUB_W - 1;
+  localparam HALF_LINES = 1 << HALF_SUB_W;  // data lines of one RAM row
+  localparam TAG_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + GROUP_W;
   localparam PIN_W = 7;  // 64 reads and 32 writes at most
   localparam ROW_ADDR_W = CIDX_W + 1;
+  localparam KIND_W = `KMC_INT_KIND_W;
   localparam INTQ_DEPTH = 8;
   localparam INTQ_PTR_W = 3;
-  localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
   localparam SLOT_W = `KMC_WRQ_IDX_W;
-  localparam INTQ_W = 2 + LINE_W + CIDX_W + SLOT_W;
+  localparam INTQ_W = KIND_W + LINE_W + CIDX_W + SLOT_W;
   localparam RMWQ_DEPTH = 4;
   localparam RMWQ_PTR_W = 2;
   localparam RMWQ_W = SLOT_W + CIDX_W + LINE_W;
   localparam RMW_LIMIT = 4;  // read-modify-writes between queue and merge
+  localparam RMW_FLIGHT_W = 3;
   localparam WBQ_DEPTH = 4;  // write-backs between launch and their last RAM read
   localparam WBQ_PTR_W = 2;
   localparam WBQ_W = CIDX_W + SLOT_W;
-  localparam [1:0] KIND_WRITE_BACK = 2'd0;
-  localparam [1:0] KIND_SCRUB_WB = 2'd1;  // write entry filled by a scrub read
-  localparam [1:0] KIND_FILL = 2'd2;
-  localparam [1:0] KIND_RMW = 2'd3;
+  localparam BEAT_DEPTH = 2;
+  localparam BEAT_PTR_W = 1;
+  localparam BEAT_W = SLOT_W + 1 + HALF_BYTES + `KMC_DATA_W;
+  localparam [KIND_W-1:0] KIND_WRITE_BACK = 2'd0;
+  localparam [KIND_W-1:0] KIND_SCRUB_WB = 2'd1;  // write entry filled by a scrub read
+  localparam [KIND_W-1:0] KIND_FILL = 2'd2;
+  localparam [KIND_W-1:0] KIND_RMW = 2'd3;
+
+  // A check-byte line sits at line column {CHECK_LCOL_HIGH, group}
+  localparam [LCOL_W-1:0] CHECK_LCOL = `KMC_ECC_LCOL_FIRST;
+  localparam [LCOL_W-GROUP_W-1:0] CHECK_LCOL_HIGH = CHECK_LCOL[LCOL_W-1:GROUP_W];
 
   // Grants stop while fewer entries than this are free to allocate, which
   // covers the grant in the register and the one being decided
@@ -166,8 +183,8 @@ module kmc_ecc #(
     grant_req[`KMC_REQ_LCOL]
   };
   wire req_write = grant_valid ? grant_req[`KMC_REQ_WRITE] : 1'b1;
-  wire [TAG_W-1:0] grant_tag = {grant_line[LINE_W-1:`KMC_LCOL_W], grant_line[4:3]};
-  wire [TAG_W-1:0] scrub_tag = {scrub_look_line[LINE_W-1:`KMC_LCOL_W], scrub_look_line[4:3]};
+  wire [TAG_W-1:0] grant_tag = {grant_line[LINE_W-1:LCOL_W], grant_line[`KMC_ECC_GROUP]};
+  wire [TAG_W-1:0] scrub_tag = {scrub_look_line[LINE_W-1:LCOL_W], scrub_look_line[`KMC_ECC_GROUP]};
   wire [TAG_W-1:0] req_tag = grant_valid ? grant_tag : scrub_tag;
   wire lookup = ecc_on & (grant_valid | scrub_look);
 
@@ -213,12 +230,12 @@ module kmc_ecc #(
   // Fills and write-backs leave in the order they were made, so a fill of
   // a line never passes the write-back of the same line.
   reg [INTQ_W-1:0] intq_reg[0:INTQ_DEPTH-1];
-  reg [INTQ_PTR_W:0] intq_wr_ptr_reg;
-  reg [INTQ_PTR_W:0] intq_rd_ptr_reg;
-  wire [INTQ_PTR_W:0] intq_count = intq_wr_ptr_reg - intq_rd_ptr_reg;
-  wire intq_empty = intq_count == {(INTQ_PTR_W + 1) {1'b0}};
-  wire [INTQ_W-1:0] intq_head = intq_reg[intq_rd_ptr_reg[INTQ_PTR_W-1:0]];
-  wire [1:0] head_kind = intq_head[INTQ_W-1-:2];
+  wire [INTQ_PTR_W-1:0] intq_wr_addr;
+  wire [INTQ_PTR_W-1:0] intq_rd_addr;
+  wire [INTQ_PTR_W:0] intq_count;
+  wire intq_empty;
+  wire [INTQ_W-1:0] intq_head = intq_reg[intq_rd_addr];
+  wire [KIND_W-1:0] head_kind = intq_head[INTQ_W-1-:KIND_W];
   wire head_write = (head_kind == KIND_WRITE_BACK) | (head_kind == KIND_SCRUB_WB);
   wire head_clean = head_kind == KIND_WRITE_BACK;
   wire [LINE_W-1:0] head_line = intq_head[CIDX_W+SLOT_W+:LINE_W];
@@ -230,12 +247,12 @@ module kmc_ecc #(
   // The write holds its cache entry, so the line is there. A fill goes
   // first when its check bytes are neither valid nor on their way.
   reg [RMWQ_W-1:0] rmwq_reg[0:RMWQ_DEPTH-1];
-  reg [RMWQ_PTR_W:0] rmwq_wr_ptr_reg;
-  reg [RMWQ_PTR_W:0] rmwq_rd_ptr_reg;
-  reg [2:0] rmw_flight_reg;
-  wire [RMWQ_PTR_W:0] rmwq_count = rmwq_wr_ptr_reg - rmwq_rd_ptr_reg;
-  wire rmwq_empty = rmwq_count == {(RMWQ_PTR_W + 1) {1'b0}};
-  wire [RMWQ_W-1:0] rmwq_head = rmwq_reg[rmwq_rd_ptr_reg[RMWQ_PTR_W-1:0]];
+  wire [RMWQ_PTR_W-1:0] rmwq_wr_addr;
+  wire [RMWQ_PTR_W-1:0] rmwq_rd_addr;
+  wire [RMWQ_PTR_W:0] rmwq_count;
+  wire rmwq_empty;
+  reg [RMW_FLIGHT_W-1:0] rmw_flight_reg;
+  wire [RMWQ_W-1:0] rmwq_head = rmwq_reg[rmwq_rd_addr];
 
   // SCRUBBER
   wire scrub_wb_valid;
@@ -256,10 +273,10 @@ module kmc_ecc #(
   wire [SLOT_W-1:0] rmw_slot = rmw_head[RMWQ_W-1-:SLOT_W];
   wire [CIDX_W-1:0] rmw_cidx = rmw_head[LINE_W+:CIDX_W];
   wire [LINE_W-1:0] rmw_line = rmw_head[LINE_W-1:0];
-  wire [2:0] rmw_sub = rmw_line[2:0];
+  wire [SUB_W-1:0] rmw_sub = rmw_line[`KMC_ECC_SUB];
   wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
-  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*8+:8] & ~fill_queued_reg[rmw_cidx] & ~fill_flight_reg[rmw_cidx];
-  wire rmw_ready = (scrub_read_valid | ~rmwq_empty) & (rmw_flight_reg < RMW_LIMIT[2:0]);
+  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*WORDS+:WORDS] & ~fill_queued_reg[rmw_cidx] & ~fill_flight_reg[rmw_cidx];
+  wire rmw_ready = (scrub_read_valid | ~rmwq_empty) & (rmw_flight_reg < RMW_LIMIT[RMW_FLIGHT_W-1:0]);
 
   kmc_ecc_scrub #(
       .CIDX_W(CIDX_W),
@@ -329,53 +346,89 @@ module kmc_ecc #(
   wire [ENTRIES-1:0] wb_launch_vec = wb_launch ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_cand_reg) : {ENTRIES{1'b0}};
   wire [TAG_W-1:0] clean_tag = tag_reg[clean_cand_reg*TAG_W+:TAG_W];
 
+  wire intq_push = fill_push | rmw_fill_push | rmw_push | scrub_wb_push | wb_launch;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Room is judged from the count
+  wire intq_full;
+  wire rmwq_full;
+  wire wbq_full;
+  wire [WBQ_PTR_W:0] wbq_count;
+  wire beat_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kmc_fifo_ptr #(
+      .ADDR_W(INTQ_PTR_W)
+  ) u_intq_ptr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(intq_push),
+      .pop(intq_pop),
+      .wr_addr(intq_wr_addr),
+      .rd_addr(intq_rd_addr),
+      .empty(intq_empty),
+      .full(intq_full),
+      .count(intq_count)
+  );
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      intq_wr_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
-      intq_rd_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
-    end else begin
-      if (fill_push || rmw_fill_push || rmw_push || scrub_wb_push || wb_launch)
-        intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
-      if (intq_pop) intq_rd_ptr_reg <= intq_rd_ptr_reg + 1'b1;
-    end
     if (fill_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_FILL, req_tag[TAG_W-1:2], 3'b111, req_tag[1:0], use_index, {SLOT_W{1'b0}}
+      intq_reg[intq_wr_addr] <= {
+        KIND_FILL,
+        req_tag[TAG_W-1:GROUP_W],
+        CHECK_LCOL_HIGH,
+        req_tag[GROUP_W-1:0],
+        use_index,
+        {SLOT_W{1'b0}}
       };
     end else if (rmw_fill_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_FILL, rmw_line[LINE_W-1:`KMC_LCOL_W], 3'b111, rmw_line[4:3], rmw_cidx, {SLOT_W{1'b0}}
+      intq_reg[intq_wr_addr] <= {
+        KIND_FILL,
+        rmw_line[LINE_W-1:LCOL_W],
+        CHECK_LCOL_HIGH,
+        rmw_line[`KMC_ECC_GROUP],
+        rmw_cidx,
+        {SLOT_W{1'b0}}
       };
     end else if (rmw_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
+      intq_reg[intq_wr_addr] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
     end else if (scrub_wb_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}
-      };
+      intq_reg[intq_wr_addr] <= {KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}};
     end else if (wb_launch) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
+      intq_reg[intq_wr_addr] <= {
         KIND_WRITE_BACK,
-        clean_tag[TAG_W-1:2],
-        3'b111,
-        clean_tag[1:0],
+        clean_tag[TAG_W-1:GROUP_W],
+        CHECK_LCOL_HIGH,
+        clean_tag[GROUP_W-1:0],
         clean_cand_reg,
         {SLOT_W{1'b0}}
       };
     end
   end
 
+  kmc_fifo_ptr #(
+      .ADDR_W(RMWQ_PTR_W)
+  ) u_rmwq_ptr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rmw_req_valid),
+      .pop(rmw_push & ~scrub_read_valid),
+      .wr_addr(rmwq_wr_addr),
+      .rd_addr(rmwq_rd_addr),
+      .empty(rmwq_empty),
+      .full(rmwq_full),
+      .count(rmwq_count)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rmwq_wr_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
-      rmwq_rd_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
-      rmw_flight_reg  <= 3'd0;
+      rmw_flight_reg <= {RMW_FLIGHT_W{1'b0}};
     end else begin
-      if (rmw_req_valid) rmwq_wr_ptr_reg <= rmwq_wr_ptr_reg + 1'b1;
-      if (rmw_push && !scrub_read_valid) rmwq_rd_ptr_reg <= rmwq_rd_ptr_reg + 1'b1;
-      rmw_flight_reg <= rmw_flight_reg + {2'b00, rmw_push} - {2'b00, rmw_done_valid};
+      rmw_flight_reg <= rmw_flight_reg + {{(RMW_FLIGHT_W - 1) {1'b0}}, rmw_push} -
+          {{(RMW_FLIGHT_W - 1) {1'b0}}, rmw_done_valid};
     end
     if (rmw_req_valid) begin
-      rmwq_reg[rmwq_wr_ptr_reg[RMWQ_PTR_W-1:0]] <= {
+      rmwq_reg[rmwq_wr_addr] <= {
         rmw_req_slot, rmw_req_index, rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol
       };
     end
@@ -386,10 +439,10 @@ module kmc_ecc #(
   assign int_wait = (head_kind == KIND_RMW) & fill_queued_reg[head_cidx];
   assign int_target = head_slot;
   assign int_req[`KMC_REQ_WRITE] = head_write;
-  assign int_req[`KMC_REQ_RANK] = head_line[LINE_W-1];
-  assign int_req[`KMC_REQ_BANK] = head_line[`KMC_LCOL_W+`KMC_ROW_W+:`KMC_BANK_W];
-  assign int_req[`KMC_REQ_ROW] = head_line[`KMC_LCOL_W+:`KMC_ROW_W];
-  assign int_req[`KMC_REQ_LCOL] = head_line[`KMC_LCOL_W-1:0];
+  assign int_req[`KMC_REQ_RANK] = head_line[`KMC_LINE_RANK];
+  assign int_req[`KMC_REQ_BANK] = head_line[`KMC_LINE_BANK];
+  assign int_req[`KMC_REQ_ROW] = head_line[`KMC_LINE_ROW];
+  assign int_req[`KMC_REQ_LCOL] = head_line[`KMC_LINE_LCOL];
   assign int_req[`KMC_REQ_TAG] = head_cidx;
   assign int_req[`KMC_REQ_QOS] = {`KMC_QOS_W{1'b0}};
   assign int_req[`KMC_REQ_URGENT] = 1'b0;
@@ -401,57 +454,79 @@ module kmc_ecc #(
   // lookup. Each read takes the dirty bytes of its half as the mask and
   // clears them, and its beat leaves through a two-beat buffer.
   reg [WBQ_W-1:0] wbq_reg[0:WBQ_DEPTH-1];
-  reg [WBQ_PTR_W:0] wbq_wr_ptr_reg;
-  reg [WBQ_PTR_W:0] wbq_rd_ptr_reg;
+  wire [WBQ_PTR_W-1:0] wbq_wr_addr;
+  wire [WBQ_PTR_W-1:0] wbq_rd_addr;
+  wire wbq_empty;
   reg snap_half_reg;
   reg snap_done_reg;
   reg [SLOT_W-1:0] snap_slot_reg;
   reg snap_beat_half_reg;
   reg [HALF_BYTES-1:0] snap_mask_reg;
-  reg [SLOT_W+1+HALF_BYTES+`KMC_DATA_W-1:0] beat_reg[0:1];
-  reg [1:0] beat_wr_ptr_reg;
-  reg [1:0] beat_rd_ptr_reg;
+  reg [BEAT_W-1:0] beat_reg[0:BEAT_DEPTH-1];
+  wire [BEAT_PTR_W-1:0] beat_wr_addr;
+  wire [BEAT_PTR_W-1:0] beat_rd_addr;
+  wire beat_empty;
+  wire [BEAT_PTR_W:0] beat_count;
   wire [`KMC_DATA_W-1:0] ram_out;
 
-  wire wbq_empty = wbq_wr_ptr_reg == wbq_rd_ptr_reg;
-  wire [WBQ_W-1:0] wbq_head = wbq_reg[wbq_rd_ptr_reg[WBQ_PTR_W-1:0]];
+  wire [WBQ_W-1:0] wbq_head = wbq_reg[wbq_rd_addr];
   wire [CIDX_W-1:0] snap_index = wbq_head[SLOT_W+:CIDX_W];
   wire [SLOT_W-1:0] snap_slot = wbq_head[SLOT_W-1:0];
-  wire [1:0] beat_count = beat_wr_ptr_reg - beat_rd_ptr_reg;
-  wire beat_valid = beat_count != 2'd0;
-  wire [SLOT_W+1+HALF_BYTES+`KMC_DATA_W-1:0] beat_head = beat_reg[beat_rd_ptr_reg[0]];
+  wire beat_valid = ~beat_empty;
+  wire [BEAT_W-1:0] beat_head = beat_reg[beat_rd_addr];
   wire beat_pop = beat_valid & ib_ready;
-  wire [1:0] beat_held = beat_count - {1'b0, beat_pop} + {1'b0, snap_done_reg};
-  wire snap_read = ~wbq_empty & ~look_valid & (beat_held < 2'd2);
+  wire [BEAT_PTR_W:0] beat_held = beat_count - {{BEAT_PTR_W{1'b0}}, beat_pop} + {{BEAT_PTR_W{1'b0}}, snap_done_reg};
+  wire snap_read = ~wbq_empty & ~look_valid & (beat_held < BEAT_DEPTH[BEAT_PTR_W:0]);
   wire snap_half = snap_half_reg;
   wire wbq_push = intq_pop & head_clean;
+  wire wbq_pop = snap_read & snap_half;
+
+  kmc_fifo_ptr #(
+      .ADDR_W(WBQ_PTR_W)
+  ) u_wbq_ptr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(wbq_push),
+      .pop(wbq_pop),
+      .wr_addr(wbq_wr_addr),
+      .rd_addr(wbq_rd_addr),
+      .empty(wbq_empty),
+      .full(wbq_full),
+      .count(wbq_count)
+  );
+
+  kmc_fifo_ptr #(
+      .ADDR_W(BEAT_PTR_W)
+  ) u_beat_ptr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(snap_done_reg),
+      .pop(beat_pop),
+      .wr_addr(beat_wr_addr),
+      .rd_addr(beat_rd_addr),
+      .empty(beat_empty),
+      .full(beat_full),
+      .count(beat_count)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wbq_wr_ptr_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
-      wbq_rd_ptr_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
-      wb_count_reg    <= {(WBQ_PTR_W + 1) {1'b0}};
-      snap_half_reg   <= 1'b0;
-      snap_done_reg   <= 1'b0;
-      beat_wr_ptr_reg <= 2'd0;
-      beat_rd_ptr_reg <= 2'd0;
+      wb_count_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
+      snap_half_reg <= 1'b0;
+      snap_done_reg <= 1'b0;
     end else begin
-      if (wbq_push) wbq_wr_ptr_reg <= wbq_wr_ptr_reg + 1'b1;
-      if (snap_read && snap_half) wbq_rd_ptr_reg <= wbq_rd_ptr_reg + 1'b1;
-      wb_count_reg <= wb_count_reg + {{WBQ_PTR_W{1'b0}}, wb_launch} - {{WBQ_PTR_W{1'b0}}, snap_read & snap_half};
+      wb_count_reg <= wb_count_reg + {{WBQ_PTR_W{1'b0}}, wb_launch} - {{WBQ_PTR_W{1'b0}}, wbq_pop};
       if (snap_read) snap_half_reg <= ~snap_half_reg;
       snap_done_reg <= snap_read;
-      if (snap_done_reg) beat_wr_ptr_reg <= beat_wr_ptr_reg + 1'b1;
-      if (beat_pop) beat_rd_ptr_reg <= beat_rd_ptr_reg + 1'b1;
     end
-    if (wbq_push) wbq_reg[wbq_wr_ptr_reg[WBQ_PTR_W-1:0]] <= {head_cidx, int_slot};
+    if (wbq_push) wbq_reg[wbq_wr_addr] <= {head_cidx, int_slot};
     if (snap_read) begin
       snap_slot_reg <= snap_slot;
       snap_beat_half_reg <= snap_half;
       snap_mask_reg <= dirty_reg[snap_index*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES];
     end
     if (snap_done_reg)
-      beat_reg[beat_wr_ptr_reg[0]] <= {snap_slot_reg, snap_beat_half_reg, snap_mask_reg, ram_out};
+      beat_reg[beat_wr_addr] <= {snap_slot_reg, snap_beat_half_reg, snap_mask_reg, ram_out};
   end
 
   assign ib_valid = beat_valid;
@@ -463,15 +538,16 @@ module kmc_ecc #(
   // CACHE RAM
   // Row {entry, half} holds 32 check bytes, and the byte enables of the
   // register files let a fill or an update write only its own bytes.
-  wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[2]} : {snap_index, snap_half};
+  wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[SUB_W-1]} : {snap_index, snap_half};
   wire rd_enable = look_valid | snap_read;
-  wire [ROW_ADDR_W-1:0] wr_addr = fill_valid ? {fill_index, fill_half} : {upd_index, upd_sub[2]};
+  wire [ROW_ADDR_W-1:0] wr_addr = fill_valid ? {fill_index, fill_half} : {upd_index, upd_sub[SUB_W-1]};
   wire [LINE_BYTES-1:0] fill_valid_bytes = valid_reg[fill_index*LINE_BYTES+:LINE_BYTES];
   wire [HALF_BYTES-1:0] fill_lanes = ~fill_valid_bytes[fill_half*HALF_BYTES+:HALF_BYTES];
-  wire [HALF_BYTES-1:0] upd_lanes = {{(HALF_BYTES - 8) {1'b0}}, upd_words} << (upd_sub[1:0] * 8);
+  wire [HALF_SUB_W-1:0] upd_line = upd_sub[HALF_SUB_W-1:0];
+  wire [HALF_BYTES-1:0] upd_lanes = {{(HALF_BYTES - WORDS) {1'b0}}, upd_words} << (upd_line * WORDS);
   wire upd_apply = upd_valid & ~fill_valid;
   wire [HALF_BYTES-1:0] wr_lanes = fill_valid ? fill_lanes : upd_apply ? upd_lanes : {HALF_BYTES{1'b0}};
-  wire [`KMC_DATA_W-1:0] wr_data = fill_valid ? fill_data : {4{upd_check}};
+  wire [`KMC_DATA_W-1:0] wr_data = fill_valid ? fill_data : {HALF_LINES{upd_check}};
   wire [`KMC_DATA_W-1:0] ram_row;
 
   assign upd_ready = ~fill_valid;
@@ -493,14 +569,14 @@ module kmc_ecc #(
 
   // Bypass of a write to the row being read in the same cycle, because the
   // register file returns the old row
-  reg [HALF_BYTES-1:0] bypass_lanes_reg;
+  reg [ HALF_BYTES-1:0] bypass_lanes_reg;
   reg [`KMC_DATA_W-1:0] bypass_data_reg;
-  reg [1:0] look_sub_reg;
+  reg [ HALF_SUB_W-1:0] look_sub_reg;
 
   always @(posedge clk) begin
     bypass_lanes_reg <= (rd_enable && rd_addr == wr_addr) ? wr_lanes : {HALF_BYTES{1'b0}};
     bypass_data_reg  <= wr_data;
-    look_sub_reg     <= look_sub[1:0];
+    look_sub_reg     <= look_sub[HALF_SUB_W-1:0];
   end
 
   genvar lane;
@@ -510,14 +586,14 @@ module kmc_ecc #(
     end
   endgenerate
 
-  assign look_check = ram_out[look_sub_reg*64+:64];
+  assign look_check = ram_out[look_sub_reg*CHECK_W+:CHECK_W];
 
   // VALID, DIRTY AND PINS
   wire [ENTRIES-1:0] fill_vec = fill_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index) : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] upd_vec = upd_apply ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << upd_index) : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] snap_vec = snap_read ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << snap_index) : {ENTRIES{1'b0}};
   wire [LINE_BYTES-1:0] fill_bytes = {{HALF_BYTES{fill_half}}, {HALF_BYTES{~fill_half}}};
-  wire [LINE_BYTES-1:0] upd_bytes = {{(LINE_BYTES - 8) {1'b0}}, upd_words} << (upd_sub * 8);
+  wire [LINE_BYTES-1:0] upd_bytes = {{(LINE_BYTES - WORDS) {1'b0}}, upd_words} << (upd_sub * WORDS);
   wire [LINE_BYTES-1:0] snap_bytes = {{HALF_BYTES{snap_half}}, {HALF_BYTES{~snap_half}}};
 
   reg [ENTRIES*LINE_BYTES-1:0] valid_next;
@@ -563,7 +639,7 @@ module kmc_ecc #(
   // reaches the cache before the read's data, and fills every byte still
   // invalid when it arrives, so the read neither waits nor fills.
   wire [CANDIDATES*LINE_W-1:0] cand_line = {scrub_look_line, arb_head_line};
-  reg [ENTRIES*8-1:0] sub_valid_next;  // all check bytes of one data line
+  reg [ENTRIES*SUBS-1:0] sub_valid_next;  // all check bytes of one data line
   reg [CANDIDATES-1:0] cand_hit_next;
   reg [CANDIDATES*CIDX_W-1:0] cand_index_next;
   reg [CANDIDATES-1:0] cand_wait_next;
@@ -572,19 +648,19 @@ module kmc_ecc #(
     integer cand;
     integer entry;
     reg [TAG_W-1:0] cand_tag;
-    reg [2:0] cand_sub;
+    reg [SUB_W-1:0] cand_sub;
     reg [ENTRIES-1:0] match;
     reg sub_ok;
     reg queued;
     reg flight;
-    for (entry = 0; entry < ENTRIES * 8; entry = entry + 1) begin
-      sub_valid_next[entry] = &valid_next[entry*8+:8];
+    for (entry = 0; entry < ENTRIES * SUBS; entry = entry + 1) begin
+      sub_valid_next[entry] = &valid_next[entry*WORDS+:WORDS];
     end
     for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
       cand_tag = {
-        cand_line[cand*LINE_W+`KMC_LCOL_W+:LINE_W-`KMC_LCOL_W], cand_line[cand*LINE_W+3+:2]
+        cand_line[cand*LINE_W+LCOL_W+:LINE_W-LCOL_W], cand_line[cand*LINE_W+SUB_W+:GROUP_W]
       };
-      cand_sub = cand_line[cand*LINE_W+:3];
+      cand_sub = cand_line[cand*LINE_W+:SUB_W];
       cand_index_next[cand*CIDX_W+:CIDX_W] = {CIDX_W{1'b0}};
       sub_ok = 1'b0;
       queued = 1'b0;

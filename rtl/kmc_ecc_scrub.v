@@ -3,17 +3,17 @@
 
 module kmc_ecc_scrub #(
     parameter CIDX_W = 5,
-    parameter LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W
+    parameter LINE_W = `KMC_LINE_W
 ) (
     input wire clk,
     input wire rst_n,
     input wire ecc_on,
 
     // SETTINGS
-    input wire                  scrub_enable,
-    input wire [          23:0] scrub_interval,
-    input wire [`KMC_ROW_W-1:0] first_row,
-    input wire [`KMC_ROW_W-1:0] last_row,
+    input wire                           scrub_enable,
+    input wire [`KMC_ECC_INTERVAL_W-1:0] scrub_interval,
+    input wire [         `KMC_ROW_W-1:0] first_row,
+    input wire [         `KMC_ROW_W-1:0] last_row,
 
     // CACHE LOOKUP IN A CYCLE WITHOUT A GRANT
     output wire              look_req,
@@ -65,14 +65,16 @@ module kmc_ecc_scrub #(
   localparam RANK_W = `KMC_RANK_W;
   localparam LCOL_W = `KMC_LCOL_W;
   localparam SLOT_W = `KMC_WRQ_IDX_W;
-  localparam [LCOL_W-1:0] LAST_DATA_COL = 5'd27;
+  localparam INTERVAL_W = `KMC_ECC_INTERVAL_W;
+  localparam [LCOL_W-1:0] LAST_DATA_COL = `KMC_ECC_LCOL_FIRST - 1'b1;
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_LOOK = 3'd1;
-  localparam [2:0] STATE_ENTRY = 3'd2;
-  localparam [2:0] STATE_SLOT = 3'd3;
-  localparam [2:0] STATE_READ = 3'd4;
-  localparam [2:0] STATE_MERGE = 3'd5;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_W-1:0] STATE_LOOK = 3'd1;
+  localparam [STATE_W-1:0] STATE_ENTRY = 3'd2;
+  localparam [STATE_W-1:0] STATE_SLOT = 3'd3;
+  localparam [STATE_W-1:0] STATE_READ = 3'd4;
+  localparam [STATE_W-1:0] STATE_MERGE = 3'd5;
 
   // LINE POINTER
   reg [RANK_W-1:0] rank_reg;
@@ -81,8 +83,8 @@ module kmc_ecc_scrub #(
   reg [LCOL_W-1:0] lcol_reg;
 
   // SCRUB IN FLIGHT
-  reg [2:0] state_reg;
-  reg [23:0] wait_reg;
+  reg [STATE_W-1:0] state_reg;
+  reg [INTERVAL_W-1:0] wait_reg;
   reg [CIDX_W-1:0] index_reg;
   reg [SLOT_W-1:0] slot_reg;
   reg raced_reg;  // a write of the line was inserted after the scrub read
@@ -92,7 +94,12 @@ module kmc_ecc_scrub #(
   reg corr_reg;
   reg drop_reg;
 
-  wire [LINE_W-1:0] line = {rank_reg, bank_reg, row_reg, lcol_reg};
+  wire [LINE_W-1:0] line;
+
+  assign line[`KMC_LINE_RANK] = rank_reg;
+  assign line[`KMC_LINE_BANK] = bank_reg;
+  assign line[`KMC_LINE_ROW]  = row_reg;
+  assign line[`KMC_LINE_LCOL] = lcol_reg;
   wire rate_due = wait_reg >= scrub_interval;
   wire start = ecc_on & scrub_enable & rate_due & (state_reg == STATE_IDLE);
   wire our_merge = merge_done_valid & (state_reg == STATE_MERGE) & (merge_done_slot == slot_reg);
@@ -113,7 +120,7 @@ module kmc_ecc_scrub #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg   <= STATE_IDLE;
-      wait_reg    <= 24'd0;
+      wait_reg    <= {INTERVAL_W{1'b0}};
       rank_reg    <= {RANK_W{1'b0}};
       bank_reg    <= {BANK_W{1'b0}};
       row_reg     <= {ROW_W{1'b0}};
@@ -129,8 +136,8 @@ module kmc_ecc_scrub #(
       drop_reg <= our_merge & ~keep & (fixed_reg | bad_reg);
 
       // Rate timer
-      if (start) wait_reg <= 24'd0;
-      else if (!rate_due) wait_reg <= wait_reg + 24'd1;
+      if (start) wait_reg <= {INTERVAL_W{1'b0}};
+      else if (!rate_due) wait_reg <= wait_reg + 1'b1;
 
       case (state_reg)
         STATE_IDLE:  if (start) state_reg <= STATE_LOOK;

@@ -190,7 +190,7 @@ module kmc_ecc_scrub_chk (
   localparam [2:0] STATE_MERGE = 3'd5;
 
   // A scrub never touches the check-byte columns
-  wire data_column = !(look_req || wb_req_valid || read_req_valid) || lcol_reg < 5'd28;
+  wire data_column = !(look_req || wb_req_valid || read_req_valid) || lcol_reg < `KMC_ECC_LCOL_FIRST;
   // Corrected data is written back only from a clean read of the line
   // that no later write reached
   wire keep_allowed = !(our_merge && keep) || (fixed_reg && !bad_reg && !raced_reg);

@@ -392,7 +392,7 @@ module tb_kmc_ecc_cache;
       update(index, k, n % 8, 8'hFF);
     end
     repeat (10) @(posedge clk);
-    int_ready = 1'b1;
+    #1 int_ready = 1'b1;
     repeat (40) @(posedge clk);
     `CHECK(most_open >= 2, $sformatf("at most %0d write-backs open at once", most_open))
 

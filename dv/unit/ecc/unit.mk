@@ -14,7 +14,10 @@ unit_ecc_code: dv/model/kmc_secded.c dv/model/kmc_secded.h
 UNIT_TESTS += unit_ecc_cache
 .PHONY: unit_ecc_cache
 
-ECC_CACHE_SOURCES := rtl/fakeregfile_64x64.v rtl/kmc_ram_1r1w.v rtl/kmc_ecc_scrub.v rtl/kmc_ecc.v dv/checkers/kmc_ecc_chk.sv dv/unit/ecc/tb_kmc_ecc_cache.sv
+ECC_RTL_SOURCES   := rtl/fakeregfile_64x64.v rtl/kmc_ram_1r1w.v rtl/kmc_fifo_ptr.v rtl/kmc_ecc_scrub.v \
+                     rtl/kmc_ecc.v
+ECC_CACHE_SOURCES := $(ECC_RTL_SOURCES) dv/checkers/kmc_fifo_chk.sv dv/checkers/kmc_ecc_chk.sv \
+                     dv/unit/ecc/tb_kmc_ecc_cache.sv
 
 unit_ecc_cache: dv/model/kmc_secded.c dv/model/kmc_secded.h
 	@mkdir -p $(BUILD)/ecc_cache
@@ -27,7 +30,7 @@ unit_ecc_cache: dv/model/kmc_secded.c dv/model/kmc_secded.h
 UNIT_TESTS += unit_ecc_scrub
 .PHONY: unit_ecc_scrub
 
-ECC_SCRUB_SOURCES := rtl/fakeregfile_64x64.v rtl/kmc_ram_1r1w.v rtl/kmc_ecc_scrub.v rtl/kmc_ecc.v dv/checkers/kmc_ecc_chk.sv \
+ECC_SCRUB_SOURCES := $(ECC_RTL_SOURCES) dv/checkers/kmc_fifo_chk.sv dv/checkers/kmc_ecc_chk.sv \
                      dv/unit/ecc/tb_kmc_ecc_scrub.sv
 
 unit_ecc_scrub:
