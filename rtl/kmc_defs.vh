@@ -289,6 +289,7 @@
 `define KMC_ECC_SUB       2:0
 `define KMC_ECC_GROUP_W   2
 `define KMC_ECC_GROUP     4:3
+`define KMC_ECC_TAG_W     25
 `define KMC_ECC_WORDS     8
 `define KMC_ECC_CHECK_W   64
 `define KMC_ECC_INTERVAL_W 24

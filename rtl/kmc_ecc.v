@@ -106,37 +106,15 @@ module kmc_ecc #(
   localparam SUB_W = `KMC_ECC_SUB_W;
   localparam GROUP_W = `KMC_ECC_GROUP_W;
   localparam WORDS = `KMC_ECC_WORDS;  // check bytes of one data line
-  localparam CHECK_W = `KMC_ECC_CHECK_W;
   localparam SUBS = 1 << SUB_W;  // data lines of one check-byte line
-  localparam HALF_SUB_W = SUB_W - 1;
-  localparam HALF_LINES = 1 << HALF_SUB_W;  // data lines of one RAM row
-  localparam TAG_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + GROUP_W;
+  localparam TAG_W = `KMC_ECC_TAG_W;
   localparam PIN_W = 7;  // 64 reads and 32 writes at most
-  localparam ROW_ADDR_W = CIDX_W + 1;
-  localparam KIND_W = `KMC_INT_KIND_W;
+  localparam SLOT_W = `KMC_WRQ_IDX_W;
   localparam INTQ_DEPTH = 8;
   localparam INTQ_PTR_W = 3;
-  localparam SLOT_W = `KMC_WRQ_IDX_W;
-  localparam INTQ_W = KIND_W + LINE_W + CIDX_W + SLOT_W;
   localparam RMWQ_DEPTH = 4;
   localparam RMWQ_PTR_W = 2;
-  localparam RMWQ_W = SLOT_W + CIDX_W + LINE_W;
-  localparam RMW_LIMIT = 4;  // read-modify-writes between queue and merge
-  localparam RMW_FLIGHT_W = 3;
-  localparam WBQ_DEPTH = 4;  // write-backs between launch and their last RAM read
-  localparam WBQ_PTR_W = 2;
-  localparam WBQ_W = CIDX_W + SLOT_W;
-  localparam BEAT_DEPTH = 2;
-  localparam BEAT_PTR_W = 1;
-  localparam BEAT_W = SLOT_W + 1 + HALF_BYTES + `KMC_DATA_W;
-  localparam [KIND_W-1:0] KIND_WRITE_BACK = 2'd0;
-  localparam [KIND_W-1:0] KIND_SCRUB_WB = 2'd1;  // write entry filled by a scrub read
-  localparam [KIND_W-1:0] KIND_FILL = 2'd2;
-  localparam [KIND_W-1:0] KIND_RMW = 2'd3;
-
-  // A check-byte line sits at line column {CHECK_LCOL_HIGH, group}
-  localparam [LCOL_W-1:0] CHECK_LCOL = `KMC_ECC_LCOL_FIRST;
-  localparam [LCOL_W-GROUP_W-1:0] CHECK_LCOL_HIGH = CHECK_LCOL[LCOL_W-1:GROUP_W];
+  localparam WBQ_PTR_W = 2;  // write-backs between launch and their last RAM read
 
   // Grants stop while fewer entries than this are free to allocate, which
   // covers the grant in the register and the one being decided
@@ -223,60 +201,23 @@ module kmc_ecc #(
   assign ecc_block = block_reg;
   assign ecc_fill_now = fill_new;
 
-  // A fill the queue did not take beside its read goes through the queue
-  wire fill_push = fill_new & ~ecc_fill_taken;
-
-  // INTERNAL REQUEST QUEUE
-  // Fills and write-backs leave in the order they were made, so a fill of
-  // a line never passes the write-back of the same line.
-  reg [INTQ_W-1:0] intq_reg[0:INTQ_DEPTH-1];
-  wire [INTQ_PTR_W-1:0] intq_wr_addr;
-  wire [INTQ_PTR_W-1:0] intq_rd_addr;
-  wire [INTQ_PTR_W:0] intq_count;
-  wire intq_empty;
-  wire [INTQ_W-1:0] intq_head = intq_reg[intq_rd_addr];
-  wire [KIND_W-1:0] head_kind = intq_head[INTQ_W-1-:KIND_W];
-  wire head_write = (head_kind == KIND_WRITE_BACK) | (head_kind == KIND_SCRUB_WB);
-  wire head_clean = head_kind == KIND_WRITE_BACK;
-  wire [LINE_W-1:0] head_line = intq_head[CIDX_W+SLOT_W+:LINE_W];
-  wire [CIDX_W-1:0] head_cidx = intq_head[SLOT_W+:CIDX_W];
-  wire [SLOT_W-1:0] head_slot = intq_head[SLOT_W-1:0];
-  wire intq_pop = int_valid & int_ready;
-
-  // READ-MODIFY-WRITE QUEUE
-  // The write holds its cache entry, so the line is there. A fill goes
-  // first when its check bytes are neither valid nor on their way.
-  reg [RMWQ_W-1:0] rmwq_reg[0:RMWQ_DEPTH-1];
-  wire [RMWQ_PTR_W-1:0] rmwq_wr_addr;
-  wire [RMWQ_PTR_W-1:0] rmwq_rd_addr;
-  wire [RMWQ_PTR_W:0] rmwq_count;
-  wire rmwq_empty;
-  reg [RMW_FLIGHT_W-1:0] rmw_flight_reg;
-  wire [RMWQ_W-1:0] rmwq_head = rmwq_reg[rmwq_rd_addr];
-
   // SCRUBBER
   wire scrub_wb_valid;
   wire [LINE_W-1:0] scrub_wb_line;
   wire [CIDX_W-1:0] scrub_wb_index;
+  wire scrub_wb_push;
   wire scrub_read_valid;
   wire [SLOT_W-1:0] scrub_read_slot;
   wire [CIDX_W-1:0] scrub_read_index;
   wire [LINE_W-1:0] scrub_read_line;
   wire scrub_unpin_valid;
   wire [CIDX_W-1:0] scrub_unpin_index;
-  wire scrub_wb_push;
   wire rmw_push;
-
-  // A ready scrub read goes ahead of the queued partial writes, so it waits
-  // for at most one merge of the reads already in flight
-  wire [RMWQ_W-1:0] rmw_head = scrub_read_valid ? {scrub_read_slot, scrub_read_index, scrub_read_line} : rmwq_head;
-  wire [SLOT_W-1:0] rmw_slot = rmw_head[RMWQ_W-1-:SLOT_W];
-  wire [CIDX_W-1:0] rmw_cidx = rmw_head[LINE_W+:CIDX_W];
-  wire [LINE_W-1:0] rmw_line = rmw_head[LINE_W-1:0];
-  wire [SUB_W-1:0] rmw_sub = rmw_line[`KMC_ECC_SUB];
-  wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
-  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*WORDS+:WORDS] & ~fill_queued_reg[rmw_cidx] & ~fill_flight_reg[rmw_cidx];
-  wire rmw_ready = (scrub_read_valid | ~rmwq_empty) & (rmw_flight_reg < RMW_LIMIT[RMW_FLIGHT_W-1:0]);
+  wire head_pop_wb;
+  wire head_pop_scrub_wb;
+  wire head_pop_rmw;
+  wire [CIDX_W-1:0] head_cidx;
+  wire [SLOT_W-1:0] head_slot;
 
   kmc_ecc_scrub #(
       .CIDX_W(CIDX_W),
@@ -297,14 +238,14 @@ module kmc_ecc #(
       .wb_req_line(scrub_wb_line),
       .wb_req_index(scrub_wb_index),
       .wb_req_taken(scrub_wb_push),
-      .wb_slot_valid(intq_pop & (head_kind == KIND_SCRUB_WB)),
+      .wb_slot_valid(head_pop_scrub_wb),
       .wb_slot(int_slot),
       .read_req_valid(scrub_read_valid),
       .read_req_slot(scrub_read_slot),
       .read_req_index(scrub_read_index),
       .read_req_line(scrub_read_line),
       .read_req_taken(scrub_read_valid & rmw_push),
-      .read_inserted(intq_pop & (head_kind == KIND_RMW) & scrub_valid & (head_slot == scrub_slot)),
+      .read_inserted(head_pop_rmw & scrub_valid & (head_slot == scrub_slot)),
       .write_ins_valid(grant_valid & grant_req[`KMC_REQ_WRITE]),
       .write_ins_line(grant_line),
       .beat_valid(scrub_beat_valid),
@@ -321,272 +262,128 @@ module kmc_ecc #(
       .ev_scrub_drop(ev_scrub_drop)
   );
 
-  // WRITE-BACK LAUNCH
+  // INTERNAL REQUESTS
   // Every dirty entry that no queued request uses is written back, several
   // at a time. The write-back takes its write entry first and reads the
   // RAM after, so a later fill of the line finds it in the write CAM.
   reg [CIDX_W-1:0] clean_cand_reg;
   reg clean_cand_valid_reg;
-  reg [WBQ_PTR_W:0] wb_count_reg;  // launched and not read out of the RAM
 
-  // A grant read may make a fill of the same entry in this cycle, which
-  // fill_queued_reg does not show yet, so a read-modify-write fill waits
-  // for a cycle without one.
-  wire intq_room = intq_count < INTQ_DEPTH[INTQ_PTR_W:0];
-  wire grant_read = grant_valid & ~grant_req[`KMC_REQ_WRITE];
-  wire rmw_fill_push = rmw_ready & rmw_need_fill & ~grant_read & intq_room;
-  assign rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & intq_room;
+  wire [CIDX_W-1:0] rmw_cidx;
+  wire [SUB_W-1:0] rmw_sub;
+  wire rmw_fill_push;
+  wire wb_launch;
+  wire wb_read_done;
+  wire [INTQ_PTR_W:0] intq_count;
+  wire [RMWQ_PTR_W:0] rmwq_count;
+  wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
+  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*WORDS+:WORDS] & ~fill_queued_reg[rmw_cidx] & ~fill_flight_reg[rmw_cidx];
   wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
-  assign scrub_wb_push = scrub_wb_valid & ~fill_push & ~rmw_fill_push & ~rmw_push & intq_room;
   wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
-  // The candidate was chosen before the last cycle's lookup, so an entry a
-  // grant used then is skipped. A write pins its entry only from G + 1.
-  wire wb_launch = ecc_on & clean_cand_valid_reg & (wb_count_reg < WBQ_DEPTH[WBQ_PTR_W:0]) &
-        ~touched_reg[clean_cand_reg] & ~fill_push & ~rmw_fill_push & ~rmw_push & ~scrub_wb_push & intq_room;
   wire [ENTRIES-1:0] wb_launch_vec = wb_launch ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_cand_reg) : {ENTRIES{1'b0}};
-  wire [TAG_W-1:0] clean_tag = tag_reg[clean_cand_reg*TAG_W+:TAG_W];
 
-  wire intq_push = fill_push | rmw_fill_push | rmw_push | scrub_wb_push | wb_launch;
+  kmc_ecc_intq #(
+      .CIDX_W(CIDX_W),
+      .INTQ_PTR_W(INTQ_PTR_W),
+      .RMWQ_PTR_W(RMWQ_PTR_W),
+      .WBQ_PTR_W(WBQ_PTR_W)
+  ) u_intq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ecc_on(ecc_on),
+      .fill_new(fill_new),
+      .fill_taken(ecc_fill_taken),
+      .grant_read(grant_valid & ~grant_req[`KMC_REQ_WRITE]),
+      .req_tag(req_tag),
+      .use_index(use_index),
+      .rmw_req_valid(rmw_req_valid),
+      .rmw_req_slot(rmw_req_slot),
+      .rmw_req_index(rmw_req_index),
+      .rmw_req_line({rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol}),
+      .rmw_done_valid(rmw_done_valid),
+      .rmw_cidx(rmw_cidx),
+      .rmw_sub(rmw_sub),
+      .rmw_need_fill(rmw_need_fill),
+      .rmw_fill_push(rmw_fill_push),
+      .rmw_push(rmw_push),
+      .scrub_wb_valid(scrub_wb_valid),
+      .scrub_wb_line(scrub_wb_line),
+      .scrub_wb_index(scrub_wb_index),
+      .scrub_wb_push(scrub_wb_push),
+      .scrub_read_valid(scrub_read_valid),
+      .scrub_read_slot(scrub_read_slot),
+      .scrub_read_index(scrub_read_index),
+      .scrub_read_line(scrub_read_line),
+      .clean_valid(clean_cand_valid_reg),
+      .clean_index(clean_cand_reg),
+      .clean_tag(tag_reg[clean_cand_reg*TAG_W+:TAG_W]),
+      .clean_touched(touched_reg[clean_cand_reg]),
+      .wb_read_done(wb_read_done),
+      .wb_launch(wb_launch),
+      .fill_queued(fill_queued_reg),
+      .int_valid(int_valid),
+      .int_req(int_req),
+      .int_kind(int_kind),
+      .int_wait(int_wait),
+      .int_target(int_target),
+      .int_ready(int_ready),
+      .head_pop_wb(head_pop_wb),
+      .head_pop_scrub_wb(head_pop_scrub_wb),
+      .head_pop_rmw(head_pop_rmw),
+      .head_cidx(head_cidx),
+      .head_slot(head_slot),
+      .intq_count(intq_count),
+      .rmwq_count(rmwq_count)
+  );
 
+  // CHECK-BYTE RAM
+  wire snap_read;
+  wire snap_half;
+  wire [CIDX_W-1:0] snap_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Room is judged from the count
-  wire intq_full;
-  wire rmwq_full;
-  wire wbq_full;
-  wire [WBQ_PTR_W:0] wbq_count;
-  wire beat_full;
+  // Read by the bound checker only
+  wire [HALF_BYTES-1:0] wr_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  kmc_fifo_ptr #(
-      .ADDR_W(INTQ_PTR_W)
-  ) u_intq_ptr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(intq_push),
-      .pop(intq_pop),
-      .wr_addr(intq_wr_addr),
-      .rd_addr(intq_rd_addr),
-      .empty(intq_empty),
-      .full(intq_full),
-      .count(intq_count)
-  );
-
-  always @(posedge clk) begin
-    if (fill_push) begin
-      intq_reg[intq_wr_addr] <= {
-        KIND_FILL,
-        req_tag[TAG_W-1:GROUP_W],
-        CHECK_LCOL_HIGH,
-        req_tag[GROUP_W-1:0],
-        use_index,
-        {SLOT_W{1'b0}}
-      };
-    end else if (rmw_fill_push) begin
-      intq_reg[intq_wr_addr] <= {
-        KIND_FILL,
-        rmw_line[LINE_W-1:LCOL_W],
-        CHECK_LCOL_HIGH,
-        rmw_line[`KMC_ECC_GROUP],
-        rmw_cidx,
-        {SLOT_W{1'b0}}
-      };
-    end else if (rmw_push) begin
-      intq_reg[intq_wr_addr] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
-    end else if (scrub_wb_push) begin
-      intq_reg[intq_wr_addr] <= {KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}};
-    end else if (wb_launch) begin
-      intq_reg[intq_wr_addr] <= {
-        KIND_WRITE_BACK,
-        clean_tag[TAG_W-1:GROUP_W],
-        CHECK_LCOL_HIGH,
-        clean_tag[GROUP_W-1:0],
-        clean_cand_reg,
-        {SLOT_W{1'b0}}
-      };
-    end
-  end
-
-  kmc_fifo_ptr #(
-      .ADDR_W(RMWQ_PTR_W)
-  ) u_rmwq_ptr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(rmw_req_valid),
-      .pop(rmw_push & ~scrub_read_valid),
-      .wr_addr(rmwq_wr_addr),
-      .rd_addr(rmwq_rd_addr),
-      .empty(rmwq_empty),
-      .full(rmwq_full),
-      .count(rmwq_count)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rmw_flight_reg <= {RMW_FLIGHT_W{1'b0}};
-    end else begin
-      rmw_flight_reg <= rmw_flight_reg + {{(RMW_FLIGHT_W - 1) {1'b0}}, rmw_push} -
-          {{(RMW_FLIGHT_W - 1) {1'b0}}, rmw_done_valid};
-    end
-    if (rmw_req_valid) begin
-      rmwq_reg[rmwq_wr_addr] <= {
-        rmw_req_slot, rmw_req_index, rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol
-      };
-    end
-  end
-
-  assign int_valid = ~intq_empty;
-  assign int_kind = head_kind;
-  assign int_wait = (head_kind == KIND_RMW) & fill_queued_reg[head_cidx];
-  assign int_target = head_slot;
-  assign int_req[`KMC_REQ_WRITE] = head_write;
-  assign int_req[`KMC_REQ_RANK] = head_line[`KMC_LINE_RANK];
-  assign int_req[`KMC_REQ_BANK] = head_line[`KMC_LINE_BANK];
-  assign int_req[`KMC_REQ_ROW] = head_line[`KMC_LINE_ROW];
-  assign int_req[`KMC_REQ_LCOL] = head_line[`KMC_LINE_LCOL];
-  assign int_req[`KMC_REQ_TAG] = head_cidx;
-  assign int_req[`KMC_REQ_QOS] = {`KMC_QOS_W{1'b0}};
-  assign int_req[`KMC_REQ_URGENT] = 1'b0;
-  // The byte mask of a write-back travels with its data beats
-  assign int_req[`KMC_REQ_MASK] = {`KMC_LINE_MASK_W{head_clean}};
-
-  // WRITE-BACK DATA
-  // A popped write-back waits here for two RAM reads in cycles without a
-  // lookup. Each read takes the dirty bytes of its half as the mask and
-  // clears them, and its beat leaves through a two-beat buffer.
-  reg [WBQ_W-1:0] wbq_reg[0:WBQ_DEPTH-1];
-  wire [WBQ_PTR_W-1:0] wbq_wr_addr;
-  wire [WBQ_PTR_W-1:0] wbq_rd_addr;
-  wire wbq_empty;
-  reg snap_half_reg;
-  reg snap_done_reg;
-  reg [SLOT_W-1:0] snap_slot_reg;
-  reg snap_beat_half_reg;
-  reg [HALF_BYTES-1:0] snap_mask_reg;
-  reg [BEAT_W-1:0] beat_reg[0:BEAT_DEPTH-1];
-  wire [BEAT_PTR_W-1:0] beat_wr_addr;
-  wire [BEAT_PTR_W-1:0] beat_rd_addr;
-  wire beat_empty;
-  wire [BEAT_PTR_W:0] beat_count;
-  wire [`KMC_DATA_W-1:0] ram_out;
-
-  wire [WBQ_W-1:0] wbq_head = wbq_reg[wbq_rd_addr];
-  wire [CIDX_W-1:0] snap_index = wbq_head[SLOT_W+:CIDX_W];
-  wire [SLOT_W-1:0] snap_slot = wbq_head[SLOT_W-1:0];
-  wire beat_valid = ~beat_empty;
-  wire [BEAT_W-1:0] beat_head = beat_reg[beat_rd_addr];
-  wire beat_pop = beat_valid & ib_ready;
-  wire [BEAT_PTR_W:0] beat_held = beat_count - {{BEAT_PTR_W{1'b0}}, beat_pop} + {{BEAT_PTR_W{1'b0}}, snap_done_reg};
-  wire snap_read = ~wbq_empty & ~look_valid & (beat_held < BEAT_DEPTH[BEAT_PTR_W:0]);
-  wire snap_half = snap_half_reg;
-  wire wbq_push = intq_pop & head_clean;
-  wire wbq_pop = snap_read & snap_half;
-
-  kmc_fifo_ptr #(
-      .ADDR_W(WBQ_PTR_W)
-  ) u_wbq_ptr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(wbq_push),
-      .pop(wbq_pop),
-      .wr_addr(wbq_wr_addr),
-      .rd_addr(wbq_rd_addr),
-      .empty(wbq_empty),
-      .full(wbq_full),
-      .count(wbq_count)
-  );
-
-  kmc_fifo_ptr #(
-      .ADDR_W(BEAT_PTR_W)
-  ) u_beat_ptr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(snap_done_reg),
-      .pop(beat_pop),
-      .wr_addr(beat_wr_addr),
-      .rd_addr(beat_rd_addr),
-      .empty(beat_empty),
-      .full(beat_full),
-      .count(beat_count)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_count_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
-      snap_half_reg <= 1'b0;
-      snap_done_reg <= 1'b0;
-    end else begin
-      wb_count_reg <= wb_count_reg + {{WBQ_PTR_W{1'b0}}, wb_launch} - {{WBQ_PTR_W{1'b0}}, wbq_pop};
-      if (snap_read) snap_half_reg <= ~snap_half_reg;
-      snap_done_reg <= snap_read;
-    end
-    if (wbq_push) wbq_reg[wbq_wr_addr] <= {head_cidx, int_slot};
-    if (snap_read) begin
-      snap_slot_reg <= snap_slot;
-      snap_beat_half_reg <= snap_half;
-      snap_mask_reg <= dirty_reg[snap_index*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES];
-    end
-    if (snap_done_reg)
-      beat_reg[beat_wr_addr] <= {snap_slot_reg, snap_beat_half_reg, snap_mask_reg, ram_out};
-  end
-
-  assign ib_valid = beat_valid;
-  assign ib_slot  = beat_head[1+HALF_BYTES+`KMC_DATA_W+:SLOT_W];
-  assign ib_half  = beat_head[HALF_BYTES+`KMC_DATA_W];
-  assign ib_mask  = beat_head[`KMC_DATA_W+:HALF_BYTES];
-  assign ib_data  = beat_head[`KMC_DATA_W-1:0];
-
-  // CACHE RAM
-  // Row {entry, half} holds 32 check bytes, and the byte enables of the
-  // register files let a fill or an update write only its own bytes.
-  wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[SUB_W-1]} : {snap_index, snap_half};
-  wire rd_enable = look_valid | snap_read;
-  wire [ROW_ADDR_W-1:0] wr_addr = fill_valid ? {fill_index, fill_half} : {upd_index, upd_sub[SUB_W-1]};
   wire [LINE_BYTES-1:0] fill_valid_bytes = valid_reg[fill_index*LINE_BYTES+:LINE_BYTES];
-  wire [HALF_BYTES-1:0] fill_lanes = ~fill_valid_bytes[fill_half*HALF_BYTES+:HALF_BYTES];
-  wire [HALF_SUB_W-1:0] upd_line = upd_sub[HALF_SUB_W-1:0];
-  wire [HALF_BYTES-1:0] upd_lanes = {{(HALF_BYTES - WORDS) {1'b0}}, upd_words} << (upd_line * WORDS);
-  wire upd_apply = upd_valid & ~fill_valid;
-  wire [HALF_BYTES-1:0] wr_lanes = fill_valid ? fill_lanes : upd_apply ? upd_lanes : {HALF_BYTES{1'b0}};
-  wire [`KMC_DATA_W-1:0] wr_data = fill_valid ? fill_data : {HALF_LINES{upd_check}};
-  wire [`KMC_DATA_W-1:0] ram_row;
+  wire upd_apply = upd_valid & upd_ready;
 
-  assign upd_ready = ~fill_valid;
-
-  kmc_ram_1r1w #(
-      .DEPTH (2 * ENTRIES),
-      .WIDTH (`KMC_DATA_W),
-      .ADDR_W(ROW_ADDR_W)
-  ) u_ram (
-      .clk           (clk),
-      .wr_enable     (fill_valid | upd_apply),
-      .wr_addr       (wr_addr),
-      .wr_data       (wr_data),
-      .wr_byte_enable(wr_lanes),
-      .rd_enable     (rd_enable),
-      .rd_addr       (rd_addr),
-      .rd_data       (ram_row)
+  kmc_ecc_store #(
+      .CIDX_W(CIDX_W),
+      .WBQ_PTR_W(WBQ_PTR_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_push(head_pop_wb),
+      .wb_index(head_cidx),
+      .wb_slot(int_slot),
+      .snap_read(snap_read),
+      .snap_half(snap_half),
+      .snap_index(snap_index),
+      .snap_dirty(dirty_reg[snap_index*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES]),
+      .wb_read_done(wb_read_done),
+      .ib_valid(ib_valid),
+      .ib_half(ib_half),
+      .ib_slot(ib_slot),
+      .ib_data(ib_data),
+      .ib_mask(ib_mask),
+      .ib_ready(ib_ready),
+      .look_valid(look_valid),
+      .look_index(look_index),
+      .look_sub(look_sub),
+      .look_check(look_check),
+      .fill_valid(fill_valid),
+      .fill_index(fill_index),
+      .fill_half(fill_half),
+      .fill_data(fill_data),
+      .fill_lanes(~fill_valid_bytes[fill_half*HALF_BYTES+:HALF_BYTES]),
+      .upd_valid(upd_valid),
+      .upd_index(upd_index),
+      .upd_sub(upd_sub),
+      .upd_check(upd_check),
+      .upd_words(upd_words),
+      .upd_ready(upd_ready),
+      .wr_lanes(wr_lanes)
   );
-
-  // Bypass of a write to the row being read in the same cycle, because the
-  // register file returns the old row
-  reg [ HALF_BYTES-1:0] bypass_lanes_reg;
-  reg [`KMC_DATA_W-1:0] bypass_data_reg;
-  reg [ HALF_SUB_W-1:0] look_sub_reg;
-
-  always @(posedge clk) begin
-    bypass_lanes_reg <= (rd_enable && rd_addr == wr_addr) ? wr_lanes : {HALF_BYTES{1'b0}};
-    bypass_data_reg  <= wr_data;
-    look_sub_reg     <= look_sub[HALF_SUB_W-1:0];
-  end
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < HALF_BYTES; lane = lane + 1) begin : g_lane
-      assign ram_out[lane*8+:8] = bypass_lanes_reg[lane] ? bypass_data_reg[lane*8+:8] : ram_row[lane*8+:8];
-    end
-  endgenerate
-
-  assign look_check = ram_out[look_sub_reg*CHECK_W+:CHECK_W];
 
   // VALID, DIRTY AND PINS
   wire [ENTRIES-1:0] fill_vec = fill_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index) : {ENTRIES{1'b0}};

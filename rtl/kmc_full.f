@@ -41,6 +41,8 @@ rtl/kmc_dp_write.v
 rtl/kmc_dp_read.v
 rtl/kmc_dp.v
 rtl/kmc_ecc_scrub.v
+rtl/kmc_ecc_intq.v
+rtl/kmc_ecc_store.v
 rtl/kmc_ecc.v
 rtl/kmc_ref.v
 rtl/kmc_channel_queues.v

@@ -15,7 +15,7 @@ UNIT_TESTS += unit_ecc_cache
 .PHONY: unit_ecc_cache
 
 ECC_RTL_SOURCES   := rtl/fakeregfile_64x64.v rtl/kmc_ram_1r1w.v rtl/kmc_fifo_ptr.v rtl/kmc_ecc_scrub.v \
-                     rtl/kmc_ecc.v
+                     rtl/kmc_ecc_intq.v rtl/kmc_ecc_store.v rtl/kmc_ecc.v
 ECC_CACHE_SOURCES := $(ECC_RTL_SOURCES) dv/checkers/kmc_fifo_chk.sv dv/checkers/kmc_ecc_chk.sv \
                      dv/unit/ecc/tb_kmc_ecc_cache.sv
 
