@@ -575,8 +575,8 @@ A unit that grew past about 600 lines of logic is split into submodules
 named by their job. The unit keeps its ports, and its submodules are
 connected by name inside it, so the tables below matter only to someone
 who reads or binds to internal signals. The single-channel build leaves
-kmc_ecc, kmc_ecc_scrub, kmc_ecc_enc, kmc_ecc_dec, kmc_dp_ecc and kmc_dp_rmw
-out of its file list.
+kmc_ecc and its submodules, kmc_ecc_enc, kmc_ecc_dec, kmc_dp_ecc and
+kmc_dp_rmw out of its file list.
 
 The build parameters ``NUM_PORTS``, ``NUM_CHANNELS`` and ``ECC_PRESENT``
 are passed down by name to the modules that declare them. kmc_channel and
@@ -704,11 +704,25 @@ module             contents
 kmc_ecc_scrub      scrub line pointer and pace, the one scrub in flight
                    with its lookup, write-back and read requests, and the
                    keep or drop decision
+kmc_ecc_intq       internal request queue (8 entries), read-modify-write
+                   queue (4 entries), the push order of fills,
+                   read-modify-writes, scrub write-backs and write-back
+                   launches, and the ``int_*`` head
+kmc_ecc_store      cache RAM with its write bypass, the queue of popped
+                   write-backs (4 entries), their two RAM reads and the
+                   two-beat ``ib_*`` buffer
 =================  =====================================================
 
-kmc_ecc itself holds the tags with the valid, dirty and fill state, the
-early compare of the FIFO heads, the cache RAM, the internal request queue
-and the write-back reads.
+kmc_ecc itself holds the tags with the valid, dirty, pin and fill state,
+the early compare of the FIFO heads, the victim and write-back candidate
+choice and the grant block. Every queue of the unit keeps its storage in
+its own module and takes its pointers, empty flag and count from
+kmc_fifo_ptr, so the FIFO checker is bound to each of them.
+
+The tag store (``tag_reg``) and the payload of every queue have no reset.
+Each read of them is masked by a valid bit or an empty flag that reset
+clears. Every register that steers the lookup, the launch or the RAM
+bypass is reset.
 
 Channel (kmc_channel):
 

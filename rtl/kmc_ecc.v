@@ -124,7 +124,7 @@ module kmc_ecc #(
 
   // ENTRY STATE
   reg     [           ENTRIES-1:0] tag_valid_reg;
-  reg     [     ENTRIES*TAG_W-1:0] tag_reg;
+  reg     [     ENTRIES*TAG_W-1:0] tag_reg;  // masked by tag_valid_reg
   reg     [ENTRIES*LINE_BYTES-1:0] valid_reg;  // one bit per check byte
   reg     [ENTRIES*LINE_BYTES-1:0] dirty_reg;
   reg     [     ENTRIES*PIN_W-1:0] pin_reg;
@@ -483,13 +483,14 @@ module kmc_ecc #(
       cand_wait_reg  <= {CANDIDATES{1'b0}};
       cand_fill_reg  <= {CANDIDATES{1'b0}};
       scrub_held_reg <= 1'b0;
+      cand_index_reg <= {(CANDIDATES * CIDX_W) {1'b0}};
     end else begin
       cand_hit_reg   <= cand_hit_next;
       cand_wait_reg  <= cand_wait_next;
       cand_fill_reg  <= cand_fill_next;
       scrub_held_reg <= scrub_look_req;
+      cand_index_reg <= cand_index_next;
     end
-    cand_index_reg <= cand_index_next;
   end
 
   // Free entries are taken first, then the lowest clean idle one. Dirty
@@ -525,6 +526,7 @@ module kmc_ecc #(
       victim_reg           <= {CIDX_W{1'b0}};
       block_reg            <= 1'b0;
       clean_cand_valid_reg <= 1'b0;
+      clean_cand_reg       <= {CIDX_W{1'b0}};
     end else begin
       tag_valid_reg <= tag_valid_reg | alloc_vec;
       valid_reg <= valid_next;
@@ -540,8 +542,8 @@ module kmc_ecc #(
           (intq_count > INTQ_DEPTH[INTQ_PTR_W:0] - BLOCK_FREE[INTQ_PTR_W:0]) |
           (rmwq_count >= (RMWQ_DEPTH[RMWQ_PTR_W:0] >> 1)));
       clean_cand_valid_reg <= |cleanable;
+      clean_cand_reg <= clean_cand_next;
     end
-    clean_cand_reg <= clean_cand_next;
     for (k = 0; k < ENTRIES; k = k + 1) begin
       if (alloc_vec[k]) tag_reg[k*TAG_W+:TAG_W] <= req_tag;
     end

@@ -85,8 +85,8 @@ module kmc_ecc_scrub #(
   // SCRUB IN FLIGHT
   reg [STATE_W-1:0] state_reg;
   reg [INTERVAL_W-1:0] wait_reg;
-  reg [CIDX_W-1:0] index_reg;
-  reg [SLOT_W-1:0] slot_reg;
+  reg [CIDX_W-1:0] index_reg;  // masked by state_reg
+  reg [SLOT_W-1:0] slot_reg;  // masked by state_reg
   reg raced_reg;  // a write of the line was inserted after the scrub read
   reg read_in_reg;
   reg bad_reg;

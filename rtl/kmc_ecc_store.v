@@ -190,9 +190,14 @@ module kmc_ecc_store #(
   reg [HALF_SUB_W-1:0] look_sub_reg;
 
   always @(posedge clk) begin
-    bypass_lanes_reg <= (rd_enable && rd_addr == wr_addr) ? wr_lanes : {HALF_BYTES{1'b0}};
-    bypass_data_reg  <= wr_data;
-    look_sub_reg     <= look_sub[HALF_SUB_W-1:0];
+    if (!rst_n) begin
+      bypass_lanes_reg <= {HALF_BYTES{1'b0}};
+      look_sub_reg     <= {HALF_SUB_W{1'b0}};
+    end else begin
+      bypass_lanes_reg <= (rd_enable && rd_addr == wr_addr) ? wr_lanes : {HALF_BYTES{1'b0}};
+      look_sub_reg     <= look_sub[HALF_SUB_W-1:0];
+    end
+    bypass_data_reg <= wr_data;
   end
 
   genvar lane;
