@@ -286,4 +286,34 @@
 `define KMC_IDLE_W        16
 `define KMC_SWITCH_COST_W 16
 
+// ECC CACHE AND SCRUBBER
+// Line of a request, {rank, bank, row, line column}
+`define KMC_LINE_W        28
+`define KMC_LINE_LCOL     4:0
+`define KMC_LINE_ROW      22:5
+`define KMC_LINE_BANK     26:23
+`define KMC_LINE_RANK     27
+// Line column bits that pick a data line inside its check-byte line, and
+// the bits above them, which name the check-byte line of the row
+`define KMC_ECC_SUB_W     3
+`define KMC_ECC_SUB       2:0
+`define KMC_ECC_GROUP_W   2
+`define KMC_ECC_GROUP     4:3
+`define KMC_ECC_TAG_W     25
+`define KMC_ECC_WORDS     8
+`define KMC_ECC_CHECK_W   64
+`define KMC_ECC_INTERVAL_W 24
+`define KMC_INT_KIND_W    2
+
+// APB REGISTER FILE
+`define KMC_APB_DATA_W    32
+`define KMC_APB_STRB_W    4
+`define KMC_IRQ_W         7
+`define KMC_CNT_INDEX_W   5
+`define KMC_CHANNEL_W     2
+`define KMC_TIMEOUT_W     24
+`define KMC_MRR_RESULT_W  16
+`define KMC_MAP_INDEX_W   3
+`define KMC_TSET_WORD_W   4
+
 `endif

@@ -10,17 +10,17 @@ module kmc_ecc #(
     input wire ecc_on,
 
     // SCRUB SETTINGS AND EVENTS
-    input  wire                  scrub_enable,
-    input  wire [          23:0] scrub_interval,
-    input  wire [`KMC_ROW_W-1:0] scrub_first_row,
-    input  wire [`KMC_ROW_W-1:0] scrub_last_row,
-    output wire                  ev_scrub_corr,
-    output wire                  ev_scrub_drop,
+    input  wire                           scrub_enable,
+    input  wire [`KMC_ECC_INTERVAL_W-1:0] scrub_interval,
+    input  wire [         `KMC_ROW_W-1:0] scrub_first_row,
+    input  wire [         `KMC_ROW_W-1:0] scrub_last_row,
+    output wire                           ev_scrub_corr,
+    output wire                           ev_scrub_drop,
 
     // LINES AT THE HEADS OF THE ARBITER'S REQUEST FIFOS
     // Reads of ports 0 to NUM_PORTS - 1 and then writes, each as
     // {rank, bank, row, line column}
-    input wire [2*NUM_PORTS*(`KMC_RANK_W+`KMC_BANK_W+`KMC_ROW_W+`KMC_LCOL_W)-1:0] arb_head_line,
+    input wire [2*NUM_PORTS*`KMC_LINE_W-1:0] arb_head_line,
 
     // GRANT LOOKUP
     input  wire                   grant_valid,
@@ -46,13 +46,13 @@ module kmc_ecc #(
     input wire [CIDX_W-1:0] fill_pick_index,
 
     // INTERNAL REQUESTS
-    output wire                      int_valid,
-    output wire [    `KMC_REQ_W-1:0] int_req,
-    output wire [               1:0] int_kind,
-    output wire                      int_wait,
-    output wire [`KMC_WRQ_IDX_W-1:0] int_target,
-    input  wire                      int_ready,
-    input  wire [`KMC_WRQ_IDX_W-1:0] int_slot,
+    output wire                       int_valid,
+    output wire [     `KMC_REQ_W-1:0] int_req,
+    output wire [`KMC_INT_KIND_W-1:0] int_kind,
+    output wire                       int_wait,
+    output wire [ `KMC_WRQ_IDX_W-1:0] int_target,
+    input  wire                       int_ready,
+    input  wire [ `KMC_WRQ_IDX_W-1:0] int_slot,
 
     // READ-MODIFY-WRITE REQUESTS
     input wire                      rmw_req_valid,
@@ -82,44 +82,39 @@ module kmc_ecc #(
     input  wire                      ib_ready,
 
     // RETURN PATH
-    input  wire                   look_valid,
-    input  wire [     CIDX_W-1:0] look_index,
-    input  wire [            2:0] look_sub,
-    output wire [           63:0] look_check,
-    input  wire                   fill_valid,
-    input  wire [     CIDX_W-1:0] fill_index,
-    input  wire                   fill_half,
-    input  wire [`KMC_DATA_W-1:0] fill_data,
-    input  wire                   upd_valid,
-    input  wire [     CIDX_W-1:0] upd_index,
-    input  wire [            2:0] upd_sub,
-    input  wire [           63:0] upd_check,
-    input  wire [            7:0] upd_words,
-    output wire                   upd_ready
+    input  wire                        look_valid,
+    input  wire [          CIDX_W-1:0] look_index,
+    input  wire [  `KMC_ECC_SUB_W-1:0] look_sub,
+    output wire [`KMC_ECC_CHECK_W-1:0] look_check,
+    input  wire                        fill_valid,
+    input  wire [          CIDX_W-1:0] fill_index,
+    input  wire                        fill_half,
+    input  wire [     `KMC_DATA_W-1:0] fill_data,
+    input  wire                        upd_valid,
+    input  wire [          CIDX_W-1:0] upd_index,
+    input  wire [  `KMC_ECC_SUB_W-1:0] upd_sub,
+    input  wire [`KMC_ECC_CHECK_W-1:0] upd_check,
+    input  wire [  `KMC_ECC_WORDS-1:0] upd_words,
+    output wire                        upd_ready
 );
 
   localparam ENTRIES = 1 << CIDX_W;
   localparam LINE_BYTES = `KMC_LINE_BYTES;
   localparam HALF_BYTES = `KMC_STRB_W;
-  localparam TAG_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + 2;
+  localparam LINE_W = `KMC_LINE_W;
+  localparam LCOL_W = `KMC_LCOL_W;
+  localparam SUB_W = `KMC_ECC_SUB_W;
+  localparam GROUP_W = `KMC_ECC_GROUP_W;
+  localparam WORDS = `KMC_ECC_WORDS;  // check bytes of one data line
+  localparam SUBS = 1 << SUB_W;  // data lines of one check-byte line
+  localparam TAG_W = `KMC_ECC_TAG_W;
   localparam PIN_W = 7;  // 64 reads and 32 writes at most
-  localparam ROW_ADDR_W = CIDX_W + 1;
+  localparam SLOT_W = `KMC_WRQ_IDX_W;
   localparam INTQ_DEPTH = 8;
   localparam INTQ_PTR_W = 3;
-  localparam LINE_W = `KMC_RANK_W + `KMC_BANK_W + `KMC_ROW_W + `KMC_LCOL_W;
-  localparam SLOT_W = `KMC_WRQ_IDX_W;
-  localparam INTQ_W = 2 + LINE_W + CIDX_W + SLOT_W;
   localparam RMWQ_DEPTH = 4;
   localparam RMWQ_PTR_W = 2;
-  localparam RMWQ_W = SLOT_W + CIDX_W + LINE_W;
-  localparam RMW_LIMIT = 4;  // read-modify-writes between queue and merge
-  localparam WBQ_DEPTH = 4;  // write-backs between launch and their last RAM read
-  localparam WBQ_PTR_W = 2;
-  localparam WBQ_W = CIDX_W + SLOT_W;
-  localparam [1:0] KIND_WRITE_BACK = 2'd0;
-  localparam [1:0] KIND_SCRUB_WB = 2'd1;  // write entry filled by a scrub read
-  localparam [1:0] KIND_FILL = 2'd2;
-  localparam [1:0] KIND_RMW = 2'd3;
+  localparam WBQ_PTR_W = 2;  // write-backs between launch and their last RAM read
 
   // Grants stop while fewer entries than this are free to allocate, which
   // covers the grant in the register and the one being decided
@@ -129,7 +124,7 @@ module kmc_ecc #(
 
   // ENTRY STATE
   reg     [           ENTRIES-1:0] tag_valid_reg;
-  reg     [     ENTRIES*TAG_W-1:0] tag_reg;
+  reg     [     ENTRIES*TAG_W-1:0] tag_reg;  // masked by tag_valid_reg
   reg     [ENTRIES*LINE_BYTES-1:0] valid_reg;  // one bit per check byte
   reg     [ENTRIES*LINE_BYTES-1:0] dirty_reg;
   reg     [     ENTRIES*PIN_W-1:0] pin_reg;
@@ -166,8 +161,8 @@ module kmc_ecc #(
     grant_req[`KMC_REQ_LCOL]
   };
   wire req_write = grant_valid ? grant_req[`KMC_REQ_WRITE] : 1'b1;
-  wire [TAG_W-1:0] grant_tag = {grant_line[LINE_W-1:`KMC_LCOL_W], grant_line[4:3]};
-  wire [TAG_W-1:0] scrub_tag = {scrub_look_line[LINE_W-1:`KMC_LCOL_W], scrub_look_line[4:3]};
+  wire [TAG_W-1:0] grant_tag = {grant_line[LINE_W-1:LCOL_W], grant_line[`KMC_ECC_GROUP]};
+  wire [TAG_W-1:0] scrub_tag = {scrub_look_line[LINE_W-1:LCOL_W], scrub_look_line[`KMC_ECC_GROUP]};
   wire [TAG_W-1:0] req_tag = grant_valid ? grant_tag : scrub_tag;
   wire lookup = ecc_on & (grant_valid | scrub_look);
 
@@ -206,60 +201,23 @@ module kmc_ecc #(
   assign ecc_block = block_reg;
   assign ecc_fill_now = fill_new;
 
-  // A fill the queue did not take beside its read goes through the queue
-  wire fill_push = fill_new & ~ecc_fill_taken;
-
-  // INTERNAL REQUEST QUEUE
-  // Fills and write-backs leave in the order they were made, so a fill of
-  // a line never passes the write-back of the same line.
-  reg [INTQ_W-1:0] intq_reg[0:INTQ_DEPTH-1];
-  reg [INTQ_PTR_W:0] intq_wr_ptr_reg;
-  reg [INTQ_PTR_W:0] intq_rd_ptr_reg;
-  wire [INTQ_PTR_W:0] intq_count = intq_wr_ptr_reg - intq_rd_ptr_reg;
-  wire intq_empty = intq_count == {(INTQ_PTR_W + 1) {1'b0}};
-  wire [INTQ_W-1:0] intq_head = intq_reg[intq_rd_ptr_reg[INTQ_PTR_W-1:0]];
-  wire [1:0] head_kind = intq_head[INTQ_W-1-:2];
-  wire head_write = (head_kind == KIND_WRITE_BACK) | (head_kind == KIND_SCRUB_WB);
-  wire head_clean = head_kind == KIND_WRITE_BACK;
-  wire [LINE_W-1:0] head_line = intq_head[CIDX_W+SLOT_W+:LINE_W];
-  wire [CIDX_W-1:0] head_cidx = intq_head[SLOT_W+:CIDX_W];
-  wire [SLOT_W-1:0] head_slot = intq_head[SLOT_W-1:0];
-  wire intq_pop = int_valid & int_ready;
-
-  // READ-MODIFY-WRITE QUEUE
-  // The write holds its cache entry, so the line is there. A fill goes
-  // first when its check bytes are neither valid nor on their way.
-  reg [RMWQ_W-1:0] rmwq_reg[0:RMWQ_DEPTH-1];
-  reg [RMWQ_PTR_W:0] rmwq_wr_ptr_reg;
-  reg [RMWQ_PTR_W:0] rmwq_rd_ptr_reg;
-  reg [2:0] rmw_flight_reg;
-  wire [RMWQ_PTR_W:0] rmwq_count = rmwq_wr_ptr_reg - rmwq_rd_ptr_reg;
-  wire rmwq_empty = rmwq_count == {(RMWQ_PTR_W + 1) {1'b0}};
-  wire [RMWQ_W-1:0] rmwq_head = rmwq_reg[rmwq_rd_ptr_reg[RMWQ_PTR_W-1:0]];
-
   // SCRUBBER
   wire scrub_wb_valid;
   wire [LINE_W-1:0] scrub_wb_line;
   wire [CIDX_W-1:0] scrub_wb_index;
+  wire scrub_wb_push;
   wire scrub_read_valid;
   wire [SLOT_W-1:0] scrub_read_slot;
   wire [CIDX_W-1:0] scrub_read_index;
   wire [LINE_W-1:0] scrub_read_line;
   wire scrub_unpin_valid;
   wire [CIDX_W-1:0] scrub_unpin_index;
-  wire scrub_wb_push;
   wire rmw_push;
-
-  // A ready scrub read goes ahead of the queued partial writes, so it waits
-  // for at most one merge of the reads already in flight
-  wire [RMWQ_W-1:0] rmw_head = scrub_read_valid ? {scrub_read_slot, scrub_read_index, scrub_read_line} : rmwq_head;
-  wire [SLOT_W-1:0] rmw_slot = rmw_head[RMWQ_W-1-:SLOT_W];
-  wire [CIDX_W-1:0] rmw_cidx = rmw_head[LINE_W+:CIDX_W];
-  wire [LINE_W-1:0] rmw_line = rmw_head[LINE_W-1:0];
-  wire [2:0] rmw_sub = rmw_line[2:0];
-  wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
-  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*8+:8] & ~fill_queued_reg[rmw_cidx] & ~fill_flight_reg[rmw_cidx];
-  wire rmw_ready = (scrub_read_valid | ~rmwq_empty) & (rmw_flight_reg < RMW_LIMIT[2:0]);
+  wire head_pop_wb;
+  wire head_pop_scrub_wb;
+  wire head_pop_rmw;
+  wire [CIDX_W-1:0] head_cidx;
+  wire [SLOT_W-1:0] head_slot;
 
   kmc_ecc_scrub #(
       .CIDX_W(CIDX_W),
@@ -280,14 +238,14 @@ module kmc_ecc #(
       .wb_req_line(scrub_wb_line),
       .wb_req_index(scrub_wb_index),
       .wb_req_taken(scrub_wb_push),
-      .wb_slot_valid(intq_pop & (head_kind == KIND_SCRUB_WB)),
+      .wb_slot_valid(head_pop_scrub_wb),
       .wb_slot(int_slot),
       .read_req_valid(scrub_read_valid),
       .read_req_slot(scrub_read_slot),
       .read_req_index(scrub_read_index),
       .read_req_line(scrub_read_line),
       .read_req_taken(scrub_read_valid & rmw_push),
-      .read_inserted(intq_pop & (head_kind == KIND_RMW) & scrub_valid & (head_slot == scrub_slot)),
+      .read_inserted(head_pop_rmw & scrub_valid & (head_slot == scrub_slot)),
       .write_ins_valid(grant_valid & grant_req[`KMC_REQ_WRITE]),
       .write_ins_line(grant_line),
       .beat_valid(scrub_beat_valid),
@@ -304,220 +262,135 @@ module kmc_ecc #(
       .ev_scrub_drop(ev_scrub_drop)
   );
 
-  // WRITE-BACK LAUNCH
+  // INTERNAL REQUESTS
   // Every dirty entry that no queued request uses is written back, several
   // at a time. The write-back takes its write entry first and reads the
   // RAM after, so a later fill of the line finds it in the write CAM.
   reg [CIDX_W-1:0] clean_cand_reg;
   reg clean_cand_valid_reg;
-  reg [WBQ_PTR_W:0] wb_count_reg;  // launched and not read out of the RAM
 
-  // A grant read may make a fill of the same entry in this cycle, which
-  // fill_queued_reg does not show yet, so a read-modify-write fill waits
-  // for a cycle without one.
-  wire intq_room = intq_count < INTQ_DEPTH[INTQ_PTR_W:0];
-  wire grant_read = grant_valid & ~grant_req[`KMC_REQ_WRITE];
-  wire rmw_fill_push = rmw_ready & rmw_need_fill & ~grant_read & intq_room;
-  assign rmw_push = rmw_ready & ~rmw_need_fill & ~fill_push & intq_room;
+  wire [CIDX_W-1:0] rmw_cidx;
+  wire [SUB_W-1:0] rmw_sub;
+  wire rmw_fill_push;
+  wire wb_launch;
+  wire wb_read_done;
+  wire [INTQ_PTR_W:0] intq_count;
+  wire [RMWQ_PTR_W:0] rmwq_count;
+  wire [LINE_BYTES-1:0] rmw_valid_bytes = valid_reg[rmw_cidx*LINE_BYTES+:LINE_BYTES];
+  wire rmw_need_fill = ~&rmw_valid_bytes[rmw_sub*WORDS+:WORDS] & ~fill_queued_reg[rmw_cidx] & ~fill_flight_reg[rmw_cidx];
   wire [ENTRIES-1:0] rmw_fill_vec = rmw_fill_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
-  assign scrub_wb_push = scrub_wb_valid & ~fill_push & ~rmw_fill_push & ~rmw_push & intq_room;
   wire [ENTRIES-1:0] rmw_pin_vec = rmw_push ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rmw_cidx) : {ENTRIES{1'b0}};
-  // The candidate was chosen before the last cycle's lookup, so an entry a
-  // grant used then is skipped. A write pins its entry only from G + 1.
-  wire wb_launch = ecc_on & clean_cand_valid_reg & (wb_count_reg < WBQ_DEPTH[WBQ_PTR_W:0]) &
-        ~touched_reg[clean_cand_reg] & ~fill_push & ~rmw_fill_push & ~rmw_push & ~scrub_wb_push & intq_room;
   wire [ENTRIES-1:0] wb_launch_vec = wb_launch ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << clean_cand_reg) : {ENTRIES{1'b0}};
-  wire [TAG_W-1:0] clean_tag = tag_reg[clean_cand_reg*TAG_W+:TAG_W];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      intq_wr_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
-      intq_rd_ptr_reg <= {(INTQ_PTR_W + 1) {1'b0}};
-    end else begin
-      if (fill_push || rmw_fill_push || rmw_push || scrub_wb_push || wb_launch)
-        intq_wr_ptr_reg <= intq_wr_ptr_reg + 1'b1;
-      if (intq_pop) intq_rd_ptr_reg <= intq_rd_ptr_reg + 1'b1;
-    end
-    if (fill_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_FILL, req_tag[TAG_W-1:2], 3'b111, req_tag[1:0], use_index, {SLOT_W{1'b0}}
-      };
-    end else if (rmw_fill_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_FILL, rmw_line[LINE_W-1:`KMC_LCOL_W], 3'b111, rmw_line[4:3], rmw_cidx, {SLOT_W{1'b0}}
-      };
-    end else if (rmw_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
-    end else if (scrub_wb_push) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}
-      };
-    end else if (wb_launch) begin
-      intq_reg[intq_wr_ptr_reg[INTQ_PTR_W-1:0]] <= {
-        KIND_WRITE_BACK,
-        clean_tag[TAG_W-1:2],
-        3'b111,
-        clean_tag[1:0],
-        clean_cand_reg,
-        {SLOT_W{1'b0}}
-      };
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rmwq_wr_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
-      rmwq_rd_ptr_reg <= {(RMWQ_PTR_W + 1) {1'b0}};
-      rmw_flight_reg  <= 3'd0;
-    end else begin
-      if (rmw_req_valid) rmwq_wr_ptr_reg <= rmwq_wr_ptr_reg + 1'b1;
-      if (rmw_push && !scrub_read_valid) rmwq_rd_ptr_reg <= rmwq_rd_ptr_reg + 1'b1;
-      rmw_flight_reg <= rmw_flight_reg + {2'b00, rmw_push} - {2'b00, rmw_done_valid};
-    end
-    if (rmw_req_valid) begin
-      rmwq_reg[rmwq_wr_ptr_reg[RMWQ_PTR_W-1:0]] <= {
-        rmw_req_slot, rmw_req_index, rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol
-      };
-    end
-  end
-
-  assign int_valid = ~intq_empty;
-  assign int_kind = head_kind;
-  assign int_wait = (head_kind == KIND_RMW) & fill_queued_reg[head_cidx];
-  assign int_target = head_slot;
-  assign int_req[`KMC_REQ_WRITE] = head_write;
-  assign int_req[`KMC_REQ_RANK] = head_line[LINE_W-1];
-  assign int_req[`KMC_REQ_BANK] = head_line[`KMC_LCOL_W+`KMC_ROW_W+:`KMC_BANK_W];
-  assign int_req[`KMC_REQ_ROW] = head_line[`KMC_LCOL_W+:`KMC_ROW_W];
-  assign int_req[`KMC_REQ_LCOL] = head_line[`KMC_LCOL_W-1:0];
-  assign int_req[`KMC_REQ_TAG] = head_cidx;
-  assign int_req[`KMC_REQ_QOS] = {`KMC_QOS_W{1'b0}};
-  assign int_req[`KMC_REQ_URGENT] = 1'b0;
-  // The byte mask of a write-back travels with its data beats
-  assign int_req[`KMC_REQ_MASK] = {`KMC_LINE_MASK_W{head_clean}};
-
-  // WRITE-BACK DATA
-  // A popped write-back waits here for two RAM reads in cycles without a
-  // lookup. Each read takes the dirty bytes of its half as the mask and
-  // clears them, and its beat leaves through a two-beat buffer.
-  reg [WBQ_W-1:0] wbq_reg[0:WBQ_DEPTH-1];
-  reg [WBQ_PTR_W:0] wbq_wr_ptr_reg;
-  reg [WBQ_PTR_W:0] wbq_rd_ptr_reg;
-  reg snap_half_reg;
-  reg snap_done_reg;
-  reg [SLOT_W-1:0] snap_slot_reg;
-  reg snap_beat_half_reg;
-  reg [HALF_BYTES-1:0] snap_mask_reg;
-  reg [SLOT_W+1+HALF_BYTES+`KMC_DATA_W-1:0] beat_reg[0:1];
-  reg [1:0] beat_wr_ptr_reg;
-  reg [1:0] beat_rd_ptr_reg;
-  wire [`KMC_DATA_W-1:0] ram_out;
-
-  wire wbq_empty = wbq_wr_ptr_reg == wbq_rd_ptr_reg;
-  wire [WBQ_W-1:0] wbq_head = wbq_reg[wbq_rd_ptr_reg[WBQ_PTR_W-1:0]];
-  wire [CIDX_W-1:0] snap_index = wbq_head[SLOT_W+:CIDX_W];
-  wire [SLOT_W-1:0] snap_slot = wbq_head[SLOT_W-1:0];
-  wire [1:0] beat_count = beat_wr_ptr_reg - beat_rd_ptr_reg;
-  wire beat_valid = beat_count != 2'd0;
-  wire [SLOT_W+1+HALF_BYTES+`KMC_DATA_W-1:0] beat_head = beat_reg[beat_rd_ptr_reg[0]];
-  wire beat_pop = beat_valid & ib_ready;
-  wire [1:0] beat_held = beat_count - {1'b0, beat_pop} + {1'b0, snap_done_reg};
-  wire snap_read = ~wbq_empty & ~look_valid & (beat_held < 2'd2);
-  wire snap_half = snap_half_reg;
-  wire wbq_push = intq_pop & head_clean;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wbq_wr_ptr_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
-      wbq_rd_ptr_reg  <= {(WBQ_PTR_W + 1) {1'b0}};
-      wb_count_reg    <= {(WBQ_PTR_W + 1) {1'b0}};
-      snap_half_reg   <= 1'b0;
-      snap_done_reg   <= 1'b0;
-      beat_wr_ptr_reg <= 2'd0;
-      beat_rd_ptr_reg <= 2'd0;
-    end else begin
-      if (wbq_push) wbq_wr_ptr_reg <= wbq_wr_ptr_reg + 1'b1;
-      if (snap_read && snap_half) wbq_rd_ptr_reg <= wbq_rd_ptr_reg + 1'b1;
-      wb_count_reg <= wb_count_reg + {{WBQ_PTR_W{1'b0}}, wb_launch} - {{WBQ_PTR_W{1'b0}}, snap_read & snap_half};
-      if (snap_read) snap_half_reg <= ~snap_half_reg;
-      snap_done_reg <= snap_read;
-      if (snap_done_reg) beat_wr_ptr_reg <= beat_wr_ptr_reg + 1'b1;
-      if (beat_pop) beat_rd_ptr_reg <= beat_rd_ptr_reg + 1'b1;
-    end
-    if (wbq_push) wbq_reg[wbq_wr_ptr_reg[WBQ_PTR_W-1:0]] <= {head_cidx, int_slot};
-    if (snap_read) begin
-      snap_slot_reg <= snap_slot;
-      snap_beat_half_reg <= snap_half;
-      snap_mask_reg <= dirty_reg[snap_index*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES];
-    end
-    if (snap_done_reg)
-      beat_reg[beat_wr_ptr_reg[0]] <= {snap_slot_reg, snap_beat_half_reg, snap_mask_reg, ram_out};
-  end
-
-  assign ib_valid = beat_valid;
-  assign ib_slot  = beat_head[1+HALF_BYTES+`KMC_DATA_W+:SLOT_W];
-  assign ib_half  = beat_head[HALF_BYTES+`KMC_DATA_W];
-  assign ib_mask  = beat_head[`KMC_DATA_W+:HALF_BYTES];
-  assign ib_data  = beat_head[`KMC_DATA_W-1:0];
-
-  // CACHE RAM
-  // Row {entry, half} holds 32 check bytes, and the byte enables of the
-  // register files let a fill or an update write only its own bytes.
-  wire [ROW_ADDR_W-1:0] rd_addr = look_valid ? {look_index, look_sub[2]} : {snap_index, snap_half};
-  wire rd_enable = look_valid | snap_read;
-  wire [ROW_ADDR_W-1:0] wr_addr = fill_valid ? {fill_index, fill_half} : {upd_index, upd_sub[2]};
-  wire [LINE_BYTES-1:0] fill_valid_bytes = valid_reg[fill_index*LINE_BYTES+:LINE_BYTES];
-  wire [HALF_BYTES-1:0] fill_lanes = ~fill_valid_bytes[fill_half*HALF_BYTES+:HALF_BYTES];
-  wire [HALF_BYTES-1:0] upd_lanes = {{(HALF_BYTES - 8) {1'b0}}, upd_words} << (upd_sub[1:0] * 8);
-  wire upd_apply = upd_valid & ~fill_valid;
-  wire [HALF_BYTES-1:0] wr_lanes = fill_valid ? fill_lanes : upd_apply ? upd_lanes : {HALF_BYTES{1'b0}};
-  wire [`KMC_DATA_W-1:0] wr_data = fill_valid ? fill_data : {4{upd_check}};
-  wire [`KMC_DATA_W-1:0] ram_row;
-
-  assign upd_ready = ~fill_valid;
-
-  kmc_ram_1r1w #(
-      .DEPTH (2 * ENTRIES),
-      .WIDTH (`KMC_DATA_W),
-      .ADDR_W(ROW_ADDR_W)
-  ) u_ram (
-      .clk           (clk),
-      .wr_enable     (fill_valid | upd_apply),
-      .wr_addr       (wr_addr),
-      .wr_data       (wr_data),
-      .wr_byte_enable(wr_lanes),
-      .rd_enable     (rd_enable),
-      .rd_addr       (rd_addr),
-      .rd_data       (ram_row)
+  kmc_ecc_intq #(
+      .CIDX_W(CIDX_W),
+      .INTQ_PTR_W(INTQ_PTR_W),
+      .RMWQ_PTR_W(RMWQ_PTR_W),
+      .WBQ_PTR_W(WBQ_PTR_W)
+  ) u_intq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ecc_on(ecc_on),
+      .fill_new(fill_new),
+      .fill_taken(ecc_fill_taken),
+      .grant_read(grant_valid & ~grant_req[`KMC_REQ_WRITE]),
+      .req_tag(req_tag),
+      .use_index(use_index),
+      .rmw_req_valid(rmw_req_valid),
+      .rmw_req_slot(rmw_req_slot),
+      .rmw_req_index(rmw_req_index),
+      .rmw_req_line({rmw_req_rank, rmw_req_bank, rmw_req_row, rmw_req_lcol}),
+      .rmw_done_valid(rmw_done_valid),
+      .rmw_cidx(rmw_cidx),
+      .rmw_sub(rmw_sub),
+      .rmw_need_fill(rmw_need_fill),
+      .rmw_fill_push(rmw_fill_push),
+      .rmw_push(rmw_push),
+      .scrub_wb_valid(scrub_wb_valid),
+      .scrub_wb_line(scrub_wb_line),
+      .scrub_wb_index(scrub_wb_index),
+      .scrub_wb_push(scrub_wb_push),
+      .scrub_read_valid(scrub_read_valid),
+      .scrub_read_slot(scrub_read_slot),
+      .scrub_read_index(scrub_read_index),
+      .scrub_read_line(scrub_read_line),
+      .clean_valid(clean_cand_valid_reg),
+      .clean_index(clean_cand_reg),
+      .clean_tag(tag_reg[clean_cand_reg*TAG_W+:TAG_W]),
+      .clean_touched(touched_reg[clean_cand_reg]),
+      .wb_read_done(wb_read_done),
+      .wb_launch(wb_launch),
+      .fill_queued(fill_queued_reg),
+      .int_valid(int_valid),
+      .int_req(int_req),
+      .int_kind(int_kind),
+      .int_wait(int_wait),
+      .int_target(int_target),
+      .int_ready(int_ready),
+      .head_pop_wb(head_pop_wb),
+      .head_pop_scrub_wb(head_pop_scrub_wb),
+      .head_pop_rmw(head_pop_rmw),
+      .head_cidx(head_cidx),
+      .head_slot(head_slot),
+      .intq_count(intq_count),
+      .rmwq_count(rmwq_count)
   );
 
-  // Bypass of a write to the row being read in the same cycle, because the
-  // register file returns the old row
-  reg [HALF_BYTES-1:0] bypass_lanes_reg;
-  reg [`KMC_DATA_W-1:0] bypass_data_reg;
-  reg [1:0] look_sub_reg;
+  // CHECK-BYTE RAM
+  wire snap_read;
+  wire snap_half;
+  wire [CIDX_W-1:0] snap_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only
+  wire [HALF_BYTES-1:0] wr_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LINE_BYTES-1:0] fill_valid_bytes = valid_reg[fill_index*LINE_BYTES+:LINE_BYTES];
+  wire upd_apply = upd_valid & upd_ready;
 
-  always @(posedge clk) begin
-    bypass_lanes_reg <= (rd_enable && rd_addr == wr_addr) ? wr_lanes : {HALF_BYTES{1'b0}};
-    bypass_data_reg  <= wr_data;
-    look_sub_reg     <= look_sub[1:0];
-  end
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < HALF_BYTES; lane = lane + 1) begin : g_lane
-      assign ram_out[lane*8+:8] = bypass_lanes_reg[lane] ? bypass_data_reg[lane*8+:8] : ram_row[lane*8+:8];
-    end
-  endgenerate
-
-  assign look_check = ram_out[look_sub_reg*64+:64];
+  kmc_ecc_store #(
+      .CIDX_W(CIDX_W),
+      .WBQ_PTR_W(WBQ_PTR_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_push(head_pop_wb),
+      .wb_index(head_cidx),
+      .wb_slot(int_slot),
+      .snap_read(snap_read),
+      .snap_half(snap_half),
+      .snap_index(snap_index),
+      .snap_dirty(dirty_reg[snap_index*LINE_BYTES+snap_half*HALF_BYTES+:HALF_BYTES]),
+      .wb_read_done(wb_read_done),
+      .ib_valid(ib_valid),
+      .ib_half(ib_half),
+      .ib_slot(ib_slot),
+      .ib_data(ib_data),
+      .ib_mask(ib_mask),
+      .ib_ready(ib_ready),
+      .look_valid(look_valid),
+      .look_index(look_index),
+      .look_sub(look_sub),
+      .look_check(look_check),
+      .fill_valid(fill_valid),
+      .fill_index(fill_index),
+      .fill_half(fill_half),
+      .fill_data(fill_data),
+      .fill_lanes(~fill_valid_bytes[fill_half*HALF_BYTES+:HALF_BYTES]),
+      .upd_valid(upd_valid),
+      .upd_index(upd_index),
+      .upd_sub(upd_sub),
+      .upd_check(upd_check),
+      .upd_words(upd_words),
+      .upd_ready(upd_ready),
+      .wr_lanes(wr_lanes)
+  );
 
   // VALID, DIRTY AND PINS
   wire [ENTRIES-1:0] fill_vec = fill_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index) : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] upd_vec = upd_apply ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << upd_index) : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] snap_vec = snap_read ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << snap_index) : {ENTRIES{1'b0}};
   wire [LINE_BYTES-1:0] fill_bytes = {{HALF_BYTES{fill_half}}, {HALF_BYTES{~fill_half}}};
-  wire [LINE_BYTES-1:0] upd_bytes = {{(LINE_BYTES - 8) {1'b0}}, upd_words} << (upd_sub * 8);
+  wire [LINE_BYTES-1:0] upd_bytes = {{(LINE_BYTES - WORDS) {1'b0}}, upd_words} << (upd_sub * WORDS);
   wire [LINE_BYTES-1:0] snap_bytes = {{HALF_BYTES{snap_half}}, {HALF_BYTES{~snap_half}}};
 
   reg [ENTRIES*LINE_BYTES-1:0] valid_next;
@@ -563,7 +436,7 @@ module kmc_ecc #(
   // reaches the cache before the read's data, and fills every byte still
   // invalid when it arrives, so the read neither waits nor fills.
   wire [CANDIDATES*LINE_W-1:0] cand_line = {scrub_look_line, arb_head_line};
-  reg [ENTRIES*8-1:0] sub_valid_next;  // all check bytes of one data line
+  reg [ENTRIES*SUBS-1:0] sub_valid_next;  // all check bytes of one data line
   reg [CANDIDATES-1:0] cand_hit_next;
   reg [CANDIDATES*CIDX_W-1:0] cand_index_next;
   reg [CANDIDATES-1:0] cand_wait_next;
@@ -572,19 +445,19 @@ module kmc_ecc #(
     integer cand;
     integer entry;
     reg [TAG_W-1:0] cand_tag;
-    reg [2:0] cand_sub;
+    reg [SUB_W-1:0] cand_sub;
     reg [ENTRIES-1:0] match;
     reg sub_ok;
     reg queued;
     reg flight;
-    for (entry = 0; entry < ENTRIES * 8; entry = entry + 1) begin
-      sub_valid_next[entry] = &valid_next[entry*8+:8];
+    for (entry = 0; entry < ENTRIES * SUBS; entry = entry + 1) begin
+      sub_valid_next[entry] = &valid_next[entry*WORDS+:WORDS];
     end
     for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
       cand_tag = {
-        cand_line[cand*LINE_W+`KMC_LCOL_W+:LINE_W-`KMC_LCOL_W], cand_line[cand*LINE_W+3+:2]
+        cand_line[cand*LINE_W+LCOL_W+:LINE_W-LCOL_W], cand_line[cand*LINE_W+SUB_W+:GROUP_W]
       };
-      cand_sub = cand_line[cand*LINE_W+:3];
+      cand_sub = cand_line[cand*LINE_W+:SUB_W];
       cand_index_next[cand*CIDX_W+:CIDX_W] = {CIDX_W{1'b0}};
       sub_ok = 1'b0;
       queued = 1'b0;
@@ -610,13 +483,14 @@ module kmc_ecc #(
       cand_wait_reg  <= {CANDIDATES{1'b0}};
       cand_fill_reg  <= {CANDIDATES{1'b0}};
       scrub_held_reg <= 1'b0;
+      cand_index_reg <= {(CANDIDATES * CIDX_W) {1'b0}};
     end else begin
       cand_hit_reg   <= cand_hit_next;
       cand_wait_reg  <= cand_wait_next;
       cand_fill_reg  <= cand_fill_next;
       scrub_held_reg <= scrub_look_req;
+      cand_index_reg <= cand_index_next;
     end
-    cand_index_reg <= cand_index_next;
   end
 
   // Free entries are taken first, then the lowest clean idle one. Dirty
@@ -652,6 +526,7 @@ module kmc_ecc #(
       victim_reg           <= {CIDX_W{1'b0}};
       block_reg            <= 1'b0;
       clean_cand_valid_reg <= 1'b0;
+      clean_cand_reg       <= {CIDX_W{1'b0}};
     end else begin
       tag_valid_reg <= tag_valid_reg | alloc_vec;
       valid_reg <= valid_next;
@@ -667,8 +542,8 @@ module kmc_ecc #(
           (intq_count > INTQ_DEPTH[INTQ_PTR_W:0] - BLOCK_FREE[INTQ_PTR_W:0]) |
           (rmwq_count >= (RMWQ_DEPTH[RMWQ_PTR_W:0] >> 1)));
       clean_cand_valid_reg <= |cleanable;
+      clean_cand_reg <= clean_cand_next;
     end
-    clean_cand_reg <= clean_cand_next;
     for (k = 0; k < ENTRIES; k = k + 1) begin
       if (alloc_vec[k]) tag_reg[k*TAG_W+:TAG_W] <= req_tag;
     end
