@@ -640,6 +640,52 @@ queued request may wait before it is capped (0 disables the cap).
 idle_close is the number of cycles a bank may stay open with no queued
 request for it before it is precharged (0 keeps pages open).
 
+A capped request goes ahead of every request of its queue that is not
+capped. When both queues hold capped requests that are ready, the queue
+whose oldest one was capped first takes the column direction and wins the
+row and column picks between the queues. A request of a queue with a cap C
+other than 0 is therefore placed on the PHY at most
+
+``W = C + 33 + 96 * E + ceil(I / 2)``
+
+cycles after it was queued. The oldest capped request that is ready is
+placed within one entry time E, and at most 95 other requests of the 64
+read and 32 write entries of a channel can be capped ahead of it. 33
+cycles cover the tick of the age counters. E is the time one entry needs
+to close the row of its bank, open its own row and place its column
+command, in cycles:
+
+``E = ceil((Tclose + Topen + Tcol) / 2) + 8``
+
+* ``Tclose = max(tRAS, tRTP, 2 * WL + 4 + tWR) + tRPab``
+* ``Topen = max(tRC, tRRD, tFAW, tpbR2act) + tRCD``
+* ``Tcol = max(tCCD_L, tCCD_R, tRTW, 2 * WL + 4 + tWTR_L)``
+
+The terms are in ticks from the timing set in force, with WL in cycles and
+4 ticks for the two data cycles of a line. The 8 cycles are the lookup and
+pick of the three commands and the two cycles the order of the queues
+takes to reach the picks. I counts the ticks of the commands that are not
+requests and that are placed while the request waits after its cap, and
+two ticks for every cycle of traffic hold then:
+
+=================  ========================
+command            ticks added to I
+=================  ========================
+REFab              Tcol + tRFCab
+REFpb, REFp2b      Tcol + tRFCpb
+PREA               Tcol + tRPab
+MRR                2 * Tcol + tMRR
+MRW                Tcol + tMRW
+PDE, PDX           Tcol + tCKE + tXP
+SRE, SRX           Tcol + tSR + tXSR
+=================  ========================
+
+A request that waits for a request of the other queue (its ready bit is
+low) counts from the cycle it becomes ready instead of its queue cycle.
+With a cap of 0 the requests of that queue are never capped, and no bound
+holds for them. They wait for as long as row hits of their own queue and
+capped or pressing requests of the other queue keep coming.
+
 Timing set
 ~~~~~~~~~~
 

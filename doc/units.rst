@@ -157,6 +157,15 @@ rd_age_cap at 0, because the read-modify-write reads of partial writes and
 scrubs are then never capped, and their writes would otherwise keep the
 direction on writes that cannot issue.
 
+When both queues hold ready capped entries, the direction goes to the
+queue whose oldest ready capped entry was capped first. The same order
+chooses the queue when the row picks or the column picks of both queues
+are capped. kmc_sched stamps each entry with a cycle count when its capped
+bit is first seen, picks the oldest ready capped entry of each queue by
+the queue's age matrix, registers the two stamps and compares them in the
+next cycle, so the order reaches the picks two cycles after the entries it
+reflects.
+
 kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
 
@@ -184,7 +193,7 @@ lookup     t - 1      per entry: valid, rank and bank, column flag, ACT
                       flag with and without the cap block, PRE flag under
                       a cap block
 pick       t          row and column pick registers, grants, direction,
-                      capped turn, MR4 poll wait, idle close counters
+                      MR4 poll wait, idle close counters, capped stamps
 place      t + 1      PHY slot registers in kmc_bank
 =========  =========  ====================================================
 
@@ -267,6 +276,7 @@ module                 contents
 ``kmc_sched_close``    miss precharge and idle close
 ``kmc_sched_bypass``   ACT for a new entry in a bank with no ready entry
 ``kmc_sched_row``      priority of the row sources
+``kmc_sched_order``    capped stamps and the order of both queues
 =====================  ==================================================
 
 Issued column commands and data

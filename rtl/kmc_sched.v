@@ -149,7 +149,6 @@ module kmc_sched (
   reg [NR-1:0] ref_grant_reg;
   reg ref_mrr_grant_reg;
   reg dir_write_reg;
-  reg cap_turn_reg;  // queue preferred when both have capped row picks
   reg [MRR_WAIT_W-1:0] mrr_wait_reg;  // cycles the MR4 poll has waited
 
   // MASKS FOR THE PICK BEING PLACED
@@ -333,10 +332,33 @@ module kmc_sched (
   // direction held for writes that wait on them would never turn.
   wire rd_live = |(rdq_valid & rdq_ready);
   wire wr_live = |(wrq_valid & wrq_ready);
-  wire read_pressing = (|(rdq_valid & rdq_ready & rdq_capped)) | wr_wait_rd;
-  wire write_pressing = (|(wrq_valid & wrq_ready & wrq_capped)) | rd_wait_wr;
-  wire to_write = wr_live & (~rd_live | (~read_pressing & ((wrq_count >= wm_high) | write_pressing)));
-  wire to_read = rd_live & (~wr_live | (~write_pressing & ((wrq_count <= wm_low) | read_pressing)));
+
+  // When both queues hold ready capped entries, the queue whose oldest one
+  // was capped first takes the direction. Without this order a direction
+  // held by a stream of capped entries would starve the other queue.
+  wire write_first;
+
+  kmc_sched_order u_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rdq_ready  (rdq_valid & rdq_ready),
+      .rdq_capped (rdq_valid & rdq_capped),
+      .rdq_older  (rdq_older),
+      .wrq_ready  (wrq_valid & wrq_ready),
+      .wrq_capped (wrq_valid & wrq_capped),
+      .wrq_older  (wrq_older),
+      .write_first(write_first)
+  );
+
+  wire rd_capped_live = |(rdq_valid & rdq_ready & rdq_capped);
+  wire wr_capped_live = |(wrq_valid & wrq_ready & wrq_capped);
+  wire read_pressing = rd_capped_live | wr_wait_rd;
+  wire write_pressing = wr_capped_live | rd_wait_wr;
+  wire both_pressing = rd_capped_live & wr_capped_live;
+  wire to_write = wr_live & (~rd_live | (both_pressing ? write_first :
+        (~read_pressing & ((wrq_count >= wm_high) | write_pressing))));
+  wire to_read = rd_live & (~wr_live | (both_pressing ? ~write_first :
+        (~write_pressing & ((wrq_count <= wm_low) | read_pressing))));
   wire dir_write_next = dir_write_reg ? ~to_read : to_write;
 
   // QUEUE PICKS
@@ -486,13 +508,14 @@ module kmc_sched (
   wire rd_col_any = rd_col_cand_any & col_free;
   wire wr_col_any = wr_col_cand_any & col_free;
   wire col_next_valid = rd_col_any | wr_col_any;
-  wire col_next_write = wr_col_any & (~rd_col_any |
-        ((wr_col_capped == rd_col_capped) ? dir_write_reg : wr_col_capped));
+  wire col_both_capped = rd_col_capped & wr_col_capped;
+  wire col_next_write = wr_col_any & (~rd_col_any | ((wr_col_capped == rd_col_capped) ?
+        (col_both_capped ? write_first : dir_write_reg) : wr_col_capped));
 
   // ENTRY ROW PICK
   wire both_capped = rd_row_capped & wr_row_capped;
   wire entry_from_write = wr_row_any & (~rd_row_any | ((wr_row_capped == rd_row_capped) ?
-        (both_capped ? cap_turn_reg : dir_write_reg) : wr_row_capped));
+        (both_capped ? write_first : dir_write_reg) : wr_row_capped));
   wire entry_is_act = entry_from_write ? wr_row_act : rd_row_act;
   wire [RANK_W-1:0] entry_rank = entry_from_write ? wr_row_rank : rd_row_rank;
   wire [BANK_W-1:0] entry_bank = entry_from_write ? wr_row_bank : rd_row_bank;
@@ -578,7 +601,6 @@ module kmc_sched (
   wire              maint_take;
   wire [    NR-1:0] ref_take;
   wire              mrr_take;
-  wire              entry_take;
   /* verilator lint_off UNUSEDSIGNAL */
   wire              bypass_take;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
@@ -624,7 +646,6 @@ module kmc_sched (
       .maint_take    (maint_take),
       .ref_take      (ref_take),
       .mrr_take      (mrr_take),
-      .entry_take    (entry_take),
       .bypass_take   (bypass_take)
   );
 
@@ -650,7 +671,6 @@ module kmc_sched (
       ref_grant_reg     <= {NR{1'b0}};
       ref_mrr_grant_reg <= 1'b0;
       dir_write_reg     <= 1'b0;
-      cap_turn_reg      <= 1'b0;
       mrr_wait_reg      <= {MRR_WAIT_W{1'b0}};
     end else begin
       row_valid_reg     <= row_next_valid;
@@ -673,9 +693,6 @@ module kmc_sched (
       ref_mrr_grant_reg <= mrr_take;
       dir_write_reg     <= dir_write_next;
       mrr_wait_reg      <= mrr_wait_next;
-      if (entry_take && both_capped) begin
-        cap_turn_reg <= ~entry_from_write;
-      end
     end
   end
 

@@ -49,7 +49,6 @@ module kmc_sched_row (
     output reg                   maint_take,
     output reg [ `KMC_RANKS-1:0] ref_take,
     output reg                   mrr_take,
-    output reg                   entry_take,
     output reg                   bypass_take
 );
 
@@ -220,7 +219,6 @@ module kmc_sched_row (
     maint_take     = 1'b0;
     ref_take       = low_ref;
     mrr_take       = low_mrr;
-    entry_take     = 1'b0;
     bypass_take    = 1'b0;
     if (high_valid) begin
       row_next_valid = 1'b1;
@@ -243,7 +241,6 @@ module kmc_sched_row (
       row_next_ctag  = {CTAG_W{1'b0}};
       ref_take       = {NR{1'b0}};
       mrr_take       = 1'b0;
-      entry_take     = 1'b1;
     end else if (bypass_go) begin
       row_next_valid = 1'b1;
       row_next_type  = `KMC_CMD_ACT;

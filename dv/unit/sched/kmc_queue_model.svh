@@ -18,6 +18,8 @@ class kmc_queue_model;
         int ctag;
         longint seq;
         longint born;
+        longint capped_at;  // cycle the cap was reached
+        longint capped_load;  // interference ticks counted when the cap was reached
         int wait_on;  // entry of the other queue it waits for, or -1
         bit unreported;  // wait not in rd_wait_wr or wr_wait_rd, as a read-modify-write wait
         bit held;  // never ready, as a forwarded read until it leaves without a column command
@@ -32,6 +34,9 @@ class kmc_queue_model;
     int wr_cap = 0;
     longint issued = 0;
     longint oldest_wait = 0;
+    longint capped_wait = 0;  // longest wait of an entry from its cap to its column pick
+    longint load = 0;  // ticks of refresh, maintenance, MR4 polls and traffic hold so far
+    longint capped_margin = -1;  // least margin to the capped wait bound, in cycles
     int wait_limit = 3000;
     bit rd_new[RDQ];  // entries the scheduler has not looked up yet
     bit wr_new[WRQ];
@@ -77,6 +82,8 @@ class kmc_queue_model;
         e.ctag = write ? index : $urandom_range(0, 127);
         e.seq = seq++;
         e.born = now;
+        e.capped_at = now;
+        e.capped_load = load;
         e.wait_on = wait_on;
         e.unreported = unreported;
         e.held = 0;
@@ -109,6 +116,9 @@ class kmc_queue_model;
         else rd[index].valid = 0;
         issued++;
         if (now - e.born > oldest_wait) oldest_wait = now - e.born;
+        if (e.capped && now - e.capped_at > capped_wait) capped_wait = now - e.capped_at;
+        if (e.capped && entry_cycles > 0 && (capped_margin < 0 || capped_limit(e) - now < capped_margin))
+            capped_margin = capped_limit(e) - now;
         return "";
     endfunction
 
@@ -124,8 +134,18 @@ class kmc_queue_model;
     endfunction
 
     function void age(longint now);
-        foreach (rd[i]) if (rd[i].valid && rd_cap != 0 && now - rd[i].born >= rd_cap) rd[i].capped = 1;
-        foreach (wr[i]) if (wr[i].valid && wr_cap != 0 && now - wr[i].born >= wr_cap) wr[i].capped = 1;
+        foreach (rd[i])
+            if (rd[i].valid && !rd[i].capped && rd_cap != 0 && now - rd[i].born >= rd_cap) begin
+                rd[i].capped = 1;
+                rd[i].capped_at = now;
+                rd[i].capped_load = load;
+            end
+        foreach (wr[i])
+            if (wr[i].valid && !wr[i].capped && wr_cap != 0 && now - wr[i].born >= wr_cap) begin
+                wr[i].capped = 1;
+                wr[i].capped_at = now;
+                wr[i].capped_load = load;
+            end
     endfunction
 
     // Entries that waited past a limit, for the report of the watchdog
@@ -140,12 +160,29 @@ class kmc_queue_model;
                          wr[i].row, wr[i].capped, hit(wr[i]), ready(1, i));
     endfunction
 
-    // Oldest entry still waiting, for the watchdog
+    // Oldest uncapped entry still waiting, for the watchdog
     function longint stalled(longint now);
         longint worst = 0;
-        foreach (rd[i]) if (rd[i].valid && now - rd[i].born > worst) worst = now - rd[i].born;
-        foreach (wr[i]) if (wr[i].valid && now - wr[i].born > worst) worst = now - wr[i].born;
+        foreach (rd[i]) if (rd[i].valid && !rd[i].capped && now - rd[i].born > worst) worst = now - rd[i].born;
+        foreach (wr[i]) if (wr[i].valid && !wr[i].capped && now - wr[i].born > worst) worst = now - wr[i].born;
         return worst;
+    endfunction
+
+    // CAPPED WAIT BOUND
+    // A capped entry is placed within RDQ + WRQ entry times of its cap, plus
+    // half the interference ticks counted since then (ticks are half cycles).
+    int entry_cycles = 0;  // entry time of the timing set in force, 0 leaves capped entries unchecked
+
+    function longint capped_limit(entry_t e);
+        return e.capped_at + (RDQ + WRQ) * entry_cycles + (load - e.capped_load + 1) / 2;
+    endfunction
+
+    // Capped entry past its bound, as "read 3" or "write 5", or ""
+    function string overdue(longint now);
+        if (entry_cycles == 0) return "";
+        foreach (rd[i]) if (rd[i].valid && rd[i].capped && now > capped_limit(rd[i])) return $sformatf("read %0d", i);
+        foreach (wr[i]) if (wr[i].valid && wr[i].capped && now > capped_limit(wr[i])) return $sformatf("write %0d", i);
+        return "";
     endfunction
 
     function bit busy(int rank, int bank);

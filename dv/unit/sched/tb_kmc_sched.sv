@@ -302,6 +302,48 @@ module tb_kmc_sched;
 
     `include "kmc_timing_set.svh"
 
+    // CAPPED WAIT BOUND OF THE SETTINGS
+    // Column spacing covers a direction turn, a rank turn and tCCD_L. An
+    // entry time closes the row of its bank, opens its own and places the
+    // column, plus the eight cycles of lookup, pick and order that the three
+    // commands take.
+    function automatic int column_ticks(logic [`KMC_TSET_W-1:0] set);
+        int wr_to_rd = 2 * int'(set[`KMC_T_WL]) + 4 + int'(set[`KMC_T_WTRL]);
+        int spacing = int'(set[`KMC_T_CCDL]);
+        if (int'(set[`KMC_T_CCDR]) > spacing) spacing = set[`KMC_T_CCDR];
+        if (int'(set[`KMC_T_RTW]) > spacing) spacing = set[`KMC_T_RTW];
+        if (wr_to_rd > spacing) spacing = wr_to_rd;
+        return spacing;
+    endfunction
+
+    function automatic int entry_cycles(logic [`KMC_TSET_W-1:0] set);
+        int wr_to_pre = 2 * int'(set[`KMC_T_WL]) + 4 + int'(set[`KMC_T_WR]);
+        int close = int'(set[`KMC_T_RAS]);
+        int open = int'(set[`KMC_T_RC]);
+        if (int'(set[`KMC_T_RTP]) > close) close = set[`KMC_T_RTP];
+        if (wr_to_pre > close) close = wr_to_pre;
+        close += set[`KMC_T_RPAB];
+        if (int'(set[`KMC_T_RRD]) > open) open = set[`KMC_T_RRD];
+        if (int'(set[`KMC_T_FAW]) > open) open = set[`KMC_T_FAW];
+        if (int'(set[`KMC_T_PBR2ACT]) > open) open = set[`KMC_T_PBR2ACT];
+        open += set[`KMC_T_RCD];
+        return (close + open + column_ticks(set) + 1) / 2 + 8;
+    endfunction
+
+    // Ticks a row command placed outside the queues adds to the bound
+    function automatic int interference(logic [`KMC_TSET_W-1:0] set, int kind);
+        case (kind)
+            `KMC_CMD_REFAB: return column_ticks(set) + set[`KMC_T_RFCAB];
+            `KMC_CMD_REFPB, `KMC_CMD_REFP2B: return column_ticks(set) + set[`KMC_T_RFCPB];
+            `KMC_CMD_PREA: return column_ticks(set) + set[`KMC_T_RPAB];
+            `KMC_CMD_MRR: return 2 * column_ticks(set) + set[`KMC_T_MRR];
+            `KMC_CMD_MRW: return column_ticks(set) + set[`KMC_T_MRW];
+            `KMC_CMD_PDE, `KMC_CMD_PDX: return column_ticks(set) + set[`KMC_T_CKE] + set[`KMC_T_XP];
+            `KMC_CMD_SRE, `KMC_CMD_SRX: return column_ticks(set) + set[`KMC_T_SR] + set[`KMC_T_XSR];
+            default: return 0;
+        endcase
+    endfunction
+
     // Smallest legal timings: every relation zero but the column spacing
     function automatic logic [`KMC_TSET_W-1:0] minimum_set();
         logic [`KMC_TSET_W-1:0] set = '0;
@@ -409,6 +451,7 @@ module tb_kmc_sched;
                 if (reason != "") fail($sformatf("illegal command %0d rank %0d bank %0d: %s", kind, r, b, reason));
                 proto.apply(kind, r, b, tick);
                 placed[kind]++;
+                if (slot == 0) queue.load += interference(set0, kind);
                 checks++;
                 if (kind == `KMC_CMD_RD) begin
                     if (last_rd_cycle >= 0) rd_gap_hist[(cycle - last_rd_cycle) > 7 ? 7 : (cycle - last_rd_cycle)]++;
@@ -537,7 +580,15 @@ module tb_kmc_sched;
 
             // New requests
             insert_traffic();
+            if (traffic_hold) queue.load += 2;
+            queue.entry_cycles = entry_cycles(set0);
             queue.age(cycle);
+            reason = queue.overdue(cycle);
+            if (reason != "") begin
+                fail($sformatf("capped %s waits past its bound", reason));
+                queue.show_waiting(cycle, 0);
+                queue.reset();
+            end
             if (queue.stalled(cycle) > queue.wait_limit) begin
                 fail($sformatf("an entry waits %0d cycles", queue.stalled(cycle)));
                 queue.show_waiting(cycle, queue.wait_limit);
@@ -973,6 +1024,8 @@ module tb_kmc_sched;
                  placed[`KMC_CMD_MRR]);
         $display("entries issued %0d, longest wait %0d cycles, refresh grants %0d (urgent %0d), MR4 polls %0d",
                  queue.issued, queue.oldest_wait, ref_grants, urgent_grants, mrr_grants);
+        $display("longest wait after the cap %0d cycles, least margin to its bound %0d cycles", queue.capped_wait,
+                 queue.capped_margin);
         if (errors != 0 || checks == 0 || queue.issued == 0) begin
             $display("TEST FAILED: %0d errors", errors);
             $fatal(1);
