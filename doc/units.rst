@@ -234,7 +234,9 @@ no per-bank vector is indexed by entry in the pick cycle and the rank and
 bank inputs of the queue stay off the pick path. The registered rank and
 bank equal those of every candidate, because a candidate must be settled
 (below). The class filter and age pick follow, then the winner fields and
-the select of the row sources.
+the select of the row sources. Every field and flag of an entry is masked
+with its valid bit before it reaches the picks, so the unknown fields of
+empty entries cannot make a pick unknown on gates.
 Maintenance, refresh, the MR4 poll, miss and idle precharges and the bypass
 below use the registered flags of cycle t directly. Every pick is therefore
 checked against the flags of its own pick cycle, and the masks of the
@@ -280,8 +282,8 @@ The scheduler is split into these modules:
 =====================  ==================================================
 module                 contents
 =====================  ==================================================
-``kmc_sched``          pick registers, masks, MR4 poll wait,
-                       direction, column and row selects
+``kmc_sched``          pick registers, masks, field masks, MR4 poll
+                       wait, direction, column and row selects
 ``kmc_sched_queue``    candidates, age picks and winner fields of a queue
 ``kmc_sched_entry``    per-entry lookup registers and candidate bits
 ``kmc_sched_pick``     class filter and age order of one pick

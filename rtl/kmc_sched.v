@@ -185,6 +185,52 @@ module kmc_sched (
     end
   endgenerate
 
+  // ENTRY FIELDS
+  // Both queues side by side, the read queue in the low part. The write
+  // queue picks with read-width indexes, so its top index bit is always 0.
+  // Every field is masked with its valid, because the fields of empty
+  // entries are unknown and synthesis may fold the valid of a pick into
+  // the select of a field.
+  localparam ENTRIES = RDQ + WRQ;
+
+  wire [ENTRIES-1:0] queue_valid = {wrq_valid, rdq_valid};
+  wire [ENTRIES-1:0] queue_ready;
+  wire [ENTRIES-1:0] queue_hit;
+  wire [ENTRIES-1:0] queue_capped;
+  wire [ENTRIES-1:0] queue_urgent;
+  wire [ENTRIES*RANK_W-1:0] queue_rank;
+  wire [ENTRIES*BANK_W-1:0] queue_bank;
+  wire [ENTRIES*ROW_W-1:0] queue_row;
+  wire [ENTRIES*LCOL_W-1:0] queue_lcol;
+  wire [RDQ*CTAG_W-1:0] rd_ctag;
+
+  wire [ENTRIES-1:0] raw_ready = {wrq_ready, rdq_ready};
+  wire [ENTRIES-1:0] raw_hit = {wrq_hit, rdq_hit};
+  wire [ENTRIES-1:0] raw_capped = {wrq_capped, rdq_capped};
+  wire [ENTRIES-1:0] raw_urgent = {wrq_urgent, rdq_urgent};
+  wire [ENTRIES*RANK_W-1:0] raw_rank = {wrq_rank, rdq_rank};
+  wire [ENTRIES*BANK_W-1:0] raw_bank = {wrq_bank, rdq_bank};
+  wire [ENTRIES*ROW_W-1:0] raw_row = {wrq_row, rdq_row};
+  wire [ENTRIES*LCOL_W-1:0] raw_lcol = {wrq_lcol, rdq_lcol};
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_field_mask
+      wire known = queue_valid[e];
+      assign queue_ready[e] = known & raw_ready[e];
+      assign queue_hit[e] = known & raw_hit[e];
+      assign queue_capped[e] = known & raw_capped[e];
+      assign queue_urgent[e] = known & raw_urgent[e];
+      assign queue_rank[e*RANK_W+:RANK_W] = {RANK_W{known}} & raw_rank[e*RANK_W+:RANK_W];
+      assign queue_bank[e*BANK_W+:BANK_W] = {BANK_W{known}} & raw_bank[e*BANK_W+:BANK_W];
+      assign queue_row[e*ROW_W+:ROW_W] = {ROW_W{known}} & raw_row[e*ROW_W+:ROW_W];
+      assign queue_lcol[e*LCOL_W+:LCOL_W] = {LCOL_W{known}} & raw_lcol[e*LCOL_W+:LCOL_W];
+    end
+    for (e = 0; e < RDQ; e = e + 1) begin : g_ctag_mask
+      assign rd_ctag[e*CTAG_W+:CTAG_W] = {CTAG_W{rdq_valid[e]}} & rdq_ctag[e*CTAG_W+:CTAG_W];
+    end
+  endgenerate
+
   // QUEUE SUMMARY PER BANK
   wire [NB-1:0] rd_hits;
   wire [NB-1:0] wr_hits;
@@ -195,18 +241,18 @@ module kmc_sched (
   wire [NB-1:0] cap_block;
 
   kmc_sched_summary u_summary (
-      .rdq_valid (rdq_valid),
-      .rdq_ready (rdq_ready),
-      .rdq_rank  (rdq_rank),
-      .rdq_bank  (rdq_bank),
-      .rdq_hit   (rdq_hit),
-      .rdq_capped(rdq_capped),
-      .wrq_valid (wrq_valid),
-      .wrq_ready (wrq_ready),
-      .wrq_rank  (wrq_rank),
-      .wrq_bank  (wrq_bank),
-      .wrq_hit   (wrq_hit),
-      .wrq_capped(wrq_capped),
+      .rdq_valid (queue_valid[0+:RDQ]),
+      .rdq_ready (queue_ready[0+:RDQ]),
+      .rdq_rank  (queue_rank[0+:RDQ*RANK_W]),
+      .rdq_bank  (queue_bank[0+:RDQ*BANK_W]),
+      .rdq_hit   (queue_hit[0+:RDQ]),
+      .rdq_capped(queue_capped[0+:RDQ]),
+      .wrq_valid (queue_valid[RDQ+:WRQ]),
+      .wrq_ready (queue_ready[RDQ+:WRQ]),
+      .wrq_rank  (queue_rank[RDQ*RANK_W+:WRQ*RANK_W]),
+      .wrq_bank  (queue_bank[RDQ*BANK_W+:WRQ*BANK_W]),
+      .wrq_hit   (queue_hit[RDQ+:WRQ]),
+      .wrq_capped(queue_capped[RDQ+:WRQ]),
       .rd_hits   (rd_hits),
       .wr_hits   (wr_hits),
       .capped_hit(capped_hit),
@@ -348,9 +394,8 @@ module kmc_sched (
   // entry that is ready presses for it. Read-modify-write reads, and reads
   // that a write waits for, are never capped with rd_age_cap at 0, so a
   // direction held for writes that wait on them would never turn.
-  wire rd_live = |(rdq_valid & rdq_ready);
-  wire wr_live = |(wrq_valid & wrq_ready);
-
+  wire rd_live = |queue_ready[0+:RDQ];
+  wire wr_live = |queue_ready[RDQ+:WRQ];
   // When both queues hold ready capped entries, the queue whose oldest one
   // was capped first takes the direction. Without this order a direction
   // held by a stream of capped entries would starve the other queue.
@@ -359,17 +404,17 @@ module kmc_sched (
   kmc_sched_order u_order (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rdq_ready  (rdq_valid & rdq_ready),
-      .rdq_capped (rdq_valid & rdq_capped),
+      .rdq_ready  (queue_ready[0+:RDQ]),
+      .rdq_capped (queue_capped[0+:RDQ]),
       .rdq_older  (rdq_older),
-      .wrq_ready  (wrq_valid & wrq_ready),
-      .wrq_capped (wrq_valid & wrq_capped),
+      .wrq_ready  (queue_ready[RDQ+:WRQ]),
+      .wrq_capped (queue_capped[RDQ+:WRQ]),
       .wrq_older  (wrq_older),
       .write_first(write_first)
   );
 
-  wire rd_capped_live = |(rdq_valid & rdq_ready & rdq_capped);
-  wire wr_capped_live = |(wrq_valid & wrq_ready & wrq_capped);
+  wire rd_capped_live = |(queue_ready[0+:RDQ] & queue_capped[0+:RDQ]);
+  wire wr_capped_live = |(queue_ready[RDQ+:WRQ] & queue_capped[RDQ+:WRQ]);
   wire read_pressing = rd_capped_live | wr_wait_rd;
   wire write_pressing = wr_capped_live | rd_wait_wr;
   wire both_pressing = rd_capped_live & wr_capped_live;
@@ -385,19 +430,6 @@ module kmc_sched (
   // applied per entry by compare, so no per-bank vector is indexed here.
   wire [NR-1:0] urgent_live = seen_ref_req & seen_ref_urgent;
 
-  // Both queues side by side, the read queue in the low part. The write
-  // queue picks with read-width indexes, so its top index bit is always 0.
-  localparam ENTRIES = RDQ + WRQ;
-
-  wire [ENTRIES-1:0] queue_valid = {wrq_valid, rdq_valid};
-  wire [ENTRIES-1:0] queue_ready = {wrq_ready, rdq_ready};
-  wire [ENTRIES-1:0] queue_hit = {wrq_hit, rdq_hit};
-  wire [ENTRIES-1:0] queue_capped = {wrq_capped, rdq_capped};
-  wire [ENTRIES-1:0] queue_urgent = {wrq_urgent, rdq_urgent};
-  wire [ENTRIES*RANK_W-1:0] queue_rank = {wrq_rank, rdq_rank};
-  wire [ENTRIES*BANK_W-1:0] queue_bank = {wrq_bank, rdq_bank};
-  wire [ENTRIES*ROW_W-1:0] queue_row = {wrq_row, rdq_row};
-  wire [ENTRIES*LCOL_W-1:0] queue_lcol = {wrq_lcol, rdq_lcol};
   wire [RDQ*RDQ+WRQ*WRQ-1:0] queue_older = {wrq_older, rdq_older};
   wire [2*NB-1:0] queue_col_ok_next = {wr_ok_next, rd_ok_next};
   wire [1:0] queue_dir_match = {dir_write_reg, ~dir_write_reg};
@@ -503,7 +535,7 @@ module kmc_sched (
       .WIDTH(CTAG_W)
   ) u_rd_ctag_select (
       .winner  (queue_col_win[0+:RDQ]),
-      .field   (rdq_ctag),
+      .field   (rd_ctag),
       .selected(rd_col_ctag)
   );
 
@@ -570,13 +602,13 @@ module kmc_sched (
       .clk       (clk),
       .rst_n     (rst_n),
       .rd_fresh  (rd_fresh),
-      .rdq_rank  (rdq_rank),
-      .rdq_bank  (rdq_bank),
-      .rdq_row   (rdq_row),
+      .rdq_rank  (queue_rank[0+:RDQ*RANK_W]),
+      .rdq_bank  (queue_bank[0+:RDQ*BANK_W]),
+      .rdq_row   (queue_row[0+:RDQ*ROW_W]),
       .wr_fresh  (wr_fresh),
-      .wrq_rank  (wrq_rank),
-      .wrq_bank  (wrq_bank),
-      .wrq_row   (wrq_row),
+      .wrq_rank  (queue_rank[RDQ*RANK_W+:WRQ*RANK_W]),
+      .wrq_bank  (queue_bank[RDQ*BANK_W+:WRQ*BANK_W]),
+      .wrq_row   (queue_row[RDQ*ROW_W+:WRQ*ROW_W]),
       .ready_busy(ready_busy),
       .act_go    (act_go),
       .go        (bypass_ready),
