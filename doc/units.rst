@@ -279,24 +279,25 @@ checker is part of the kmc_sched proof.
 
 The scheduler is split into these modules:
 
-=====================  ==================================================
-module                 contents
-=====================  ==================================================
-``kmc_sched``          pick registers, masks, field masks, MR4 poll
-                       wait, direction, column and row selects
-``kmc_sched_queue``    candidates, age picks and winner fields of a queue
-``kmc_sched_entry``    per-entry lookup registers and candidate bits
-``kmc_sched_pick``     class filter and age order of one pick
-``kmc_sched_select``   fields of a one-hot winner
-``kmc_sched_summary``  hits, busy banks and cap blocks per bank
-``kmc_sched_refresh``  refresh targets and the refresh step per rank
-``kmc_sched_close``    miss precharge and idle close
-``kmc_sched_bypass``   ACT for a new entry in a bank with no ready entry
-``kmc_sched_row``      priority of the row sources
-``kmc_sched_request``  registered refresh, maintenance and MR4 poll
-                       requests, their blocks and grants
-``kmc_sched_order``    capped stamps and the order of both queues
-=====================  ==================================================
+=======================  ==================================================
+module                   contents
+=======================  ==================================================
+``kmc_sched``            pick registers, masks, field masks, MR4 poll
+                         wait, column and row selects
+``kmc_sched_queue``      candidates, age picks and winner fields of a queue
+``kmc_sched_entry``      per-entry lookup registers and candidate bits
+``kmc_sched_pick``       class filter and age order of one pick
+``kmc_sched_select``     fields of a one-hot winner
+``kmc_sched_summary``    hits, busy banks and cap blocks per bank
+``kmc_sched_refresh``    refresh targets and the refresh step per rank
+``kmc_sched_close``      miss precharge and idle close
+``kmc_sched_bypass``     ACT for a new entry in a bank with no ready entry
+``kmc_sched_row``        priority of the row sources
+``kmc_sched_request``    registered refresh, maintenance and MR4 poll
+                         requests, their blocks and grants
+``kmc_sched_direction``  column direction
+``kmc_sched_order``      capped stamps and the order of both queues
+=======================  ==================================================
 
 Issued column commands and data
 -------------------------------

@@ -28,6 +28,7 @@ rtl/kmc_sched_queue.v
 rtl/kmc_sched_row.v
 rtl/kmc_sched_request.v
 rtl/kmc_sched_order.v
+rtl/kmc_sched_direction.v
 rtl/kmc_sched.v
 rtl/kmc_bank_timer.v
 rtl/kmc_bank_tset.v

@@ -148,8 +148,9 @@ module kmc_sched (
   reg maint_ready_reg;
   reg [NR-1:0] ref_grant_reg;
   reg ref_mrr_grant_reg;
-  reg dir_write_reg;
   reg [MRR_WAIT_W-1:0] mrr_wait_reg;  // cycles the MR4 poll has waited
+  wire dir_write;
+  wire write_first;  // capped entries of the write queue go first
 
   // MASKS FOR THE PICK BEING PLACED
   // Derive them from the pick registers, because the ready flags of this
@@ -265,7 +266,7 @@ module kmc_sched (
   // Only hits that can be picked in the current direction keep a page open.
   // Hits of the other direction would otherwise hold a page against misses
   // of this one while the watermarks keep the direction.
-  wire [NB-1:0] hit_pending = (dir_write_reg ? wr_hits : rd_hits) | capped_hit;
+  wire [NB-1:0] hit_pending = (dir_write ? wr_hits : rd_hits) | capped_hit;
 
   // REQUESTS OF THE PREVIOUS CYCLE
   // Refresh, maintenance and MR4 poll requests are registered before they
@@ -390,39 +391,23 @@ module kmc_sched (
   wire [NR-1:0] normal_any;
 
   // READ/WRITE DIRECTION
-  // A queue with no ready entry gives the direction up, and only a capped
-  // entry that is ready presses for it. Read-modify-write reads, and reads
-  // that a write waits for, are never capped with rd_age_cap at 0, so a
-  // direction held for writes that wait on them would never turn.
-  wire rd_live = |queue_ready[0+:RDQ];
-  wire wr_live = |queue_ready[RDQ+:WRQ];
-  // When both queues hold ready capped entries, the queue whose oldest one
-  // was capped first takes the direction. Without this order a direction
-  // held by a stream of capped entries would starve the other queue.
-  wire write_first;
-
-  kmc_sched_order u_order (
+  kmc_sched_direction u_direction (
       .clk        (clk),
       .rst_n      (rst_n),
+      .wm_high    (wm_high),
+      .wm_low     (wm_low),
       .rdq_ready  (queue_ready[0+:RDQ]),
       .rdq_capped (queue_capped[0+:RDQ]),
       .rdq_older  (rdq_older),
       .wrq_ready  (queue_ready[RDQ+:WRQ]),
       .wrq_capped (queue_capped[RDQ+:WRQ]),
       .wrq_older  (wrq_older),
+      .wrq_count  (wrq_count),
+      .rd_wait_wr (rd_wait_wr),
+      .wr_wait_rd (wr_wait_rd),
+      .dir_write  (dir_write),
       .write_first(write_first)
   );
-
-  wire rd_capped_live = |(queue_ready[0+:RDQ] & queue_capped[0+:RDQ]);
-  wire wr_capped_live = |(queue_ready[RDQ+:WRQ] & queue_capped[RDQ+:WRQ]);
-  wire read_pressing = rd_capped_live | wr_wait_rd;
-  wire write_pressing = wr_capped_live | rd_wait_wr;
-  wire both_pressing = rd_capped_live & wr_capped_live;
-  wire to_write = wr_live & (~rd_live | (both_pressing ? write_first :
-        (~read_pressing & ((wrq_count >= wm_high) | write_pressing))));
-  wire to_read = rd_live & (~wr_live | (both_pressing ? ~write_first :
-        (~write_pressing & ((wrq_count <= wm_low) | read_pressing))));
-  wire dir_write_next = dir_write_reg ? ~to_read : to_write;
 
   // QUEUE PICKS
   // The bank flags and cap blocks are looked up per entry one cycle ahead.
@@ -432,7 +417,7 @@ module kmc_sched (
 
   wire [RDQ*RDQ+WRQ*WRQ-1:0] queue_older = {wrq_older, rdq_older};
   wire [2*NB-1:0] queue_col_ok_next = {wr_ok_next, rd_ok_next};
-  wire [1:0] queue_dir_match = {dir_write_reg, ~dir_write_reg};
+  wire [1:0] queue_dir_match = {dir_write, ~dir_write};
 
   wire [1:0] queue_col_any;
   wire [1:0] queue_col_capped;
@@ -560,7 +545,7 @@ module kmc_sched (
   wire col_next_valid = rd_col_any | wr_col_any;
   wire col_both_capped = rd_col_capped & wr_col_capped;
   wire col_next_write = wr_col_any & (~rd_col_any | ((wr_col_capped == rd_col_capped) ?
-        (col_both_capped ? write_first : dir_write_reg) : wr_col_capped));
+        (col_both_capped ? write_first : dir_write) : wr_col_capped));
 
   // A refresh that is not urgent decides on the row hits of the cycle
   // before, so a hit that has just appeared may be picked for a column in
@@ -571,7 +556,7 @@ module kmc_sched (
   // ENTRY ROW PICK
   wire both_capped = rd_row_capped & wr_row_capped;
   wire entry_from_write = wr_row_any & (~rd_row_any | ((wr_row_capped == rd_row_capped) ?
-        (both_capped ? write_first : dir_write_reg) : wr_row_capped));
+        (both_capped ? write_first : dir_write) : wr_row_capped));
   wire entry_is_act = entry_from_write ? wr_row_act : rd_row_act;
   wire [RANK_W-1:0] entry_rank = entry_from_write ? wr_row_rank : rd_row_rank;
   wire [BANK_W-1:0] entry_bank = entry_from_write ? wr_row_bank : rd_row_bank;
@@ -630,7 +615,7 @@ module kmc_sched (
       .rst_n       (rst_n),
       .idle_close  (idle_close),
       .traffic_hold(traffic_hold),
-      .dir_write   (dir_write_reg),
+      .dir_write   (dir_write),
       .bank_open   (bank_open),
       .bank_busy   (bank_busy),
       .rd_busy     (rd_busy),
@@ -726,7 +711,6 @@ module kmc_sched (
       maint_ready_reg   <= 1'b0;
       ref_grant_reg     <= {NR{1'b0}};
       ref_mrr_grant_reg <= 1'b0;
-      dir_write_reg     <= 1'b0;
       mrr_wait_reg      <= {MRR_WAIT_W{1'b0}};
     end else begin
       row_valid_reg     <= row_next_valid;
@@ -747,7 +731,6 @@ module kmc_sched (
       maint_ready_reg   <= maint_take;
       ref_grant_reg     <= ref_take;
       ref_mrr_grant_reg <= mrr_take;
-      dir_write_reg     <= dir_write_next;
       mrr_wait_reg      <= mrr_wait_next;
     end
   end
