@@ -148,9 +148,9 @@ module kmc_sched (
   reg maint_ready_reg;
   reg [NR-1:0] ref_grant_reg;
   reg ref_mrr_grant_reg;
-  reg dir_write_reg;
-  reg cap_turn_reg;  // queue preferred when both have capped row picks
   reg [MRR_WAIT_W-1:0] mrr_wait_reg;  // cycles the MR4 poll has waited
+  wire dir_write;
+  wire write_first;  // capped entries of the write queue go first
 
   // MASKS FOR THE PICK BEING PLACED
   // Derive them from the pick registers, because the ready flags of this
@@ -186,6 +186,52 @@ module kmc_sched (
     end
   endgenerate
 
+  // ENTRY FIELDS
+  // Both queues side by side, the read queue in the low part. The write
+  // queue picks with read-width indexes, so its top index bit is always 0.
+  // Every field is masked with its valid, because the fields of empty
+  // entries are unknown and synthesis may fold the valid of a pick into
+  // the select of a field.
+  localparam ENTRIES = RDQ + WRQ;
+
+  wire [ENTRIES-1:0] queue_valid = {wrq_valid, rdq_valid};
+  wire [ENTRIES-1:0] queue_ready;
+  wire [ENTRIES-1:0] queue_hit;
+  wire [ENTRIES-1:0] queue_capped;
+  wire [ENTRIES-1:0] queue_urgent;
+  wire [ENTRIES*RANK_W-1:0] queue_rank;
+  wire [ENTRIES*BANK_W-1:0] queue_bank;
+  wire [ENTRIES*ROW_W-1:0] queue_row;
+  wire [ENTRIES*LCOL_W-1:0] queue_lcol;
+  wire [RDQ*CTAG_W-1:0] rd_ctag;
+
+  wire [ENTRIES-1:0] raw_ready = {wrq_ready, rdq_ready};
+  wire [ENTRIES-1:0] raw_hit = {wrq_hit, rdq_hit};
+  wire [ENTRIES-1:0] raw_capped = {wrq_capped, rdq_capped};
+  wire [ENTRIES-1:0] raw_urgent = {wrq_urgent, rdq_urgent};
+  wire [ENTRIES*RANK_W-1:0] raw_rank = {wrq_rank, rdq_rank};
+  wire [ENTRIES*BANK_W-1:0] raw_bank = {wrq_bank, rdq_bank};
+  wire [ENTRIES*ROW_W-1:0] raw_row = {wrq_row, rdq_row};
+  wire [ENTRIES*LCOL_W-1:0] raw_lcol = {wrq_lcol, rdq_lcol};
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_field_mask
+      wire known = queue_valid[e];
+      assign queue_ready[e] = known & raw_ready[e];
+      assign queue_hit[e] = known & raw_hit[e];
+      assign queue_capped[e] = known & raw_capped[e];
+      assign queue_urgent[e] = known & raw_urgent[e];
+      assign queue_rank[e*RANK_W+:RANK_W] = {RANK_W{known}} & raw_rank[e*RANK_W+:RANK_W];
+      assign queue_bank[e*BANK_W+:BANK_W] = {BANK_W{known}} & raw_bank[e*BANK_W+:BANK_W];
+      assign queue_row[e*ROW_W+:ROW_W] = {ROW_W{known}} & raw_row[e*ROW_W+:ROW_W];
+      assign queue_lcol[e*LCOL_W+:LCOL_W] = {LCOL_W{known}} & raw_lcol[e*LCOL_W+:LCOL_W];
+    end
+    for (e = 0; e < RDQ; e = e + 1) begin : g_ctag_mask
+      assign rd_ctag[e*CTAG_W+:CTAG_W] = {CTAG_W{rdq_valid[e]}} & rdq_ctag[e*CTAG_W+:CTAG_W];
+    end
+  endgenerate
+
   // QUEUE SUMMARY PER BANK
   wire [NB-1:0] rd_hits;
   wire [NB-1:0] wr_hits;
@@ -196,18 +242,18 @@ module kmc_sched (
   wire [NB-1:0] cap_block;
 
   kmc_sched_summary u_summary (
-      .rdq_valid (rdq_valid),
-      .rdq_ready (rdq_ready),
-      .rdq_rank  (rdq_rank),
-      .rdq_bank  (rdq_bank),
-      .rdq_hit   (rdq_hit),
-      .rdq_capped(rdq_capped),
-      .wrq_valid (wrq_valid),
-      .wrq_ready (wrq_ready),
-      .wrq_rank  (wrq_rank),
-      .wrq_bank  (wrq_bank),
-      .wrq_hit   (wrq_hit),
-      .wrq_capped(wrq_capped),
+      .rdq_valid (queue_valid[0+:RDQ]),
+      .rdq_ready (queue_ready[0+:RDQ]),
+      .rdq_rank  (queue_rank[0+:RDQ*RANK_W]),
+      .rdq_bank  (queue_bank[0+:RDQ*BANK_W]),
+      .rdq_hit   (queue_hit[0+:RDQ]),
+      .rdq_capped(queue_capped[0+:RDQ]),
+      .wrq_valid (queue_valid[RDQ+:WRQ]),
+      .wrq_ready (queue_ready[RDQ+:WRQ]),
+      .wrq_rank  (queue_rank[RDQ*RANK_W+:WRQ*RANK_W]),
+      .wrq_bank  (queue_bank[RDQ*BANK_W+:WRQ*BANK_W]),
+      .wrq_hit   (queue_hit[RDQ+:WRQ]),
+      .wrq_capped(queue_capped[RDQ+:WRQ]),
       .rd_hits   (rd_hits),
       .wr_hits   (wr_hits),
       .capped_hit(capped_hit),
@@ -220,70 +266,96 @@ module kmc_sched (
   // Only hits that can be picked in the current direction keep a page open.
   // Hits of the other direction would otherwise hold a page against misses
   // of this one while the watermarks keep the direction.
-  wire [NB-1:0] hit_pending = (dir_write_reg ? wr_hits : rd_hits) | capped_hit;
+  wire [NB-1:0] hit_pending = (dir_write ? wr_hits : rd_hits) | capped_hit;
 
-  // MAINTENANCE
-  wire maint_rankwide = (maint_type == `KMC_CMD_PREA) | (maint_type == `KMC_CMD_REFAB) |
-        (maint_type == `KMC_CMD_PDE) | (maint_type == `KMC_CMD_PDX) | (maint_type == `KMC_CMD_SRE) |
-        (maint_type == `KMC_CMD_SRX) | (maint_type == `KMC_CMD_MRW) | (maint_type == `KMC_CMD_MRR);
-  wire [INDEX_W-1:0] maint_index = {maint_rank, maint_bank};
-  wire [INDEX_W-1:0] maint_pair_low = {maint_rank, 1'b0, maint_bank[PAIR_W-1:0]};
-  wire [INDEX_W-1:0] maint_pair_high = {maint_rank, 1'b1, maint_bank[PAIR_W-1:0]};
-  wire maint_mrr_block = maint_valid & (maint_type == `KMC_CMD_MRR);
-  reg maint_flag;
-
-  always @* begin
-    case (maint_type)
-      `KMC_CMD_PRE: maint_flag = pre_ok[maint_index] & ~bank_mask[maint_index];
-      `KMC_CMD_PREA: maint_flag = prea_ok[maint_rank] & ~rank_mask[maint_rank];
-      `KMC_CMD_REFAB: maint_flag = refab_ok[maint_rank] & ~rank_mask[maint_rank];
-      `KMC_CMD_REFPB:
-      maint_flag = refpb_ok[maint_index] & ~bank_mask[maint_index] & ~actref_mask[maint_rank];
-      `KMC_CMD_REFP2B:
-      maint_flag = refpb_ok[maint_pair_low] & refpb_ok[maint_pair_high] & ~bank_mask[maint_pair_low] &
-                ~bank_mask[maint_pair_high] & ~actref_mask[maint_rank];
-      `KMC_CMD_PDE: maint_flag = pde_ok[maint_rank] & ~rank_mask[maint_rank];
-      `KMC_CMD_PDX: maint_flag = pdx_ok[maint_rank] & ~rank_mask[maint_rank];
-      `KMC_CMD_SRE: maint_flag = sre_ok[maint_rank] & ~rank_mask[maint_rank];
-      `KMC_CMD_SRX: maint_flag = srx_ok[maint_rank] & ~rank_mask[maint_rank];
-      `KMC_CMD_MRW: maint_flag = mrw_ok[maint_rank] & ~rank_mask[maint_rank];
-      `KMC_CMD_MRR: maint_flag = mrr_ok[maint_rank] & ~rank_mask[maint_rank] & ~col_mask;
-      default: maint_flag = 1'b0;
-    endcase
-  end
-
-  // Skip the maintenance request while its command is in the pick register,
-  // because maint_valid drops only in the cycle after maint_ready.
-  wire maint_go = maint_valid & ~maint_ready_reg & maint_flag;
-
-  // A rank-wide maintenance command keeps ACTs and column picks off its
-  // rank until it is placed, so closed banks stay closed for it.
+  // REQUESTS OF THE PREVIOUS CYCLE
+  // Refresh, maintenance and MR4 poll requests are registered before they
+  // are decoded per bank, so these inputs reach the picks only through the
+  // compare that confirms a request is still presented.
+  wire [NR-1:0] seen_ref_req;
+  wire [NR-1:0] seen_ref_urgent;
+  wire [NR*CMD_W-1:0] seen_ref_type;
+  wire [NR*BANK_W-1:0] seen_ref_bank;
+  wire [NB-1:0] seen_hit_pending;
+  wire [NR-1:0] ref_still;
+  wire seen_maint_valid;
+  wire [CMD_W-1:0] seen_maint_type;
+  wire [RANK_W-1:0] seen_maint_rank;
+  wire [BANK_W-1:0] seen_maint_bank;
+  wire [MRA_W-1:0] seen_maint_mra;
+  wire [MRD_W-1:0] seen_maint_mrd;
+  wire maint_go;
+  wire maint_mrr_block;
   wire [NB-1:0] maint_block;
+  wire mrr_urgent;
+  wire [RANK_W-1:0] mrr_rank;
+  wire mrr_go;
+  wire [NB-1:0] mrr_block;
+  wire [NR-1:0] mrr_rank_hold;
 
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_maint_block
-      localparam [INDEX_W-1:0] INDEX = b;
-      assign maint_block[b] = maint_valid & ((maint_rankwide & (maint_rank == INDEX[INDEX_W-1:BANK_W])) |
-                ((maint_type == `KMC_CMD_PRE) & (maint_index == INDEX)));
-    end
-  endgenerate
-
-  // MR4 POLL
+  // MR4 POLL WAIT
   // A poll that has waited MRR_URGENT_WAIT cycles stops every column pick,
   // because the MRR needs the data bus, and keeps row picks off its rank so
   // that no new rank mask can push it back.
-  wire mrr_urgent = ref_mrr_req & (mrr_wait_reg == MRR_URGENT_WAIT);
-  wire mrr_go = ref_mrr_req & mrr_ok[ref_mrr_rank] & ~rank_mask[ref_mrr_rank] & ~col_mask & ~traffic_hold;
+  wire mrr_urgent_now = ref_mrr_req & (mrr_wait_reg == MRR_URGENT_WAIT);
   wire [MRR_WAIT_W-1:0] mrr_wait_next = (~ref_mrr_req | ref_mrr_grant_reg) ? {MRR_WAIT_W{1'b0}} :
-        mrr_urgent ? mrr_wait_reg : mrr_wait_reg + 1'b1;
-  wire [NB-1:0] mrr_block;
+        mrr_urgent_now ? mrr_wait_reg : mrr_wait_reg + 1'b1;
 
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_mrr_block
-      localparam [INDEX_W-1:0] INDEX = b;
-      assign mrr_block[b] = mrr_urgent & (ref_mrr_rank == INDEX[INDEX_W-1:BANK_W]);
-    end
-  endgenerate
+  kmc_sched_request u_request (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .traffic_hold    (traffic_hold),
+      .ref_req         (ref_req),
+      .ref_urgent      (ref_urgent),
+      .ref_type        (ref_type),
+      .ref_bank        (ref_bank),
+      .ref_mrr_req     (ref_mrr_req),
+      .ref_mrr_rank    (ref_mrr_rank),
+      .mrr_urgent_now  (mrr_urgent_now),
+      .mrr_granted     (ref_mrr_grant_reg),
+      .hit_pending     (hit_pending),
+      .maint_valid     (maint_valid),
+      .maint_type      (maint_type),
+      .maint_rank      (maint_rank),
+      .maint_bank      (maint_bank),
+      .maint_mra       (maint_mra),
+      .maint_mrd       (maint_mrd),
+      .maint_taken     (maint_ready_reg),
+      .pre_ok          (pre_ok),
+      .refpb_ok        (refpb_ok),
+      .prea_ok         (prea_ok),
+      .refab_ok        (refab_ok),
+      .mrw_ok          (mrw_ok),
+      .mrr_ok          (mrr_ok),
+      .pde_ok          (pde_ok),
+      .pdx_ok          (pdx_ok),
+      .sre_ok          (sre_ok),
+      .srx_ok          (srx_ok),
+      .bank_mask       (bank_mask),
+      .rank_mask       (rank_mask),
+      .actref_mask     (actref_mask),
+      .col_mask        (col_mask),
+      .seen_ref_req    (seen_ref_req),
+      .seen_ref_urgent (seen_ref_urgent),
+      .seen_ref_type   (seen_ref_type),
+      .seen_ref_bank   (seen_ref_bank),
+      .seen_hit_pending(seen_hit_pending),
+      .ref_still       (ref_still),
+      .seen_maint_valid(seen_maint_valid),
+      .seen_maint_type (seen_maint_type),
+      .seen_maint_rank (seen_maint_rank),
+      .seen_maint_bank (seen_maint_bank),
+      .seen_maint_mra  (seen_maint_mra),
+      .seen_maint_mrd  (seen_maint_mrd),
+      .maint_go        (maint_go),
+      .maint_mrr_block (maint_mrr_block),
+      .maint_block     (maint_block),
+      .mrr_urgent      (mrr_urgent),
+      .mrr_rank        (mrr_rank),
+      .mrr_go          (mrr_go),
+      .mrr_block       (mrr_block),
+      .mrr_rank_hold   (mrr_rank_hold)
+  );
 
   // REFRESH STEPS
   wire [NB-1:0] urgent_block;
@@ -294,12 +366,12 @@ module kmc_sched (
 
   kmc_sched_refresh u_refresh (
       .traffic_hold(traffic_hold),
-      .ref_req     (ref_req),
-      .ref_urgent  (ref_urgent),
-      .ref_type    (ref_type),
-      .ref_bank    (ref_bank),
+      .ref_req     (seen_ref_req),
+      .ref_urgent  (seen_ref_urgent),
+      .ref_type    (seen_ref_type),
+      .ref_bank    (seen_ref_bank),
       .bank_open   (bank_open),
-      .hit_pending (hit_pending),
+      .hit_pending (seen_hit_pending),
       .pre_ok      (pre_ok),
       .refpb_ok    (refpb_ok),
       .prea_ok     (prea_ok),
@@ -314,53 +386,38 @@ module kmc_sched (
       .ref_pre_bank(ref_pre_bank)
   );
 
-  wire [NR-1:0] ref_any = ref_do_prea | ref_do_pre | ref_do_ref;
-  wire [NR-1:0] urgent_any = ref_any & ref_urgent;
-  wire [NR-1:0] mrr_rank_hold;
-  wire [NR-1:0] normal_any = ref_any & ~ref_urgent & ~mrr_rank_hold;
-
-  generate
-    for (r = 0; r < NR; r = r + 1) begin : g_mrr_rank_hold
-      localparam [RANK_W-1:0] RANK = r;
-      assign mrr_rank_hold[r] = mrr_urgent & (ref_mrr_rank == RANK);
-    end
-  endgenerate
+  wire [NR-1:0] ref_any = (ref_do_prea | ref_do_pre | ref_do_ref) & ref_still;
+  wire [NR-1:0] urgent_any = ref_any & seen_ref_urgent;
+  wire [NR-1:0] normal_any;
 
   // READ/WRITE DIRECTION
-  // A queue with no ready entry gives the direction up, and only a capped
-  // entry that is ready presses for it. Read-modify-write reads, and reads
-  // that a write waits for, are never capped with rd_age_cap at 0, so a
-  // direction held for writes that wait on them would never turn.
-  wire rd_live = |(rdq_valid & rdq_ready);
-  wire wr_live = |(wrq_valid & wrq_ready);
-  wire read_pressing = (|(rdq_valid & rdq_ready & rdq_capped)) | wr_wait_rd;
-  wire write_pressing = (|(wrq_valid & wrq_ready & wrq_capped)) | rd_wait_wr;
-  wire to_write = wr_live & (~rd_live | (~read_pressing & ((wrq_count >= wm_high) | write_pressing)));
-  wire to_read = rd_live & (~wr_live | (~write_pressing & ((wrq_count <= wm_low) | read_pressing)));
-  wire dir_write_next = dir_write_reg ? ~to_read : to_write;
+  kmc_sched_direction u_direction (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wm_high    (wm_high),
+      .wm_low     (wm_low),
+      .rdq_ready  (queue_ready[0+:RDQ]),
+      .rdq_capped (queue_capped[0+:RDQ]),
+      .rdq_older  (rdq_older),
+      .wrq_ready  (queue_ready[RDQ+:WRQ]),
+      .wrq_capped (queue_capped[RDQ+:WRQ]),
+      .wrq_older  (wrq_older),
+      .wrq_count  (wrq_count),
+      .rd_wait_wr (rd_wait_wr),
+      .wr_wait_rd (wr_wait_rd),
+      .dir_write  (dir_write),
+      .write_first(write_first)
+  );
 
   // QUEUE PICKS
   // The bank flags and cap blocks are looked up per entry one cycle ahead.
   // The masks of the pick being placed and the blocks of this cycle are
   // applied per entry by compare, so no per-bank vector is indexed here.
-  wire [NR-1:0] urgent_live = ref_req & ref_urgent;
+  wire [NR-1:0] urgent_live = seen_ref_req & seen_ref_urgent;
 
-  // Both queues side by side, the read queue in the low part. The write
-  // queue picks with read-width indexes, so its top index bit is always 0.
-  localparam ENTRIES = RDQ + WRQ;
-
-  wire [ENTRIES-1:0] queue_valid = {wrq_valid, rdq_valid};
-  wire [ENTRIES-1:0] queue_ready = {wrq_ready, rdq_ready};
-  wire [ENTRIES-1:0] queue_hit = {wrq_hit, rdq_hit};
-  wire [ENTRIES-1:0] queue_capped = {wrq_capped, rdq_capped};
-  wire [ENTRIES-1:0] queue_urgent = {wrq_urgent, rdq_urgent};
-  wire [ENTRIES*RANK_W-1:0] queue_rank = {wrq_rank, rdq_rank};
-  wire [ENTRIES*BANK_W-1:0] queue_bank = {wrq_bank, rdq_bank};
-  wire [ENTRIES*ROW_W-1:0] queue_row = {wrq_row, rdq_row};
-  wire [ENTRIES*LCOL_W-1:0] queue_lcol = {wrq_lcol, rdq_lcol};
   wire [RDQ*RDQ+WRQ*WRQ-1:0] queue_older = {wrq_older, rdq_older};
   wire [2*NB-1:0] queue_col_ok_next = {wr_ok_next, rd_ok_next};
-  wire [1:0] queue_dir_match = {dir_write_reg, ~dir_write_reg};
+  wire [1:0] queue_dir_match = {dir_write, ~dir_write};
 
   wire [1:0] queue_col_any;
   wire [1:0] queue_col_capped;
@@ -414,14 +471,14 @@ module kmc_sched (
           .col_rank     (col_rank_reg),
           .col_bank     (col_bank_reg),
           .urgent_live  (urgent_live),
-          .ref_type     (ref_type),
-          .ref_bank     (ref_bank),
-          .maint_valid  (maint_valid),
-          .maint_type   (maint_type),
-          .maint_rank   (maint_rank),
-          .maint_bank   (maint_bank),
+          .ref_type     (seen_ref_type),
+          .ref_bank     (seen_ref_bank),
+          .maint_valid  (seen_maint_valid),
+          .maint_type   (seen_maint_type),
+          .maint_rank   (seen_maint_rank),
+          .maint_bank   (seen_maint_bank),
           .mrr_urgent   (mrr_urgent),
-          .mrr_rank     (ref_mrr_rank),
+          .mrr_rank     (mrr_rank),
           .traffic_hold (traffic_hold),
           .dir_match    (queue_dir_match[q]),
           .col_any      (queue_col_any[q]),
@@ -463,7 +520,7 @@ module kmc_sched (
       .WIDTH(CTAG_W)
   ) u_rd_ctag_select (
       .winner  (queue_col_win[0+:RDQ]),
-      .field   (rdq_ctag),
+      .field   (rd_ctag),
       .selected(rd_col_ctag)
   );
 
@@ -486,13 +543,20 @@ module kmc_sched (
   wire rd_col_any = rd_col_cand_any & col_free;
   wire wr_col_any = wr_col_cand_any & col_free;
   wire col_next_valid = rd_col_any | wr_col_any;
-  wire col_next_write = wr_col_any & (~rd_col_any |
-        ((wr_col_capped == rd_col_capped) ? dir_write_reg : wr_col_capped));
+  wire col_both_capped = rd_col_capped & wr_col_capped;
+  wire col_next_write = wr_col_any & (~rd_col_any | ((wr_col_capped == rd_col_capped) ?
+        (col_both_capped ? write_first : dir_write) : wr_col_capped));
+
+  // A refresh that is not urgent decides on the row hits of the cycle
+  // before, so a hit that has just appeared may be picked for a column in
+  // this cycle. Its precharge steps give way to any column pick.
+  assign normal_any = ref_any & ~seen_ref_urgent & ~mrr_rank_hold &
+        ~({NR{col_next_valid}} & (ref_do_prea | ref_do_pre));
 
   // ENTRY ROW PICK
   wire both_capped = rd_row_capped & wr_row_capped;
   wire entry_from_write = wr_row_any & (~rd_row_any | ((wr_row_capped == rd_row_capped) ?
-        (both_capped ? cap_turn_reg : dir_write_reg) : wr_row_capped));
+        (both_capped ? write_first : dir_write) : wr_row_capped));
   wire entry_is_act = entry_from_write ? wr_row_act : rd_row_act;
   wire [RANK_W-1:0] entry_rank = entry_from_write ? wr_row_rank : rd_row_rank;
   wire [BANK_W-1:0] entry_bank = entry_from_write ? wr_row_bank : rd_row_bank;
@@ -523,13 +587,13 @@ module kmc_sched (
       .clk       (clk),
       .rst_n     (rst_n),
       .rd_fresh  (rd_fresh),
-      .rdq_rank  (rdq_rank),
-      .rdq_bank  (rdq_bank),
-      .rdq_row   (rdq_row),
+      .rdq_rank  (queue_rank[0+:RDQ*RANK_W]),
+      .rdq_bank  (queue_bank[0+:RDQ*BANK_W]),
+      .rdq_row   (queue_row[0+:RDQ*ROW_W]),
       .wr_fresh  (wr_fresh),
-      .wrq_rank  (wrq_rank),
-      .wrq_bank  (wrq_bank),
-      .wrq_row   (wrq_row),
+      .wrq_rank  (queue_rank[RDQ*RANK_W+:WRQ*RANK_W]),
+      .wrq_bank  (queue_bank[RDQ*BANK_W+:WRQ*BANK_W]),
+      .wrq_row   (queue_row[RDQ*ROW_W+:WRQ*ROW_W]),
       .ready_busy(ready_busy),
       .act_go    (act_go),
       .go        (bypass_ready),
@@ -551,7 +615,7 @@ module kmc_sched (
       .rst_n       (rst_n),
       .idle_close  (idle_close),
       .traffic_hold(traffic_hold),
-      .dir_write   (dir_write_reg),
+      .dir_write   (dir_write),
       .bank_open   (bank_open),
       .bank_busy   (bank_busy),
       .rd_busy     (rd_busy),
@@ -578,27 +642,26 @@ module kmc_sched (
   wire              maint_take;
   wire [    NR-1:0] ref_take;
   wire              mrr_take;
-  wire              entry_take;
   /* verilator lint_off UNUSEDSIGNAL */
   wire              bypass_take;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   kmc_sched_row u_row (
       .maint_go      (maint_go),
-      .maint_type    (maint_type),
-      .maint_rank    (maint_rank),
-      .maint_bank    (maint_bank),
-      .maint_mra     (maint_mra),
-      .maint_mrd     (maint_mrd),
+      .maint_type    (seen_maint_type),
+      .maint_rank    (seen_maint_rank),
+      .maint_bank    (seen_maint_bank),
+      .maint_mra     (seen_maint_mra),
+      .maint_mrd     (seen_maint_mrd),
       .mrr_urgent    (mrr_urgent),
       .mrr_go        (mrr_go),
-      .ref_mrr_rank  (ref_mrr_rank),
+      .ref_mrr_rank  (mrr_rank),
       .urgent_any    (urgent_any),
       .normal_any    (normal_any),
       .ref_do_prea   (ref_do_prea),
       .ref_do_pre    (ref_do_pre),
-      .ref_type      (ref_type),
-      .ref_bank      (ref_bank),
+      .ref_type      (seen_ref_type),
+      .ref_bank      (seen_ref_bank),
       .ref_pre_bank  (ref_pre_bank),
       .entry_go      (entry_go),
       .entry_is_act  (entry_is_act),
@@ -624,7 +687,6 @@ module kmc_sched (
       .maint_take    (maint_take),
       .ref_take      (ref_take),
       .mrr_take      (mrr_take),
-      .entry_take    (entry_take),
       .bypass_take   (bypass_take)
   );
 
@@ -649,8 +711,6 @@ module kmc_sched (
       maint_ready_reg   <= 1'b0;
       ref_grant_reg     <= {NR{1'b0}};
       ref_mrr_grant_reg <= 1'b0;
-      dir_write_reg     <= 1'b0;
-      cap_turn_reg      <= 1'b0;
       mrr_wait_reg      <= {MRR_WAIT_W{1'b0}};
     end else begin
       row_valid_reg     <= row_next_valid;
@@ -671,11 +731,7 @@ module kmc_sched (
       maint_ready_reg   <= maint_take;
       ref_grant_reg     <= ref_take;
       ref_mrr_grant_reg <= mrr_take;
-      dir_write_reg     <= dir_write_next;
       mrr_wait_reg      <= mrr_wait_next;
-      if (entry_take && both_capped) begin
-        cap_turn_reg <= ~entry_from_write;
-      end
     end
   end
 

@@ -302,6 +302,48 @@ module tb_kmc_sched;
 
     `include "kmc_timing_set.svh"
 
+    // CAPPED WAIT BOUND OF THE SETTINGS
+    // Column spacing covers a direction turn, a rank turn and tCCD_L. An
+    // entry time closes the row of its bank, opens its own and places the
+    // column, plus the eight cycles of lookup, pick and order that the three
+    // commands take.
+    function automatic int column_ticks(logic [`KMC_TSET_W-1:0] set);
+        int wr_to_rd = 2 * int'(set[`KMC_T_WL]) + 4 + int'(set[`KMC_T_WTRL]);
+        int spacing = int'(set[`KMC_T_CCDL]);
+        if (int'(set[`KMC_T_CCDR]) > spacing) spacing = set[`KMC_T_CCDR];
+        if (int'(set[`KMC_T_RTW]) > spacing) spacing = set[`KMC_T_RTW];
+        if (wr_to_rd > spacing) spacing = wr_to_rd;
+        return spacing;
+    endfunction
+
+    function automatic int entry_cycles(logic [`KMC_TSET_W-1:0] set);
+        int wr_to_pre = 2 * int'(set[`KMC_T_WL]) + 4 + int'(set[`KMC_T_WR]);
+        int close = int'(set[`KMC_T_RAS]);
+        int open = int'(set[`KMC_T_RC]);
+        if (int'(set[`KMC_T_RTP]) > close) close = set[`KMC_T_RTP];
+        if (wr_to_pre > close) close = wr_to_pre;
+        close += set[`KMC_T_RPAB];
+        if (int'(set[`KMC_T_RRD]) > open) open = set[`KMC_T_RRD];
+        if (int'(set[`KMC_T_FAW]) > open) open = set[`KMC_T_FAW];
+        if (int'(set[`KMC_T_PBR2ACT]) > open) open = set[`KMC_T_PBR2ACT];
+        open += set[`KMC_T_RCD];
+        return (close + open + column_ticks(set) + 1) / 2 + 8;
+    endfunction
+
+    // Ticks a row command placed outside the queues adds to the bound
+    function automatic int interference(logic [`KMC_TSET_W-1:0] set, int kind);
+        case (kind)
+            `KMC_CMD_REFAB: return column_ticks(set) + set[`KMC_T_RFCAB];
+            `KMC_CMD_REFPB, `KMC_CMD_REFP2B: return column_ticks(set) + set[`KMC_T_RFCPB];
+            `KMC_CMD_PREA: return column_ticks(set) + set[`KMC_T_RPAB];
+            `KMC_CMD_MRR: return 2 * column_ticks(set) + set[`KMC_T_MRR];
+            `KMC_CMD_MRW: return column_ticks(set) + set[`KMC_T_MRW];
+            `KMC_CMD_PDE, `KMC_CMD_PDX: return column_ticks(set) + set[`KMC_T_CKE] + set[`KMC_T_XP];
+            `KMC_CMD_SRE, `KMC_CMD_SRX: return column_ticks(set) + set[`KMC_T_SR] + set[`KMC_T_XSR];
+            default: return 0;
+        endcase
+    endfunction
+
     // Smallest legal timings: every relation zero but the column spacing
     function automatic logic [`KMC_TSET_W-1:0] minimum_set();
         logic [`KMC_TSET_W-1:0] set = '0;
@@ -365,6 +407,18 @@ module tb_kmc_sched;
         seen_wr_bank <= wrq_bank;
     endtask
 
+    // REQUESTS AS PRESENTED ONE CYCLE EARLIER
+    // The scheduler registers refresh, maintenance and MR4 poll requests
+    // before it decodes them into bank blocks.
+    logic [NR-1:0] seen_ref_req, seen_ref_urgent;
+    logic [NR*CMD_W-1:0] seen_ref_type;
+    logic [NR*4-1:0] seen_ref_bank;
+    bit seen_maint_valid;
+    logic [CMD_W-1:0] seen_maint_type;
+    logic [`KMC_RANK_W-1:0] seen_maint_rank, seen_mrr_rank;
+    logic [3:0] seen_maint_bank;
+    bit seen_mrr_req, seen_mrr_urgent;
+
     // MAIN LOOP
     int expect_rd = -1, expect_wr = -1;
     bit blocked[NR][NBR];
@@ -391,6 +445,10 @@ module tb_kmc_sched;
             for (r = 0; r < NR; r++) ref_pointer[r] = 0;
             seen_rd_valid <= '0;
             seen_wr_valid <= '0;
+            seen_ref_req = '0;
+            seen_maint_valid = 1'b0;
+            seen_mrr_req = 1'b0;
+            seen_mrr_urgent = 1'b0;
             for (r = 0; r < NR; r++)
                 for (b = 0; b < NBR; b++) begin
                     cap_seen[r][b] = 0;
@@ -409,6 +467,7 @@ module tb_kmc_sched;
                 if (reason != "") fail($sformatf("illegal command %0d rank %0d bank %0d: %s", kind, r, b, reason));
                 proto.apply(kind, r, b, tick);
                 placed[kind]++;
+                if (slot == 0) queue.load += interference(set0, kind);
                 checks++;
                 if (kind == `KMC_CMD_RD) begin
                     if (last_rd_cycle >= 0) rd_gap_hist[(cycle - last_rd_cycle) > 7 ? 7 : (cycle - last_rd_cycle)]++;
@@ -453,7 +512,8 @@ module tb_kmc_sched;
                             sre_ok, srx_ok);
             rules.set_picks(row_cmd_valid, row_cmd_type, row_cmd_rank, row_cmd_bank, col_cmd_valid, col_cmd_rank,
                             col_cmd_bank);
-            mrr_poll = ref_mrr_req && rules.row_allowed(`KMC_CMD_MRR, ref_mrr_rank, 0) && !traffic_hold;
+            mrr_poll = ref_mrr_req && seen_mrr_req && ref_mrr_rank == seen_mrr_rank &&
+                rules.row_allowed(`KMC_CMD_MRR, seen_mrr_rank, 0) && !traffic_hold;
             mrr_urgent_now = ref_mrr_req && mrr_wait_model == POLL_URGENT_WAIT;
             presented_cap_block();
             presented_entries();
@@ -467,15 +527,27 @@ module tb_kmc_sched;
             for (r = 0; r < NR; r++)
                 for (b = 0; b < NBR; b++) begin
                     bit urgent_here, maint_here;
-                    urgent_here = ref_req[r] && ref_urgent[r] &&
-                        (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFAB ||
-                         (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFPB && ref_bank[r*4+:4] == b) ||
-                         (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && ref_bank[r*4+:3] == (b & 7)));
-                    maint_here = maint_valid && maint_rank == r &&
-                        (kmc_pick_rules::rankwide(maint_type) || (maint_type == `KMC_CMD_PRE && maint_bank == b));
+                    urgent_here = seen_ref_req[r] && seen_ref_urgent[r] &&
+                        (seen_ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFAB ||
+                         (seen_ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFPB && seen_ref_bank[r*4+:4] == b) ||
+                         (seen_ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && seen_ref_bank[r*4+:3] == (b & 7)));
+                    maint_here = seen_maint_valid && seen_maint_rank == r &&
+                        (kmc_pick_rules::rankwide(seen_maint_type) ||
+                         (seen_maint_type == `KMC_CMD_PRE && seen_maint_bank == b));
                     blocked[r][b] = urgent_here || maint_here || cap_seen[r][b] || traffic_hold || mrr_poll ||
-                        mrr_urgent_now || (maint_valid && maint_type == `KMC_CMD_MRR);
+                        seen_mrr_urgent || (seen_maint_valid && seen_maint_type == `KMC_CMD_MRR);
                 end
+            seen_ref_req = ref_req;
+            seen_ref_urgent = ref_urgent;
+            seen_ref_type = ref_type;
+            seen_ref_bank = ref_bank;
+            seen_maint_valid = maint_valid;
+            seen_maint_type = maint_type;
+            seen_maint_rank = maint_rank;
+            seen_maint_bank = maint_bank;
+            seen_mrr_req = ref_mrr_req;
+            seen_mrr_rank = ref_mrr_rank;
+            seen_mrr_urgent = mrr_urgent_now && !ref_mrr_grant;
             expect_rd = queue.best(0, rules, blocked);
             expect_wr = queue.best(1, rules, blocked);
 
@@ -537,7 +609,15 @@ module tb_kmc_sched;
 
             // New requests
             insert_traffic();
+            if (traffic_hold) queue.load += 2;
+            queue.entry_cycles = entry_cycles(set0);
             queue.age(cycle);
+            reason = queue.overdue(cycle);
+            if (reason != "") begin
+                fail($sformatf("capped %s waits past its bound", reason));
+                queue.show_waiting(cycle, 0);
+                queue.reset();
+            end
             if (queue.stalled(cycle) > queue.wait_limit) begin
                 fail($sformatf("an entry waits %0d cycles", queue.stalled(cycle)));
                 queue.show_waiting(cycle, queue.wait_limit);
@@ -973,6 +1053,8 @@ module tb_kmc_sched;
                  placed[`KMC_CMD_MRR]);
         $display("entries issued %0d, longest wait %0d cycles, refresh grants %0d (urgent %0d), MR4 polls %0d",
                  queue.issued, queue.oldest_wait, ref_grants, urgent_grants, mrr_grants);
+        $display("longest wait after the cap %0d cycles, least margin to its bound %0d cycles", queue.capped_wait,
+                 queue.capped_margin);
         if (errors != 0 || checks == 0 || queue.issued == 0) begin
             $display("TEST FAILED: %0d errors", errors);
             $fatal(1);
