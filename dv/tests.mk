@@ -385,7 +385,7 @@ UNIT_TESTS += unit_dp_long_rl
 
 DP_LONG_RL_SOURCES := rtl/kmc_ecc_enc.v rtl/kmc_ecc_dec.v rtl/kmc_dp_ecc.v rtl/kmc_dp_rmw.v \
                       rtl/kmc_dp_write.v rtl/kmc_dp_read.v rtl/kmc_dp.v rtl/kmc_ram_1r1w.v \
-                      dv/unit/dp/tb_kmc_dp_rl.sv
+                      rtl/kmc_fifo_ptr.v dv/checkers/kmc_fifo_chk.sv dv/unit/dp/tb_kmc_dp_rl.sv
 
 $(BUILD)/dp_long_rl/tb_kmc_dp_long_rl: $(DP_LONG_RL_SOURCES) dv/unit/dp/kmc_dp_tb.svh
 	@mkdir -p $(@D)
@@ -400,12 +400,12 @@ UNIT_TESTS += axi_port_decerr_count
 
 .PHONY: axi_port_decerr_count
 
-AXI_PORT_DECERR_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_axi_port_fifo.v \
+AXI_PORT_DECERR_SOURCES := rtl/kmc_ram_1r1w.v rtl/kmc_map.v rtl/kmc_fifo_ptr.v rtl/kmc_axi_port_fifo.v \
                            rtl/kmc_axi_port_split.v rtl/kmc_axi_port_rob.v rtl/kmc_axi_port_wbuf.v \
-                           rtl/kmc_axi_port.v rtl/kmc_csr_counters.v \
+                           rtl/kmc_axi_port.v rtl/kmc_csr_counters.v dv/checkers/kmc_fifo_chk.sv \
                            dv/unit/axi_port/tb_axi_port_decerr_count.sv
 
-$(BUILD)/axi_port_decerr/tb_axi_port_decerr_count: $(AXI_PORT_DECERR_SOURCES)
+$(BUILD)/axi_port_decerr/tb_axi_port_decerr_count: $(AXI_PORT_DECERR_SOURCES) dv/tb/kmc_axi_port_dut.svh
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIMFLAGS) --timescale 1ns/1ps --top-module tb_axi_port_decerr_count -Mdir $(@D) \
 	  -o tb_axi_port_decerr_count $(AXI_PORT_DECERR_SOURCES)
