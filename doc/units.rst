@@ -57,7 +57,9 @@ Command queue
 
 kmc_cmdq takes the grant register in cycle G = H + 1, compares it with
 every entry and writes the new entry (or merges) at the end of G. The entry
-is visible to the scheduler from G + 1.
+is visible to the scheduler from G + 1. A new write entry is ready at the
+earliest in G + 2, because its ready bit is formed in G + 1 from the
+entry's own registers.
 
 * ``rd_free`` and ``wr_free`` count free entries that the arbiter may use
   (reserved ECC entries excluded). In cycle t they include every insert
@@ -65,14 +67,19 @@ is visible to the scheduler from G + 1.
 * ``wbuf_valid``, ``wbuf_slot`` and ``wbuf_merge`` are high in cycles G + 1
   and G + 2 of a granted write, beside the port's beats, naming the write
   buffer slot (the write entry's index) and whether the beats merge into a
-  queued entry.
+  queued entry. All three come from registers. In G + 1 they carry the
+  merge decision of G. If the merge target shows in the column pick
+  register in G + 1, the merge is lost: in G + 2 ``wbuf_lost`` is high,
+  ``wbuf_merge`` is low and ``wbuf_slot`` names the new entry, and kmc_dp
+  writes the first beat unmerged to that slot as well. ``wbuf_lost`` is low
+  in every other cycle.
 * ``merge_done_*`` from kmc_dp ends merge-pending of that slot. An entry
   with merge-pending set is not ready.
 * ``wdone_*`` tells the port that a write line is done, in cycle G + 1.
 * A read that hits an unissued full write of its line takes a read entry
   marked forwarding, which never becomes ready, and is sent on ``fwd_*`` in
-  G + 1. ``fwd_done_*`` returns after both beats were sent, freeing the read
-  entry and releasing the write entry's hold. A write entry with a hold is
+  G + 2 from a register. ``fwd_done_*`` returns after both beats were
+  sent, freeing the read entry and releasing the write entry's hold. A write entry with a hold is
   not ready and is not freed.
 * A read entry is freed when its column pick is registered. A write entry
   is freed by ``wr_done_*`` from kmc_dp after its data was read for the PHY.
@@ -88,8 +95,12 @@ is visible to the scheduler from G + 1.
 * A granted write takes a write credit in G even when it merges, and
   ``wr_free`` returns it in G + 1 once the merge is confirmed.
 * A forward whose source write shows in the column pick register in G + 1
-  is dropped: no ``fwd_valid`` is sent, the hold is released and the read
-  becomes an ordinary read behind the write.
+  is dropped. No ``fwd_valid`` is sent in G + 2, the hold is released in
+  G + 1 and the read becomes an ordinary read behind the write. The source
+  cannot be picked later than G + 1 because its hold keeps it from being
+  ready from G + 1 on.
+* No output of kmc_cmdq depends combinationally on the column pick
+  register.
 * A grant always wins over the internal insert port. ``int_ready`` is high
   only in a cycle without a grant in the grant register and with a reserved
   entry of the right kind free. Internal writes never merge and never take
@@ -282,6 +293,14 @@ pairs it with ``phy_rd_valid`` beats. PHY data has priority on ``ret_*``;
 forwarded beats use the free cycles. MRR data leaves on ``mrr_*`` instead of
 ``ret_*``.
 
+kmc_dp_write registers each port beat and writes it to its buffer half in
+the next cycle, or one cycle later when a merge read of that half collides
+with a write-out read. The first beat is registered in G + 1 with the slot
+and merge bit of that cycle. When ``wbuf_lost`` is high in G + 2, the
+first beat is written to the ``wbuf_slot`` of G + 2 with its own strobes
+as the slot mask, and its merge read (if still waiting) is not made. The
+merge read of G + 1 from the old target has no effect.
+
 RAM macros
 ----------
 
@@ -348,7 +367,11 @@ bound checker of kmc_ecc asserts. The answers in G are:
   free reserved read entry (``ecc_fill_taken``). A fill not taken goes to
   the internal queue.
 * A read waiting for a fill becomes ready in the cycle after the fill's
-  column pick. A read inserted in the cycle of that pick does not wait.
+  column pick. ``fill_pick_*`` is registered and names the fill's cache
+  entry in the cycle after that pick (P + 1), so the wait flags that
+  kmc_ecc registers in P still show the fill queued. kmc_cmdq therefore
+  ignores ``ecc_wait`` and ``int_wait`` for that entry in P and P + 1, and a
+  read inserted in either cycle does not wait.
 * ``ecc_block`` is registered. While it is high ``rd_free`` and ``wr_free``
   read zero.
 * ``pin_wr_*`` is registered and pins the check-byte line of every granted
@@ -654,10 +677,11 @@ vector once, and the CAMs see only those strobes.
 The merge decision of a write comes from the line compare late in G, so
 the write CAM does not wait for it. The free entry that the insert would
 take is claimed in G from the insert select alone, and it loads the
-fields, the control state and the age matrix row of the new write. Only
-its valid, ready and row-hit bits wait for the decision. A write that
-merges therefore leaves new fields in a free entry, which no unit reads
-because the entry is not valid.
+fields, the control state, the row-hit bit and the age matrix row of the
+new write. Only its valid bit waits for the decision, and its ready bit is
+held low in G and formed in G + 1 from the entry's own registers. A write
+that merges therefore leaves new fields in a free entry, which no unit
+reads because the entry is not valid.
 
 Bank state and timers (kmc_bank):
 

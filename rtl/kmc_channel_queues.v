@@ -116,6 +116,7 @@ module kmc_channel_queues #(
   wire                      wbuf_valid;
   wire [`KMC_WRQ_IDX_W-1:0] wbuf_slot;
   wire                      wbuf_merge;
+  wire                      wbuf_lost;
   wire                      merge_done_valid;
   wire [`KMC_WRQ_IDX_W-1:0] merge_done_slot;
   wire                      wr_done_valid;
@@ -266,6 +267,7 @@ module kmc_channel_queues #(
       .wbuf_valid      (wbuf_valid),
       .wbuf_slot       (wbuf_slot),
       .wbuf_merge      (wbuf_merge),
+      .wbuf_lost       (wbuf_lost),
       .merge_done_valid(merge_done_valid),
       .merge_done_slot (merge_done_slot),
       .wr_done_valid   (wr_done_valid),
@@ -333,6 +335,7 @@ module kmc_channel_queues #(
       .wbuf_valid      (wbuf_valid),
       .wbuf_slot       (wbuf_slot),
       .wbuf_merge      (wbuf_merge),
+      .wbuf_lost       (wbuf_lost),
       .merge_done_valid(merge_done_valid),
       .merge_done_slot (merge_done_slot),
       .wr_issue_valid  (wr_issue_valid),

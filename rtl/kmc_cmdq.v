@@ -71,6 +71,7 @@ module kmc_cmdq #(
     output wire                      wbuf_valid,
     output wire [`KMC_WRQ_IDX_W-1:0] wbuf_slot,
     output wire                      wbuf_merge,
+    output wire                      wbuf_lost,
     input  wire                      merge_done_valid,
     input  wire [`KMC_WRQ_IDX_W-1:0] merge_done_slot,
     input  wire                      wr_done_valid,
@@ -246,19 +247,24 @@ module kmc_cmdq #(
   reg [CIDX_W-1:0] pm_cidx_reg;
 
   // OUTPUT REGISTERS
-  reg wb_first_valid_reg;
-  reg [WI-1:0] wb_first_slot_reg;
-  reg wb_first_merge_reg;
-  reg wb_second_valid_reg;
-  reg [WI-1:0] wb_second_slot_reg;
-  reg wb_second_merge_reg;
+  reg wb_first_reg;
+  reg wbuf_valid_reg;
+  reg [WI-1:0] wbuf_slot_reg;
+  reg wbuf_merge_reg;
+  reg wbuf_lost_reg;
   reg wdone_valid_reg;
   reg [`KMC_PORT_W-1:0] wdone_port_reg;
   reg [`KMC_TAG_W-1:0] wdone_tag_reg;
+  reg fwd_pend_valid_reg;  // forward decided in G, checked in G + 1
+  reg [WI-1:0] fwd_pend_slot_reg;
+  reg [RI-1:0] fwd_pend_entry_reg;
+  reg [CTAG_W-1:0] fwd_pend_ctag_reg;
   reg fwd_valid_reg;
   reg [WI-1:0] fwd_slot_reg;
   reg [RI-1:0] fwd_entry_reg;
   reg [CTAG_W-1:0] fwd_ctag_reg;
+  reg fill_pick_valid_reg;
+  reg [CIDX_W-1:0] fill_pick_index_reg;
   wire [RI:0] rd_free_reg;
   wire [WI:0] wr_free_reg;
   wire [RI:0] rd_count_reg;
@@ -371,8 +377,13 @@ module kmc_cmdq #(
   // FILL PICK
   // Reads that wait on a check-byte fill may go once the fill is picked,
   // because the PHY returns data in command order.
+  // kmc_ecc learns of a fill pick one cycle late from fill_pick_valid, so
+  // its wait flags of that cycle still show the fill queued and are masked
+  // here as well.
   wire fill_pick_now = pick_read & (rd_pick_kind == KIND_FILL);
-  wire ins_fill_wait = ecc_on & (ins_internal ? int_wait : ecc_wait) & ~(fill_pick_now && rd_pick_cidx == ins_cidx);
+  wire fill_picked_last = fill_pick_valid_reg && fill_pick_index_reg == ins_cidx;
+  wire ins_fill_wait = ecc_on & (ins_internal ? int_wait : ecc_wait) & ~(fill_pick_now && rd_pick_cidx == ins_cidx) &
+      ~fill_picked_last;
 
   // PARTIAL WORDS
   // With ECC a write with a partly written word never merges. It takes its
@@ -437,9 +448,9 @@ module kmc_cmdq #(
   // A forward decided in G is checked against the pick register in G + 1 in
   // the same way. A source picked in G reaches DRAM ahead of the read, so the
   // read is kept as a plain DRAM read, the hold is dropped and no fwd_valid
-  // is sent.
-  wire fwd_cancel = fwd_valid_reg & wr_pick_valid & (col_pick_index[WI-1:0] == fwd_slot_reg);
-  wire [RDQ-1:0] rd_fwd_cancel = fwd_cancel ? ({{(RDQ - 1) {1'b0}}, 1'b1} << fwd_entry_reg) : {RDQ{1'b0}};
+  // is sent. The survivor goes out in G + 2 from a register.
+  wire fwd_cancel = fwd_pend_valid_reg & wr_pick_valid & (col_pick_index[WI-1:0] == fwd_pend_slot_reg);
+  wire [RDQ-1:0] rd_fwd_cancel = fwd_cancel ? ({{(RDQ - 1) {1'b0}}, 1'b1} << fwd_pend_entry_reg) : {RDQ{1'b0}};
   wire [WRQ-1:0] wr_hold_cancel = fwd_cancel ? wr_picked : {WRQ{1'b0}};
 
   // READ DECISION
@@ -793,10 +804,13 @@ module kmc_cmdq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pm_valid_reg        <= 1'b0;
-      wb_first_valid_reg  <= 1'b0;
-      wb_second_valid_reg <= 1'b0;
+      wb_first_reg        <= 1'b0;
+      wbuf_valid_reg      <= 1'b0;
+      wbuf_lost_reg       <= 1'b0;
       wdone_valid_reg     <= 1'b0;
+      fwd_pend_valid_reg  <= 1'b0;
       fwd_valid_reg       <= 1'b0;
+      fill_pick_valid_reg <= 1'b0;
       rd_wait_wr_reg      <= 1'b0;
       wr_wait_rd_reg      <= 1'b0;
       bank_busy_reg       <= {NB{1'b0}};
@@ -811,52 +825,58 @@ module kmc_cmdq #(
       iss_rd_kind_reg <= pick_read ? rd_pick_kind : KIND_PLAIN;
       iss_wr_ecc_reg <= pick_write & wr_pick_ecc;
       pm_valid_reg <= ins_write & wr_do_merge;
-      wb_first_valid_reg <= ins_port_write;
-      wb_second_valid_reg <= wb_first_valid_reg;
+      wb_first_reg <= ins_port_write;
+      wbuf_valid_reg <= ins_port_write | wb_first_reg;
+      wbuf_lost_reg <= race_lost;
       wdone_valid_reg <= wdone_now | bsend_fire;
       rmw_req_valid_reg <= ins_rmw;
-      fwd_valid_reg <= ins_read & rd_do_fwd;
+      fwd_pend_valid_reg <= ins_read & rd_do_fwd;
+      fwd_valid_reg <= fwd_pend_valid_reg & ~fwd_cancel;
+      fill_pick_valid_reg <= fill_pick_now;
       rd_wait_wr_reg <= rd_wait_any | (ins_read & rd_wait_all) | (fill_companion & |fill_cand);
       wr_wait_rd_reg      <= wr_war_any | (wr_ins_alloc & (|war_new)) | (race_lost & (|(pm_war_reg & ~rd_picked)));
       bank_busy_reg <= bank_busy_next;
     end
-    pm_target_reg       <= cand_slot;
-    pm_new_reg          <= wr_open_index;
-    pm_rank_reg         <= ins_rank;
-    pm_bank_reg         <= ins_bank;
-    pm_row_reg          <= ins_row;
-    pm_lcol_reg         <= ins_lcol;
-    pm_mask_reg         <= ins_mask;
-    pm_urgent_reg       <= ins_req[`KMC_REQ_URGENT];
-    pm_hit_reg          <= ins_hit;
-    pm_war_reg          <= war_new;
-    pm_cidx_reg         <= ecc_index;
-    wb_first_slot_reg   <= wr_do_merge ? cand_slot : wr_open_index;
-    wb_first_merge_reg  <= wr_do_merge;
-    wb_second_slot_reg  <= wbuf_slot;
-    wb_second_merge_reg <= wbuf_merge;
-    wdone_port_reg      <= wdone_now ? ins_port : bsend_port;
-    wdone_tag_reg       <= wdone_now ? ins_req[`KMC_REQ_TAG] : bsend_tag;
-    wdone_resp_reg      <= (~wdone_now & bsend_poison) ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY;
-    rmw_req_slot_reg    <= wr_open_index;
-    rmw_req_index_reg   <= ecc_index;
-    rmw_req_rank_reg    <= ins_rank;
-    rmw_req_bank_reg    <= ins_bank;
-    rmw_req_row_reg     <= ins_row;
-    rmw_req_lcol_reg    <= ins_lcol;
-    fwd_slot_reg        <= cand_slot;
-    fwd_entry_reg       <= rd_alloc_index;
-    fwd_ctag_reg        <= ins_ctag;
-    pin_wr_index_reg    <= ecc_index;
-    pin_drop_index_reg  <= pin_wr_index_reg;
-    iss_rd_index_reg    <= rd_pick_cidx;
-    iss_rd_rank_reg     <= rd_pick_rank;
-    iss_rd_bank_reg     <= rd_pick_bank;
-    iss_rd_row_reg      <= rd_pick_row;
-    iss_rd_lcol_reg     <= rd_pick_lcol;
-    iss_wr_index_reg    <= wr_pick_cidx;
-    iss_wr_sub_reg      <= wr_pick_sub;
-    iss_rd_target_reg   <= rd_pick_target;
+    pm_target_reg <= cand_slot;
+    pm_new_reg <= wr_open_index;
+    pm_rank_reg <= ins_rank;
+    pm_bank_reg <= ins_bank;
+    pm_row_reg <= ins_row;
+    pm_lcol_reg <= ins_lcol;
+    pm_mask_reg <= ins_mask;
+    pm_urgent_reg <= ins_req[`KMC_REQ_URGENT];
+    pm_hit_reg <= ins_hit;
+    pm_war_reg <= war_new;
+    pm_cidx_reg <= ecc_index;
+    wbuf_slot_reg       <= ins_port_write ? (wr_do_merge ? cand_slot : wr_open_index) :
+        race_lost ? pm_new_reg : wbuf_slot_reg;
+    wbuf_merge_reg <= ins_port_write ? wr_do_merge : wbuf_merge_reg & ~race_lost;
+    wdone_port_reg <= wdone_now ? ins_port : bsend_port;
+    wdone_tag_reg <= wdone_now ? ins_req[`KMC_REQ_TAG] : bsend_tag;
+    wdone_resp_reg <= (~wdone_now & bsend_poison) ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY;
+    rmw_req_slot_reg <= wr_open_index;
+    rmw_req_index_reg <= ecc_index;
+    rmw_req_rank_reg <= ins_rank;
+    rmw_req_bank_reg <= ins_bank;
+    rmw_req_row_reg <= ins_row;
+    rmw_req_lcol_reg <= ins_lcol;
+    fwd_pend_slot_reg <= cand_slot;
+    fwd_pend_entry_reg <= rd_alloc_index;
+    fwd_pend_ctag_reg <= ins_ctag;
+    fwd_slot_reg <= fwd_pend_slot_reg;
+    fwd_entry_reg <= fwd_pend_entry_reg;
+    fwd_ctag_reg <= fwd_pend_ctag_reg;
+    fill_pick_index_reg <= rd_pick_cidx;
+    pin_wr_index_reg <= ecc_index;
+    pin_drop_index_reg <= pin_wr_index_reg;
+    iss_rd_index_reg <= rd_pick_cidx;
+    iss_rd_rank_reg <= rd_pick_rank;
+    iss_rd_bank_reg <= rd_pick_bank;
+    iss_rd_row_reg <= rd_pick_row;
+    iss_rd_lcol_reg <= rd_pick_lcol;
+    iss_wr_index_reg <= wr_pick_cidx;
+    iss_wr_sub_reg <= wr_pick_sub;
+    iss_rd_target_reg <= rd_pick_target;
   end
 
   // AGE MATRICES AND CAPS
@@ -937,12 +957,15 @@ module kmc_cmdq #(
   assign wr_wait_rd = wr_wait_rd_reg;
   assign bank_busy = bank_busy_reg;
 
-  // The slot of the first beat is settled by the pick register in G + 1
-  assign wbuf_valid = wb_first_valid_reg | wb_second_valid_reg;
-  assign wbuf_slot = wb_first_valid_reg ? (race_lost ? pm_new_reg : wb_first_slot_reg) : wb_second_slot_reg;
-  assign wbuf_merge = wb_first_valid_reg ? (wb_first_merge_reg & ~race_lost) : wb_second_merge_reg;
+  // The first beat goes out with the merge decided in G. When the pick
+  // register of G + 1 takes the target, wbuf_lost in G + 2 moves that beat
+  // to the slot of the second beat, unmerged.
+  assign wbuf_valid = wbuf_valid_reg;
+  assign wbuf_slot = wbuf_slot_reg;
+  assign wbuf_merge = wbuf_merge_reg;
+  assign wbuf_lost = wbuf_lost_reg;
 
-  assign fwd_valid = fwd_valid_reg & ~fwd_cancel;
+  assign fwd_valid = fwd_valid_reg;
   assign fwd_slot = fwd_slot_reg;
   assign fwd_entry = fwd_entry_reg;
   assign fwd_ctag = fwd_ctag_reg;
@@ -950,8 +973,8 @@ module kmc_cmdq #(
   // ECC SIDE INFORMATION
   assign int_slot = int_alloc_index;
   assign ecc_fill_taken = fill_companion;
-  assign fill_pick_valid = fill_pick_now;
-  assign fill_pick_index = rd_pick_cidx;
+  assign fill_pick_valid = fill_pick_valid_reg;
+  assign fill_pick_index = fill_pick_index_reg;
   // Every port write pins its check-byte line in G + 1, a merging one too,
   // because the merge may still lose the race and need its own entry. The
   // spare pin of a merge that commits is given back in G + 2. The pins then

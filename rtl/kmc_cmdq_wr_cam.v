@@ -139,8 +139,8 @@ module kmc_cmdq_wr_cam #(
   // Insert strobes, one source per entry and cycle. A free entry named by
   // the insert select is claimed before the merge decision is known and
   // takes the fields and control state of the insert either way. Only its
-  // valid, ready and row-hit bits wait for alloc, because the merge decision
-  // comes late from the line compare and the claimed entry is free.
+  // valid bit waits for alloc, because the merge decision comes late from
+  // the line compare and the claimed entry is free.
   wire [WRQ-1:0] take_pm = claim & {WRQ{race_lost}};
   wire [WRQ-1:0] take_ins = claim & {WRQ{~race_lost}};
   wire [WRQ-1:0] rmw_internal = ~claim & rmw_done & wr_internal_reg;
@@ -151,8 +151,6 @@ module kmc_cmdq_wr_cam #(
   wire [WRQ-1:0] ready_next;
   wire [WRQ-1:0] war_kept;
   wire [WRQ-1:0] war_left_any;
-  wire ins_war_any = |ins_war;
-  wire pm_war_any = |(pm_war & ~rd_picked);
   wire [NB*WRQ-1:0] bank_live_oh;  // bank-major
   wire [WRQ-1:0] written_next = wr_written_reg | data_done;
   wire [WRQ-1:0] issued_next = ~claim & (wr_issued_reg | picked);
@@ -234,13 +232,14 @@ module kmc_cmdq_wr_cam #(
       assign war_left_any[i] = |(wr_war_reg[i*RDQ+:RDQ] & ~rd_picked);
       assign war_kept[i] = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] & war_left_any[i];
 
-      // Ready is formed from the one-bit summary of each wait, with the late
-      // insert decisions in the last gates. A count never wraps, so a hold or
-      // merge added in this cycle is enough to keep the entry waiting.
+      // Ready is formed from the one-bit summary of each wait. A count never
+      // wraps, so a hold or merge added in this cycle is enough to keep the
+      // entry waiting. A claimed entry is first ready in G + 2, from its own
+      // registers, because the line compare and the merge decision are too
+      // late in G to reach its ready bit.
       wire ready_kept = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] & ~waw_next[i] & ~war_left_any[i] &
           ~|merges_kept[i*MERGE_W+:MERGE_W] & ~|holds_kept[i*HOLD_W+:HOLD_W] & ~nodata_next[i] & ~rmw_next[i];
-      wire ready_taken = (race_lost ? ~pm_war_any : ~ins_waw & ~ins_war_any) & ~nodata_next[i] & ~rmw_next[i];
-      assign ready_next[i] = claim[i] ? alloc[i] & ready_taken : ready_kept & ~merge_add[i] & ~hold_add[i];
+      assign ready_next[i] = ~claim[i] & ready_kept & ~merge_add[i] & ~hold_add[i];
 
       for (b = 0; b < NB; b = b + 1) begin : g_bank
         assign bank_live_oh[b*WRQ+i] = wr_valid_reg[i] & ~wr_release[i] & (entry_rb == b[RB_W-1:0]);
@@ -286,7 +285,7 @@ module kmc_cmdq_wr_cam #(
       wr_rmw_reg        <= rmw_next;
       wr_bsend_reg      <= bsend_next;
     end
-    wr_hit_reg <= (alloc & {WRQ{race_lost ? pm_hit : ins_hit}}) | (~alloc & hit_kept);
+    wr_hit_reg <= (claim & {WRQ{race_lost ? pm_hit : ins_hit}}) | (~claim & hit_kept);
   end
 
   // ENTRY FIELDS

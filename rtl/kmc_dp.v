@@ -18,6 +18,7 @@ module kmc_dp #(
     input  wire                      wbuf_valid,
     input  wire [`KMC_WRQ_IDX_W-1:0] wbuf_slot,
     input  wire                      wbuf_merge,
+    input  wire                      wbuf_lost,
     output wire                      merge_done_valid,
     output wire [`KMC_WRQ_IDX_W-1:0] merge_done_slot,
 
@@ -178,6 +179,7 @@ module kmc_dp #(
       .wbuf_valid      (wbuf_valid),
       .wbuf_slot       (wbuf_slot),
       .wbuf_merge      (wbuf_merge),
+      .wbuf_lost       (wbuf_lost),
       .merge_done_valid(merge_done_valid),
       .merge_done_slot (merge_done_slot),
       .wr_issue_valid  (wr_issue_valid),

@@ -15,6 +15,7 @@ module kmc_dp_write #(
     input  wire                      wbuf_valid,
     input  wire [`KMC_WRQ_IDX_W-1:0] wbuf_slot,
     input  wire                      wbuf_merge,
+    input  wire                      wbuf_lost,
     output wire                      merge_done_valid,
     output wire [`KMC_WRQ_IDX_W-1:0] merge_done_slot,
 
@@ -220,9 +221,15 @@ module kmc_dp_write #(
       reg bypass_valid_reg;
       reg [BEAT_W-1:0] bypass_data_reg;
 
+      // A first beat whose merge lost its race is rewritten unmerged to
+      // the slot that comes with the second beat, while it is held here
+      wire lost = (half == 0) & wbuf_lost;
+      wire [SLOT_W-1:0] write_slot = lost ? wbuf_slot : beat_slot_reg;
+      wire write_merge = beat_merge_reg & ~lost;
+
       wire arrive = beat_in & (in_second_reg == half);
       wire read_now = arrive & wbuf_merge & ~wo_read[half];
-      wire read_late = beat_valid_reg & beat_wait_reg;
+      wire read_late = beat_valid_reg & beat_wait_reg & ~lost;
       wire [SLOT_W-1:0] merge_slot = read_late ? beat_slot_reg : wbuf_slot;
       wire write = beat_valid_reg & ~beat_wait_reg;
       wire [BEAT_W-1:0] old_data = bypass_valid_reg ? bypass_data_reg :
@@ -238,7 +245,7 @@ module kmc_dp_write #(
       end
 
       assign merge_read[half] = read_now | read_late;
-      assign merge_write[half] = write & beat_merge_reg;
+      assign merge_write[half] = write & write_merge;
 
       // Read port, write-out first
       assign ram_rd_en[half] = wo_read[half] | merge_read[half] | rmw_read[half] | fwd_read[half];
@@ -249,13 +256,13 @@ module kmc_dp_write #(
       // Write-back beats of the ECC unit take the write port when beats of
       // the ports leave it free
       assign port_write[half] = write;
-      assign port_slot[half*SLOT_W+:SLOT_W] = beat_slot_reg;
-      assign port_merge[half] = beat_merge_reg;
+      assign port_slot[half*SLOT_W+:SLOT_W] = write_slot;
+      assign port_merge[half] = write_merge;
       assign port_strb[half*BEAT_BYTES+:BEAT_BYTES] = beat_strb_reg;
       assign ib_write[half] = ib_valid & (ib_half == half) & ~write & ~rmw_write[half];
       assign ram_wr_en[half] = write | rmw_write[half] | ib_write[half];
-      assign ram_wr_addr[half*SLOT_W+:SLOT_W] = write ? beat_slot_reg : rmw_write[half] ? rmw_slot : ib_slot;
-      assign ram_wr_data[half*BEAT_W+:BEAT_W] = write ? (beat_merge_reg ? merged : beat_data_reg) :
+      assign ram_wr_addr[half*SLOT_W+:SLOT_W] = write ? write_slot : rmw_write[half] ? rmw_slot : ib_slot;
+      assign ram_wr_data[half*BEAT_W+:BEAT_W] = write ? (write_merge ? merged : beat_data_reg) :
                 rmw_write[half] ? rmw_data : ib_data;
 
       always @(posedge clk) begin
@@ -264,23 +271,25 @@ module kmc_dp_write #(
           beat_wait_reg    <= 1'b0;
           bypass_valid_reg <= 1'b0;
         end else begin
-          beat_valid_reg   <= arrive | read_late;
+          beat_valid_reg   <= arrive | (beat_valid_reg & beat_wait_reg);
           beat_wait_reg    <= arrive & wbuf_merge & wo_read[half];
-          bypass_valid_reg <= merge_read[half] & write & (beat_slot_reg == merge_slot);
+          bypass_valid_reg <= merge_read[half] & write & (write_slot == merge_slot);
         end
         if (arrive) begin
           beat_merge_reg <= wbuf_merge;
           beat_slot_reg  <= wbuf_slot;
           beat_data_reg  <= wd_data;
           beat_strb_reg  <= wd_strb;
+        end else if (lost) begin
+          beat_merge_reg <= 1'b0;
+          beat_slot_reg  <= wbuf_slot;
         end
         bypass_data_reg <= ram_wr_data[half*BEAT_W+:BEAT_W];
       end
 
       always @(posedge clk) begin
         if (write) begin
-          slot_mask_reg[beat_slot_reg] <= beat_merge_reg ?
-                        (slot_mask_reg[beat_slot_reg] | beat_strb_reg) : beat_strb_reg;
+          slot_mask_reg[write_slot] <= write_merge ? (slot_mask_reg[write_slot] | beat_strb_reg) : beat_strb_reg;
         end else if (rmw_write[half]) begin
           slot_mask_reg[rmw_slot] <= rmw_mask;
         end else if (ib_write[half]) begin

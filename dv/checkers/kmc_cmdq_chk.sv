@@ -89,7 +89,9 @@ module kmc_cmdq_chk #(
   logic pick_write_last;
   logic [`KMC_RDQ_IDX_W-1:0] pick_index_last;
   logic pick_valid_last;
+  logic [WRQ-1:0] wr_claim_last;
   always_ff @(posedge clk) begin
+    wr_claim_last <= rst_n ? wr_claim : '0;
     rd_ready_last <= rst_n ? rd_ready_reg : '0;
     wr_ready_last <= rst_n ? wr_ready_reg : '0;
     grant_write_last <= rst_n & grant_valid & grant_req[`KMC_REQ_WRITE];
@@ -131,6 +133,7 @@ module kmc_cmdq_chk #(
   logic retire_unissued;
   logic claim_free;
   logic no_hold_when_written;
+  logic claimed_not_ready;
 
   always_comb begin
     int open_rd_free;
@@ -217,6 +220,8 @@ module kmc_cmdq_chk #(
     // release ignores the holds added in its cycle
     claim_free = !(|(wr_claim & wr_valid_reg)) && ((wr_alloc & ~wr_claim) == '0);
     no_hold_when_written = !(|(wr_hold_add & (wr_written_reg | wr_data_done)));
+    // A write entry claimed in G is not ready before G + 2
+    claimed_not_ready = !(|(wr_claim_last & wr_ready_reg));
   end
 
   // CONCURRENT FORM
@@ -262,6 +267,8 @@ module kmc_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) claim_free);
   a_no_hold_when_written :
   assert property (@(posedge clk) disable iff (!rst_n) no_hold_when_written);
+  a_claimed_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) claimed_not_ready);
   a_int_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !int_ready);
 
@@ -294,6 +301,7 @@ module kmc_cmdq_chk #(
       f_retire_unissued : assert (retire_unissued);
       f_claim_free : assert (claim_free);
       f_no_hold_when_written : assert (no_hold_when_written);
+      f_claimed_not_ready : assert (claimed_not_ready);
       f_one_candidate : assert (one_candidate);
     end else begin
       f_int_ready_reset : assert (!int_ready);

@@ -12,6 +12,7 @@ module kmc_dp_chk #(
     input logic wbuf_valid,
     input logic [`KMC_WRQ_IDX_W-1:0] wbuf_slot,
     input logic wbuf_merge,
+    input logic wbuf_lost,
     input logic merge_done_valid,
     input logic [`KMC_WRQ_IDX_W-1:0] merge_done_slot,
     input logic wr_issue_valid,
@@ -74,7 +75,7 @@ module kmc_dp_chk #(
       wr_issue_last <= wr_issue_valid;
       for (int s = 0; s < SLOTS; s++) begin
         merges[s] <= merges[s]
-                    + ((wbuf_valid && !first_beat_seen && wbuf_merge && int'(wbuf_slot) == s) ? 1 : 0)
+                    + ((wbuf_valid && first_beat_seen && wbuf_merge && int'(wbuf_slot) == s) ? 1 : 0)
                     - ((merge_done_valid && int'(merge_done_slot) == s) ? 1 : 0);
         slot_forwards[s] <= slot_forwards[s]
                     + ((fwd_valid && int'(fwd_slot) == s) ? 1 : 0)
@@ -90,8 +91,11 @@ module kmc_dp_chk #(
 
   // PROPERTIES
   wire beat_with_slot = wd_valid == wbuf_valid;
+  // A merge that lost its race names the new slot with the second beat
   wire pair_complete = !first_beat_seen ||
-        (wbuf_valid && wbuf_slot == first_slot && wbuf_merge == first_merge);
+        (wbuf_valid && (wbuf_lost ? first_merge && !wbuf_merge :
+                        wbuf_slot == first_slot && wbuf_merge == first_merge));
+  wire lost_on_second = !wbuf_lost || first_beat_seen;
   // A read keeps its tag until its second beat, and a tag may enter a full
   // queue only in the cycle that the oldest read takes its second beat
   wire tagq_no_overflow = !rd_issue_valid ||
@@ -121,6 +125,8 @@ module kmc_dp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) beat_with_slot);
   a_pair_complete :
   assert property (@(posedge clk) disable iff (!rst_n) pair_complete);
+  a_lost_on_second :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_on_second);
   a_tagq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) tagq_no_overflow);
   a_tagq_no_underflow :
@@ -157,6 +163,7 @@ module kmc_dp_chk #(
     if (rst_n) begin
       f_beat_with_slot : assert (beat_with_slot);
       f_pair_complete : assert (pair_complete);
+      f_lost_on_second : assert (lost_on_second);
       f_tagq_no_overflow : assert (tagq_no_overflow);
       f_tagq_no_underflow : assert (tagq_no_underflow);
       f_tagq_in_step : assert (tagq_in_step);

@@ -66,7 +66,7 @@ module tb_kmc_cmdq #(
   logic [ROW_W-1:0] row_cmd_row;
   logic [NB-1:0] bank_open;
   logic [NB*ROW_W-1:0] bank_row;
-  logic wbuf_valid, wbuf_merge;
+  logic wbuf_valid, wbuf_merge, wbuf_lost;
   logic [WI-1:0] wbuf_slot;
   logic merge_done_valid, wr_done_valid, fwd_done_valid;
   logic [WI-1:0] merge_done_slot, wr_done_slot, fwd_done_slot;
@@ -269,6 +269,13 @@ module tb_kmc_cmdq #(
   int last_rd_entry;
   int last_wr_slot;
   int last_wbuf_merge;
+  bit last_wbuf_lost;
+  bit fill_pick_due;
+  int fill_pick_line;
+  int fill_pick_serial;
+  bit fill_drop_due;  // the fill stops showing as queued from the next lookup
+  int fill_drop_line;
+  int fill_drop_serial;
 
   // Forwarded reads awaiting fwd_done
   line_data_t fwd_snapshot[RDQ];
@@ -344,6 +351,7 @@ module tb_kmc_cmdq #(
   // Cover counts of the ECC run
   int fills_taken = 0;
   int fill_waits = 0;
+  int late_fill_reads = 0;  // reads told to wait for a fill already picked
   int rmw_reads = 0;
   int scrubs_kept = 0;
   int scrubs_dropped = 0;
@@ -486,6 +494,8 @@ module tb_kmc_cmdq #(
     ins_prev = '{default: 0};
     pin_pending = 0;
     drop_due = 0;
+    fill_pick_due = 0;
+    fill_drop_due = 0;
     grant_valid <= 1'b0;
     int_valid <= 1'b0;
     col_pick_valid <= 1'b0;
@@ -630,6 +640,17 @@ module tb_kmc_cmdq #(
     end
     wr_issue_due = 0;
 
+    // FILL PICK
+    // The ECC side hears of a fill pick one cycle after the pick register,
+    // and stops reporting the fill as queued only then
+    `CHECK(fill_pick_valid == fill_pick_due && (!fill_pick_due || fill_pick_index == 5'(cache_index_of(fill_pick_line))),
+           $sformatf("fill_pick %0d index %0d, expected %0d for line %0d", fill_pick_valid, fill_pick_index,
+                     fill_pick_due, fill_pick_line))
+    fill_drop_due = fill_pick_due;
+    fill_drop_line = fill_pick_line;
+    fill_drop_serial = fill_pick_serial;
+    fill_pick_due = 0;
+
     // CHECK-BYTE PINS
     // Every port write pins its line in G + 1, and a merge that committed
     // gives its spare pin back in G + 2
@@ -709,6 +730,7 @@ module tb_kmc_cmdq #(
     else block_run = 0;
     if (ecc_mode && int_valid) begin
       bit free = 0;
+      bit merge_wait;
       if (!int_req[`KMC_REQ_WRITE]) begin
         for (e = RD_OPEN; e < RDQ - (int_kind == 2'd3 ? 1 : 0); e++) if (!rdq_valid[e]) free = 1;
       end else begin
@@ -716,8 +738,12 @@ module tb_kmc_cmdq #(
         // A check-byte write-back may also take an open entry while two are free
         if (int_kind == 2'd0 && open_writes_free() >= 2) free = 1;
       end
-      // Ready needs both. Both must give ready once the block has emptied the grant register.
-      `CHECK(int_ready ? !grant_valid && free : !(free && block_run >= 2), $sformatf(
+      // Ready needs both, and an internal write also waits for the merge of
+      // the last grant to be checked. Ready must follow once the block has
+      // emptied the grant register.
+      merge_wait = int_req[`KMC_REQ_WRITE] && ins_last.valid && ins_last.write && !ins_last.internal &&
+          wbuf_merge;
+      `CHECK(int_ready ? !grant_valid && free && !merge_wait : !(free && block_run >= 2 && !merge_wait), $sformatf(
              "int_ready %0d with grant %0d and a free reserved entry %0d (write %0d, kind %0d, reserved valid rd %b wr %b)",
              int_ready, grant_valid, free, int_req[`KMC_REQ_WRITE], int_kind, rdq_valid[RDQ-1:RD_OPEN],
              wrq_valid[WRQ-1:WR_OPEN]))
@@ -762,8 +788,9 @@ module tb_kmc_cmdq #(
       end
       if (rd_rec[e].kind == RD_FILL) begin
         fill_picked_at[rd_rec[e].fill_serial] = cycle;
-        if (fill_pending.exists(cache_index_of(n)) && fill_pending[cache_index_of(n)] == rd_rec[e].fill_serial)
-          fill_pending.delete(cache_index_of(n));
+        fill_pick_due    = 1;
+        fill_pick_line   = n;
+        fill_pick_serial = rd_rec[e].fill_serial;
       end
       if (n == trace_line || (rd_rec[e].kind == RD_RMW && wr_rec[rd_rec[e].target].line == trace_line))
         $display("TRACE %0d read pick entry %0d kind %0d target %0d", cycle, e, rd_rec[e].kind, rd_rec[e].target);
@@ -882,6 +909,13 @@ module tb_kmc_cmdq #(
         rd_rec[e].target = ins_last.target;
         rd_rec[e].fill_serial = ins_last.internal ? -1 : ins_last.fill_serial;
         last_rd_entry = e;
+        // A read told to wait for a fill that was picked by its insert cycle does not wait
+        if (rd_rec[e].fill_serial >= 0) begin
+          bit picked = fill_picked_at.exists(rd_rec[e].fill_serial) && fill_picked_at[rd_rec[e].fill_serial] < cycle;
+          `CHECK(dut.u_rd_cam.rd_fill_wait_reg[e] == !picked, $sformatf(
+                 "read entry %0d fill wait %0d for a fill picked %0d", e, dut.u_rd_cam.rd_fill_wait_reg[e], picked))
+          if (picked) late_fill_reads++;
+        end
         `CHECK(rdq_ctag[e*`KMC_CTAG_W+:`KMC_CTAG_W] == rd_rec[e].ctag, "read ctag");
         `CHECK(line_of_fields(
                rdq_rank[e], rdq_bank[e*4+:4], rdq_row[e*ROW_W+:ROW_W], rdq_lcol[e*5+:5]
@@ -891,10 +925,12 @@ module tb_kmc_cmdq #(
     `CHECK(new_count == (ins_last.valid && !ins_last.write) + ins_last.fill_taken,
            "one read entry per read insert, two with a fill");
 
-    // First beat of a granted write names its slot
+    // First beat of a granted write names its slot. A merge whose target
+    // shows in the pick register now loses and moves in G + 2.
     if (ins_last.valid && ins_last.write && !ins_last.internal) begin
       bit partial = ecc_mode && partial_word(ins_last.mask);
-      `CHECK(wbuf_valid, "wbuf_valid missing in G + 1");
+      bit lost = wbuf_merge && col_pick_valid && col_pick_write && col_pick_index == RI'(wbuf_slot);
+      `CHECK(wbuf_valid && !wbuf_lost, "wbuf_valid missing in G + 1");
       if (!partial) b_due.push_back('{ins_last.port, ins_last.tag, `KMC_RESP_OKAY, cycle, cycle});
       if (ins_last.line == trace_line)
         $display("TRACE %0d write G+1 slot %0d merge %0d wdone %0d rmw_req %0d partial %0d", cycle,
@@ -912,21 +948,22 @@ module tb_kmc_cmdq #(
                "pin_wr %0d index %0d for a port write of line %0d in slot %0d (mask %h)", pin_wr_valid,
                pin_wr_index, ins_last.line, wbuf_slot, ins_last.mask))
         pin_pending = 1;
-        drop_due = wbuf_merge;
+        drop_due = wbuf_merge && !lost;
         drop_line = ins_last.line;
         if (partial && !wbuf_merge) int_queue.push_back('{0, RD_RMW, ins_last.line, '0, int'(wbuf_slot)});
       end
       last_wr_slot = s;
       last_wbuf_merge = wbuf_merge;
+      last_wbuf_lost = lost;
       n = ins_last.line;
-      if (wbuf_merge) begin
+      if (lost) begin
+        `CHECK(wr_rec[s].active && wr_rec[s].line == n, "lost merge named a slot of another line");
+      end else if (wbuf_merge) begin
         merges_seen++;
         `CHECK(wr_rec[s].active && !wr_rec[s].issued && wr_rec[s].line == n && !wr_rec[s].internal,
                $sformatf("merge into slot %0d that is not an unissued port write of the line", s));
         `CHECK(!wr_rec[s].rmw_pending, $sformatf("merge into slot %0d with its read-modify-write outstanding", s));
         `CHECK(wr_rec[s].holds == 0, "merge into a write with forward holds");
-        `CHECK(!(col_pick_valid && col_pick_write && col_pick_index == s),
-               "merge into an entry picked now");
         slot_data[s] = apply_bytes(slot_data[s], ins_last.data, ins_last.mask);
         slot_mask[s] = slot_mask[s] | ins_last.mask;
         wr_rec[s].merges++;
@@ -940,11 +977,21 @@ module tb_kmc_cmdq #(
         if (col_pick_valid && col_pick_write && wr_rec[col_pick_index[WI-1:0]].line == n)
           races_seen++;
       end
+    end else if (ins_prev.valid && ins_prev.write && !ins_prev.internal && last_wbuf_lost) begin
+      s = wbuf_slot;
+      `CHECK(wbuf_valid && wbuf_lost && !wbuf_merge && s != last_wr_slot,
+             "lost merge not moved to a new slot in G + 2");
+      if (wr_rec[s].active) fail($sformatf("lost merge moved to busy slot %0d", s));
+      pending_new_valid[s] = 1;
+      pending_new[s] = ins_prev;
+      pending_new_by[s] = cycle;
+      last_wr_slot = s;
+      races_seen++;
     end else if (ins_prev.valid && ins_prev.write && !ins_prev.internal) begin
-      `CHECK(wbuf_valid && wbuf_slot == last_wr_slot && wbuf_merge == last_wbuf_merge,
+      `CHECK(wbuf_valid && !wbuf_lost && wbuf_slot == last_wr_slot && wbuf_merge == last_wbuf_merge,
              "wbuf in G + 2");
     end else begin
-      `CHECK(!wbuf_valid, "wbuf without a write");
+      `CHECK(!wbuf_valid && !wbuf_lost, "wbuf without a write");
     end
     `CHECK(pin_wr_valid == pin_pending, $sformatf("pin_wr %0d with %0d port writes granted last cycle",
                                                   pin_wr_valid, pin_pending))
@@ -998,12 +1045,12 @@ module tb_kmc_cmdq #(
         fail($sformatf("slot %0d never allocated", s));
     end
 
-    // Forward of the read inserted last cycle
+    // Forward of the read inserted two cycles ago
     if (fwd_valid) begin
       e = fwd_entry;
       s = fwd_slot;
       forwards_seen++;
-      `CHECK(rd_rec[e].active && rd_rec[e].born == cycle - 1 && rd_rec[e].kind == RD_PORT,
+      `CHECK(rd_rec[e].active && rd_rec[e].born == cycle - 2 && rd_rec[e].kind == RD_PORT,
              "fwd_entry is not the new port read");
       `CHECK(fwd_ctag == rd_rec[e].ctag, "fwd_ctag");
       `CHECK(
@@ -1131,6 +1178,11 @@ module tb_kmc_cmdq #(
     int candidates[$];
     bit grant_read_now = grant_valid && !grant_req[`KMC_REQ_WRITE];
     bit grant_write_now = grant_valid && grant_req[`KMC_REQ_WRITE];
+
+    if (fill_drop_due && fill_pending.exists(cache_index_of(fill_drop_line)) &&
+        fill_pending[cache_index_of(fill_drop_line)] == fill_drop_serial)
+      fill_pending.delete(cache_index_of(fill_drop_line));
+    fill_drop_due = 0;
 
     // Grants, with the ECC lookup answers of the same cycle
     grant_valid <= 1'b0;
@@ -1367,7 +1419,8 @@ module tb_kmc_cmdq #(
     int r;
     insert(1, 1, '1, w);
     insert(0, 1, '0, r);
-    `CHECK(fwd_valid && fwd_slot == w && fwd_entry == r, "full write hit is forwarded")
+    tick();
+    `CHECK(fwd_valid && fwd_slot == w && fwd_entry == r, "full write hit is forwarded in G + 2")
     `CHECK(!wrq_ready[w] && !rdq_ready[r], "forward source and forwarding read not ready")
     tick(14);
     `CHECK(!rdq_valid[r], "forwarding read freed by fwd_done")
@@ -1380,8 +1433,9 @@ module tb_kmc_cmdq #(
     int r;
     insert(1, 2, 64'h00ff, w);
     insert(0, 2, '0, r);
+    tick();
     `CHECK(!fwd_valid, "partial hit is not forwarded")
-    tick(3);
+    tick(2);
     `CHECK(rdq_valid[r] && !rdq_ready[r] && rd_wait_wr, "read waits on a partial write")
     pick(1, w);
     tick();
@@ -1410,6 +1464,7 @@ module tb_kmc_cmdq #(
     int r;
     insert(1, 4, '1, w1);
     insert(0, 4, '0, r);
+    tick();
     `CHECK(fwd_valid, "read of a complete write forwards")
     insert(1, 4, 64'h3, w2);
     `CHECK(!wbuf_merge && w2 != w1, "write after a forwarded write takes a new entry")
@@ -1439,6 +1494,8 @@ module tb_kmc_cmdq #(
     int w;
     insert(0, 6, '0, r);
     insert(1, 7, 64'h1, w);
+    `CHECK(rdq_ready[r] && !wrq_ready[w], "new write not ready in G + 1")
+    tick();
     `CHECK(rdq_ready[r] && wrq_ready[w], "requests to different lines are not ordered")
     drain();
   endtask
@@ -1448,16 +1505,24 @@ module tb_kmc_cmdq #(
   task automatic case_merge_race(bit early);
     int w1;
     insert(1, 8, 64'h00ff_00ff, w1);
+    tick();
     if (early) pick(1, w1);
     grant(1, 8, 64'hff00_0000, 2, 5);
     `CHECK(early == (col_pick_valid && col_pick_write && col_pick_index == w1),
            "pick placement around G")
     if (!early) pick(1, w1);
     tick();
-    `CHECK(wbuf_valid && !wbuf_merge && wbuf_slot != w1,
-           "write takes a new entry when its target was picked")
-    if (early) `CHECK(wrq_valid[wbuf_slot], "new entry written in G")
+    if (early) begin
+      `CHECK(wbuf_valid && !wbuf_merge && wbuf_slot != w1,
+             "write takes a new entry when its target was picked before G")
+      `CHECK(wrq_valid[wbuf_slot], "new entry written in G")
+    end else begin
+      `CHECK(wbuf_valid && wbuf_merge && wbuf_slot == w1 && !wbuf_lost,
+             "first beat names the merge target picked in G + 1")
+    end
     tick();
+    `CHECK(wbuf_valid && !wbuf_merge && wbuf_slot != w1 && wbuf_lost == !early,
+           "second beat names the new entry, with wbuf_lost after a late pick")
     `CHECK(wrq_valid[last_wr_slot] && !wrq_ready[w1], "new entry after the lost merge")
     races_seen++;
     drain();
@@ -1483,10 +1548,10 @@ module tb_kmc_cmdq #(
     if (write_after) grant(1, n, 64'hffff_0000, 3, 7);
     else tick();
     `CHECK(col_pick_valid && col_pick_write && col_pick_index == w, "write picked in G")
-    `CHECK(!fwd_valid, "no forward from a write picked in the insert cycle")
     r = new_read_entry();
     `CHECK(r >= 0 && !rdq_ready[r], "read entry written in G")
     tick();
+    `CHECK(!fwd_valid, "no forward from a write picked in the insert cycle")
     `CHECK(rdq_valid[r] && rdq_ready[r] && rdq_hit[r] && !dut.u_rd_cam.rd_fwd_reg[r],
            "read becomes a ready row-hit DRAM read")
     `CHECK(dut.u_wr_cam.wr_holds_reg[w*HOLD_W+:HOLD_W] == 0, "no hold left on the picked write")
@@ -1516,9 +1581,9 @@ module tb_kmc_cmdq #(
     grant(0, n, '0, 2, 6);
     pick(1, w);
     tick();
-    `CHECK(!fwd_valid, "partial hit is not forwarded")
     r = new_read_entry();
     tick();
+    `CHECK(!fwd_valid, "partial hit is not forwarded")
     `CHECK(rdq_ready[r] && !dut.u_rd_cam.rd_wait_reg[r], "wait on a write picked in G clears at once")
     drain();
   endtask
@@ -1552,6 +1617,7 @@ module tb_kmc_cmdq #(
     tick();
     dir_internal = 0;
     w = new_write_slot();
+    tick();
     `CHECK(w >= WR_OPEN && wrq_ready[w], "internal write queued")
     grant(1, n, '1, 2, 6);
     pick(1, w);
@@ -1705,10 +1771,10 @@ module tb_kmc_cmdq #(
     $display("checks %0d, forwards %0d, merges %0d, merge races %0d, read races %0d, order checks %0d",
              checks, forwards_seen, merges_seen, races_seen, read_races_seen, order_checks);
     if (ecc_mode) begin
-      $display("ECC: fills %0d, fill waits %0d, read-modify-write reads %0d, scrubs kept %0d dropped %0d, check-byte write-backs %0d, blocked cycles %0d, scrub write-backs capped at insert %0d",
-               fills_taken, fill_waits, rmw_reads, scrubs_kept, scrubs_dropped, check_writebacks,
+      $display("ECC: fills %0d, fill waits %0d (%0d on a picked fill), read-modify-write reads %0d, scrubs kept %0d dropped %0d, check-byte write-backs %0d, blocked cycles %0d, scrub write-backs capped at insert %0d",
+               fills_taken, fill_waits, late_fill_reads, rmw_reads, scrubs_kept, scrubs_dropped, check_writebacks,
                block_cycles, scrub_capped);
-      `CHECK(fills_taken > 20 && fill_waits > 20 && rmw_reads > 20 && scrubs_kept > 2 &&
+      `CHECK(fills_taken > 20 && fill_waits > 20 && late_fill_reads > 2 && rmw_reads > 20 && scrubs_kept > 2 &&
              scrubs_dropped > 2 && check_writebacks > 20 && block_cycles > 50,
              "ECC run reached fills, read-modify-writes, scrubs, write-backs and blocks")
     end

@@ -36,6 +36,7 @@
       .wbuf_valid      (1'b0), \
       .wbuf_slot       ('0), \
       .wbuf_merge      (1'b0), \
+      .wbuf_lost       (1'b0), \
       .merge_done_valid(), \
       .merge_done_slot (), \
       .wr_issue_valid  (1'b0), \

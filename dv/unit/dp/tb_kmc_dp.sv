@@ -22,6 +22,7 @@ module tb_kmc_dp;
   logic wbuf_valid;
   logic [`KMC_WRQ_IDX_W-1:0] wbuf_slot;
   logic wbuf_merge;
+  logic wbuf_lost;
   logic merge_done_valid;
   logic [`KMC_WRQ_IDX_W-1:0] merge_done_slot;
   logic wr_issue_valid;
@@ -58,6 +59,7 @@ module tb_kmc_dp;
       .wbuf_valid      (wbuf_valid),
       .wbuf_slot       (wbuf_slot),
       .wbuf_merge      (wbuf_merge),
+      .wbuf_lost       (wbuf_lost),
       .merge_done_valid(merge_done_valid),
       .merge_done_slot (merge_done_slot),
       .wr_issue_valid  (wr_issue_valid),
@@ -113,6 +115,7 @@ module tb_kmc_dp;
   bit pair_second;
   int pair_slot;
   bit pair_merge;
+  bit pair_lost;  // first beat named a merge target, the line goes to pair_slot
   logic [LINE_W-1:0] pair_data;
   logic [LINE_BYTES-1:0] pair_strb;
   longint write_next_ok;
@@ -171,12 +174,15 @@ module tb_kmc_dp;
   int count_mrrs;
   int count_forwards;
   int count_late_merges;
+  int count_lost;
+  int count_lost_late;
   int count_bypass;
   int count_fwd_hold;
   int count_tagq_peak;
   bit traffic_on;
   int write_rate;
   int merge_rate;
+  int lost_rate;
   int issue_rate;
   int read_rate;
   int fwd_rate;
@@ -328,6 +334,7 @@ module tb_kmc_dp;
     wd_strb <= 'x;
     wbuf_slot <= 'x;
     wbuf_merge <= 1'b0;
+    wbuf_lost <= 1'b0;
     wr_issue_valid <= 1'b0;
     wr_issue_slot <= 'x;
     rd_issue_valid <= 1'b0;
@@ -373,14 +380,24 @@ module tb_kmc_dp;
       wbuf_valid <= 1'b1;
       wbuf_slot <= pair_slot;
       wbuf_merge <= pair_merge;
+      wbuf_lost <= pair_lost;
       wd_data <= pair_data[BEAT_W+:BEAT_W];
       wd_strb <= pair_strb[`KMC_STRB_W+:`KMC_STRB_W];
       pair_second = 1'b0;
     end else if (traffic_on && next >= write_next_ok && $urandom_range(99) < write_rate) begin
       int s;
-      bit merge = $urandom_range(99) < merge_rate;
+      int target = -1;
+      // Nothing is queued for a merge right after a reset
+      bit merge = $urandom_range(99) < merge_rate && !first_after_reset;
       s = merge ? pick_slot(SLOT_QUEUED, 1'b0, 1'b0, next) : pick_slot(SLOT_FREE, 1'b0, 1'b0, next);
+      // A merge that loses its race names its target with the first beat
+      // only. The line takes a free slot named with the second beat.
       if (merge && s >= 0 && slot_forwards[s] != 0) s = -1;
+      if (merge && s >= 0 && $urandom_range(99) < lost_rate) begin
+        target = s;
+        merge = 1'b0;
+        s = pick_slot(SLOT_FREE, 1'b0, 1'b0, next);
+      end
       if (s >= 0) begin
         logic [LINE_W-1:0] data = random_line();
         logic [LINE_BYTES-1:0] strb;
@@ -394,13 +411,14 @@ module tb_kmc_dp;
         endcase
         pair_slot   = s;
         pair_merge  = merge;
+        pair_lost   = target >= 0;
         pair_data   = data;
         pair_strb   = strb;
         pair_second = 1'b1;
         wd_valid <= 1'b1;
         wbuf_valid <= 1'b1;
-        wbuf_slot <= s;
-        wbuf_merge <= merge;
+        wbuf_slot <= pair_lost ? target : s;
+        wbuf_merge <= merge | pair_lost;
         wd_data <= data[0+:BEAT_W];
         wd_strb <= strb[0+:`KMC_STRB_W];
         // The arbiter never grants writes in consecutive cycles
@@ -417,10 +435,12 @@ module tb_kmc_dp;
           slot_mask[s] = strb;
           slot_state[s] = SLOT_QUEUED;
           // Entry visible in the cycle of beat 0, picked and
-          // placed in the next two
-          slot_issue_ok[s] = next + 2;
-          slot_fwd_ok[s] = next + 1;
+          // placed in the next two. After a lost merge the entry is
+          // written one cycle later.
+          slot_issue_ok[s] = next + (pair_lost ? 3 : 2);
+          slot_fwd_ok[s] = next + (pair_lost ? 2 : 1);
           count_wr_lines++;
+          if (pair_lost) count_lost++;
         end
       end
     end
@@ -536,6 +556,7 @@ module tb_kmc_dp;
     if (!in_reset) begin
       check_outputs();
       if (dut.u_write.g_half[0].beat_wait_reg || dut.u_write.g_half[1].beat_wait_reg) count_late_merges++;
+      if (dut.u_write.g_half[0].beat_wait_reg && wbuf_lost) count_lost_late++;
       if (dut.u_write.g_half[0].bypass_valid_reg || dut.u_write.g_half[1].bypass_valid_reg) count_bypass++;
       if (dut.u_read.fwd_hold_valid_reg) count_fwd_hold++;
       if (read_queue.size() > count_tagq_peak) count_tagq_peak = read_queue.size();
@@ -593,6 +614,7 @@ module tb_kmc_dp;
   task automatic set_rates(int w, int m, int i, int r, int f, int g);
     write_rate = w;
     merge_rate = m;
+    lost_rate = m / 2;
     issue_rate = i;
     read_rate = r;
     fwd_rate = f;
@@ -665,13 +687,15 @@ module tb_kmc_dp;
             count_forwards == 0)
       fail("a kind of traffic never ran");
     if (count_late_merges == 0) fail("no merge read collided with a write-out");
+    if (count_lost == 0 || count_lost_late == 0) fail("no lost merge, or none held by a write-out");
     if (count_bypass == 0) fail("no back-to-back merge needed the bypass");
     if (count_fwd_hold == 0) fail("no forwarded beat waited for PHY data");
     if (count_tagq_peak < 30) fail($sformatf("tag FIFO peak only %0d", count_tagq_peak));
 
     $display(
-        "lines %0d merges %0d reads %0d mrrs %0d forwards %0d late merges %0d bypass %0d held beats %0d tag peak %0d",
-        count_wr_lines, count_merges, count_reads, count_mrrs, count_forwards, count_late_merges,
+        "lines %0d merges %0d lost %0d (%0d held) reads %0d mrrs %0d forwards %0d late merges %0d bypass %0d held beats %0d tag peak %0d",
+        count_wr_lines, count_merges, count_lost, count_lost_late, count_reads, count_mrrs, count_forwards,
+        count_late_merges,
         count_bypass, count_fwd_hold, count_tagq_peak);
     $display("checks %0d errors %0d", checks, errors);
     if (errors != 0 || checks == 0)
