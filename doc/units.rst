@@ -667,12 +667,17 @@ kmc_cmdq_wr_cam    write entries, their line compares, merge and hold
 kmc_cmdq_age       age matrix and age-cap flags, one per CAM
 kmc_cmdq_hit       row-hit update of a set of entries by the row pick
 kmc_cmdq_count     occupancy counts and the arbiter credits
+kmc_cmdq_hazard    line hazard decisions of the insert, the merge and
+                   forward checks against the pick register of G + 1,
+                   and the ``wbuf_*`` and ``fwd_*`` registers
+kmc_cmdq_issue     B responses, check-byte pins, ``rmw_req_*``,
+                   ``fill_pick_*`` and the issue information of a pick
 =================  =====================================================
 
-kmc_cmdq itself holds the insert select, the hazard decisions, the merge
-and forward checks against the pick register, the free entry search and
-the output registers. Every index it receives is decoded to a one-hot
-vector once, and the CAMs see only those strobes.
+kmc_cmdq itself holds the insert select, the free entry search, the row
+hit at insert, the wait flags and bank-busy vector, and the age-cap
+prescaler. Every index it receives is decoded to a one-hot vector once,
+and the CAMs see only those strobes.
 
 The merge decision of a write comes from the line compare late in G, so
 the write CAM does not wait for it. The free entry that the insert would
@@ -681,7 +686,9 @@ fields, the control state, the row-hit bit and the age matrix row of the
 new write. Only its valid bit waits for the decision, and its ready bit is
 held low in G and formed in G + 1 from the entry's own registers. A write
 that merges therefore leaves new fields in a free entry, which no unit
-reads because the entry is not valid.
+reads because the entry is not valid. For the same reason the age-cap
+flags of entries that are not inserted in a cycle are updated from
+``wr_valid_kept``, the valid bits without the insert.
 
 Bank state and timers (kmc_bank):
 

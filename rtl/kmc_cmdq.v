@@ -220,7 +220,7 @@ module kmc_cmdq #(
   wire [WRQ-1:0] wr_merging;
   wire [WRQ-1:0] wr_merge_full;
   wire [WRQ-1:0] wr_release;
-  wire [WRQ-1:0] wr_valid_next;
+  wire [WRQ-1:0] wr_valid_kept;
   wire wr_war_any;
   wire [NB-1:0] wr_bank_live;
   wire wr_pick_ecc;
@@ -232,39 +232,41 @@ module kmc_cmdq #(
   wire rmw_waw_reg;
   wire [WI-1:0] rmw_waw_slot;
 
-  // MERGE AWAITING THE PICK CHECK OF G + 1
-  reg pm_valid_reg;
-  reg [WI-1:0] pm_target_reg;
-  reg [WI-1:0] pm_new_reg;
-  reg [RANK_W-1:0] pm_rank_reg;
-  reg [BANK_W-1:0] pm_bank_reg;
-  reg [ROW_W-1:0] pm_row_reg;
-  reg [LCOL_W-1:0] pm_lcol_reg;
-  reg [MASK_W-1:0] pm_mask_reg;
-  reg pm_urgent_reg;
-  reg pm_hit_reg;
-  reg [RDQ-1:0] pm_war_reg;
-  reg [CIDX_W-1:0] pm_cidx_reg;
+  // B SELECT
+  wire [WRQ-1:0] bsend_select;
+  wire bsend_fire;
 
-  // OUTPUT REGISTERS
-  reg wb_first_reg;
-  reg wbuf_valid_reg;
-  reg [WI-1:0] wbuf_slot_reg;
-  reg wbuf_merge_reg;
-  reg wbuf_lost_reg;
-  reg wdone_valid_reg;
-  reg [`KMC_PORT_W-1:0] wdone_port_reg;
-  reg [`KMC_TAG_W-1:0] wdone_tag_reg;
-  reg fwd_pend_valid_reg;  // forward decided in G, checked in G + 1
-  reg [WI-1:0] fwd_pend_slot_reg;
-  reg [RI-1:0] fwd_pend_entry_reg;
-  reg [CTAG_W-1:0] fwd_pend_ctag_reg;
-  reg fwd_valid_reg;
-  reg [WI-1:0] fwd_slot_reg;
-  reg [RI-1:0] fwd_entry_reg;
-  reg [CTAG_W-1:0] fwd_ctag_reg;
-  reg fill_pick_valid_reg;
-  reg [CIDX_W-1:0] fill_pick_index_reg;
+  // HAZARD DECISIONS AND THE MERGE AWAITING ITS CHECK IN G + 1
+  wire [WRQ-1:0] wr_cand;
+  wire [WI-1:0] cand_slot;
+  wire rd_do_fwd;
+  wire rd_wait_all;
+  wire [WI-1:0] rd_wait_slot_all;
+  wire wr_do_merge;
+  wire wr_do_waw;
+  wire [WRQ-1:0] wr_hold_add;
+  wire [WRQ-1:0] wr_merge_add;
+  wire [RDQ-1:0] war_new;
+  wire [WRQ-1:0] fill_cand;
+  wire [WI-1:0] fill_cand_slot;
+  wire pm_valid_reg;
+  wire [WI-1:0] pm_target_reg;
+  wire [WI-1:0] pm_new_reg;
+  wire [RANK_W-1:0] pm_rank_reg;
+  wire [BANK_W-1:0] pm_bank_reg;
+  wire [ROW_W-1:0] pm_row_reg;
+  wire [LCOL_W-1:0] pm_lcol_reg;
+  wire [MASK_W-1:0] pm_mask_reg;
+  wire pm_urgent_reg;
+  wire pm_hit_reg;
+  wire [RDQ-1:0] pm_war_reg;
+  wire [CIDX_W-1:0] pm_cidx_reg;
+  wire race_lost;
+  wire pm_commit;
+  wire [RDQ-1:0] rd_fwd_cancel;
+  wire [WRQ-1:0] wr_hold_cancel;
+
+  // COUNTS, WAIT FLAGS AND CAPS
   wire [RI:0] rd_free_reg;
   wire [WI:0] wr_free_reg;
   wire [RI:0] rd_count_reg;
@@ -277,28 +279,6 @@ module kmc_cmdq #(
   reg [CAP_CNT_W-1:0] wr_cap_threshold_reg;
   reg rd_cap_enable_reg;
   reg wr_cap_enable_reg;
-  reg pin_wr_valid_reg;
-  reg [CIDX_W-1:0] pin_wr_index_reg;
-  reg pin_drop_valid_reg;
-  reg [CIDX_W-1:0] pin_drop_index_reg;
-  reg [1:0] iss_rd_kind_reg;
-  reg [CIDX_W-1:0] iss_rd_index_reg;
-  reg [RANK_W-1:0] iss_rd_rank_reg;
-  reg [BANK_W-1:0] iss_rd_bank_reg;
-  reg [ROW_W-1:0] iss_rd_row_reg;
-  reg [LCOL_W-1:0] iss_rd_lcol_reg;
-  reg iss_wr_ecc_reg;
-  reg [CIDX_W-1:0] iss_wr_index_reg;
-  reg [2:0] iss_wr_sub_reg;
-  reg [WI-1:0] iss_rd_target_reg;
-  reg rmw_req_valid_reg;
-  reg [WI-1:0] rmw_req_slot_reg;
-  reg [CIDX_W-1:0] rmw_req_index_reg;
-  reg [RANK_W-1:0] rmw_req_rank_reg;
-  reg [BANK_W-1:0] rmw_req_bank_reg;
-  reg [ROW_W-1:0] rmw_req_row_reg;
-  reg [LCOL_W-1:0] rmw_req_lcol_reg;
-  reg [`KMC_RESP_W-1:0] wdone_resp_reg;
 
   integer i;
   integer j;
@@ -381,7 +361,7 @@ module kmc_cmdq #(
   // its wait flags of that cycle still show the fill queued and are masked
   // here as well.
   wire fill_pick_now = pick_read & (rd_pick_kind == KIND_FILL);
-  wire fill_picked_last = fill_pick_valid_reg && fill_pick_index_reg == ins_cidx;
+  wire fill_picked_last = fill_pick_valid && fill_pick_index == ins_cidx;
   wire ins_fill_wait = ecc_on & (ins_internal ? int_wait : ecc_wait) & ~(fill_pick_now && rd_pick_cidx == ins_cidx) &
       ~fill_picked_last;
 
@@ -399,84 +379,6 @@ module kmc_cmdq #(
   end
   wire ins_rmw = ecc_on & ins_port_write & |(ins_word_any & ~ins_word_full);
   wire ins_is_rmw = ins_internal & ins_read & (int_kind == KIND_RMW);
-
-  // B RESPONSES
-  // A plain write is done in G + 1. The B of a read-modify-write write goes
-  // once its merge is done, in a cycle without a plain one, lowest entry
-  // first. With none pending, entry 0 is selected.
-  wire wdone_now = ins_port_write & ~ins_rmw;
-  wire [WRQ-1:0] bsend_first = lowest_wr(wr_bsend_reg);
-  wire [WRQ-1:0] bsend_select = {bsend_first[WRQ-1:1], bsend_first[0] | ~|wr_bsend_reg};
-  wire bsend_fire = ~wdone_now & |wr_bsend_reg;
-
-  // HAZARD COMPARE
-  // At most one unissued write per line is not superseded. An entry whose
-  // pick is in the pick register now counts as issued. Because there is at
-  // most one candidate, what it allows is found per entry from registers
-  // before the line compare, and the compare result only passes through one
-  // OR across the CAM.
-  wire [WRQ-1:0] wr_open_line = wr_valid_reg & ~wr_issued_reg & ~wr_superseded_reg;
-  wire [WRQ-1:0] wr_cand = wr_open_line & wr_match & ~wr_picked & ~wr_retire;
-  wire [WRQ-1:0] wr_fwd_source = wr_full_reg & ~wr_merging;
-  wire [WRQ-1:0] wr_merge_target = ~wr_held & ~wr_internal_reg & ~wr_merge_full & ~({WRQ{ecc_on}} & wr_rmw_reg);
-  wire cand_any = |wr_cand;
-  wire cand_fwd = |(wr_cand & wr_fwd_source);
-  wire cand_merge = |(wr_cand & wr_merge_target);
-  // Kept for the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire cand_full = |(wr_cand & wr_full_reg);
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [WI-1:0] cand_slot;
-  always @(*) begin
-    cand_slot = {WI{1'b0}};
-    for (j = 0; j < WRQ; j = j + 1) begin
-      if (wr_cand[j]) cand_slot = cand_slot | j[WI-1:0];
-    end
-  end
-
-  // MERGE RESOLUTION
-  // A merge decided in G is checked against the pick register in G + 1.
-  // If the target was picked in G it has issued with its old bytes, so the
-  // new write takes the entry set aside in G instead.
-  wire race_lost = pm_valid_reg & wr_pick_valid & (col_pick_index[WI-1:0] == pm_target_reg);
-  wire pm_commit = pm_valid_reg & ~race_lost;
-  wire [WI-1:0] pm_slot = race_lost ? pm_new_reg : pm_target_reg;
-  wire pm_line_match = pm_valid_reg && (pm_rank_reg == ins_rank) && (pm_bank_reg == ins_bank) &&
-        (pm_row_reg == ins_row) && (pm_lcol_reg == ins_lcol);
-
-  // FORWARD RESOLUTION
-  // A forward decided in G is checked against the pick register in G + 1 in
-  // the same way. A source picked in G reaches DRAM ahead of the read, so the
-  // read is kept as a plain DRAM read, the hold is dropped and no fwd_valid
-  // is sent. The survivor goes out in G + 2 from a register.
-  wire fwd_cancel = fwd_pend_valid_reg & wr_pick_valid & (col_pick_index[WI-1:0] == fwd_pend_slot_reg);
-  wire [RDQ-1:0] rd_fwd_cancel = fwd_cancel ? ({{(RDQ - 1) {1'b0}}, 1'b1} << fwd_pend_entry_reg) : {RDQ{1'b0}};
-  wire [WRQ-1:0] wr_hold_cancel = fwd_cancel ? wr_picked : {WRQ{1'b0}};
-
-  // READ DECISION
-  // A merge-pending source is not forwarded because its merged bytes may
-  // not be in the buffer yet. The read waits for the pick instead.
-  wire rd_do_fwd = ~pm_line_match & cand_fwd & ~(ins_internal & ecc_on);
-  wire rd_do_wait = pm_line_match | (cand_any & ~rd_do_fwd);
-  wire [WI-1:0] rd_wait_slot_new = pm_line_match ? pm_slot : cand_slot;
-
-  // A read-modify-write read waits only for the older write its own entry
-  // is ordered behind
-  wire rmw_waw = rmw_waw_reg & ~(wr_pick_valid & (col_pick_index[WI-1:0] == rmw_waw_slot)) &
-        ~(retire_now & (rmw_done_slot == rmw_waw_slot));
-  wire rd_wait_all = ins_is_rmw ? rmw_waw : rd_do_wait;
-  wire [WI-1:0] rd_wait_slot_all = ins_is_rmw ? rmw_waw_slot : rd_wait_slot_new;
-
-  // WRITE DECISION
-  wire wr_do_merge = ~ins_internal & ~ins_rmw & cand_merge;
-  wire wr_do_waw = cand_any & ~wr_do_merge;
-  // Each entry finds its own hold or merge from its own flags, because at
-  // most one entry is a candidate. This keeps the OR across the CAM out of
-  // the ready bits.
-  wire [WRQ-1:0] wr_hold_add = wr_cand & wr_fwd_source &
-      {WRQ{ins_read & ~pm_line_match & ~(ins_internal & ecc_on)}};
-  wire [WRQ-1:0] wr_merge_add = wr_cand & wr_merge_target & {WRQ{ins_write & ~ins_internal & ~ins_rmw}};
-  wire [RDQ-1:0] war_new = rd_valid_reg & rd_match & ~rd_fwd_live & ~rd_picked;
 
   // FREE ENTRY SELECT
   // The lowest free entry of each range comes from a prefix OR, a few gate
@@ -540,17 +442,7 @@ module kmc_cmdq #(
   // FILL BESIDE ITS READ
   // A read that misses the check-byte cache brings its fill in the same
   // cycle, on a reserved entry, so the ACT of an idle bank is not delayed.
-  // The fill still waits for an unissued write-back of its check-byte line.
   wire [LCOL_W-1:0] fill_lcol = {3'b111, ins_lcol[LCOL_W-1:3]};
-  wire [WRQ-1:0] fill_cand = wr_valid_reg & wr_match_fill & ~wr_issued_reg & ~wr_picked & ~wr_superseded_reg &
-        ~wr_retire;
-  reg [WI-1:0] fill_cand_slot;
-  always @(*) begin
-    fill_cand_slot = {WI{1'b0}};
-    for (j = 0; j < WRQ; j = j + 1) begin
-      if (fill_cand[j]) fill_cand_slot = fill_cand_slot | j[WI-1:0];
-    end
-  end
   wire fill_companion = ins_read & ~ins_internal & ecc_on & ecc_fill_now & rd_res_avail;
   wire [RDQ-1:0] rd_extra = fill_companion ? rd_res_select : {RDQ{1'b0}};
   wire [RDQ-1:0] rd_alloc = ins_read ? (ins_internal ? rd_res_select : rd_open_select) : {RDQ{1'b0}};
@@ -597,6 +489,91 @@ module kmc_cmdq #(
       .cmd_bank (row_cmd_bank),
       .cmd_row  (row_cmd_row),
       .hit_next ({pm_hit_now, ins_hit})
+  );
+
+  // HAZARDS
+  kmc_cmdq_hazard #(
+      .CIDX_W(CIDX_W)
+  ) u_hazard (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ins_read         (ins_read),
+      .ins_write        (ins_write),
+      .ins_internal     (ins_internal),
+      .ins_port_write   (ins_port_write),
+      .ins_rmw          (ins_rmw),
+      .ins_is_rmw       (ins_is_rmw),
+      .ins_rank         (ins_rank),
+      .ins_bank         (ins_bank),
+      .ins_row          (ins_row),
+      .ins_lcol         (ins_lcol),
+      .ins_mask         (ins_mask),
+      .ins_urgent       (ins_req[`KMC_REQ_URGENT]),
+      .ins_hit          (ins_hit),
+      .ins_ctag         (ins_ctag),
+      .ecc_on           (ecc_on),
+      .ecc_index        (ecc_index),
+      .wr_open_index    (wr_open_index),
+      .rd_alloc_index   (rd_alloc_index),
+      .wr_valid_reg     (wr_valid_reg),
+      .wr_issued_reg    (wr_issued_reg),
+      .wr_superseded_reg(wr_superseded_reg),
+      .wr_internal_reg  (wr_internal_reg),
+      .wr_full_reg      (wr_full_reg),
+      .wr_rmw_reg       (wr_rmw_reg),
+      .wr_match         (wr_match),
+      .wr_match_fill    (wr_match_fill),
+      .wr_held          (wr_held),
+      .wr_merging       (wr_merging),
+      .wr_merge_full    (wr_merge_full),
+      .rd_valid_reg     (rd_valid_reg),
+      .rd_match         (rd_match),
+      .rd_fwd_live      (rd_fwd_live),
+      .rmw_waw_reg      (rmw_waw_reg),
+      .rmw_waw_slot     (rmw_waw_slot),
+      .rd_picked        (rd_picked),
+      .wr_picked        (wr_picked),
+      .wr_pick_valid    (wr_pick_valid),
+      .wr_pick_slot     (col_pick_index[WI-1:0]),
+      .wr_retire        (wr_retire),
+      .retire_now       (retire_now),
+      .retire_slot      (rmw_done_slot),
+      .wr_cand          (wr_cand),
+      .cand_slot        (cand_slot),
+      .rd_do_fwd        (rd_do_fwd),
+      .rd_wait_all      (rd_wait_all),
+      .rd_wait_slot_all (rd_wait_slot_all),
+      .wr_do_merge      (wr_do_merge),
+      .wr_do_waw        (wr_do_waw),
+      .wr_hold_add      (wr_hold_add),
+      .wr_merge_add     (wr_merge_add),
+      .war_new          (war_new),
+      .fill_cand        (fill_cand),
+      .fill_cand_slot   (fill_cand_slot),
+      .pm_valid_reg     (pm_valid_reg),
+      .pm_target_reg    (pm_target_reg),
+      .pm_new_reg       (pm_new_reg),
+      .pm_rank_reg      (pm_rank_reg),
+      .pm_bank_reg      (pm_bank_reg),
+      .pm_row_reg       (pm_row_reg),
+      .pm_lcol_reg      (pm_lcol_reg),
+      .pm_mask_reg      (pm_mask_reg),
+      .pm_urgent_reg    (pm_urgent_reg),
+      .pm_hit_reg       (pm_hit_reg),
+      .pm_war_reg       (pm_war_reg),
+      .pm_cidx_reg      (pm_cidx_reg),
+      .race_lost        (race_lost),
+      .pm_commit        (pm_commit),
+      .rd_fwd_cancel    (rd_fwd_cancel),
+      .wr_hold_cancel   (wr_hold_cancel),
+      .wbuf_valid       (wbuf_valid),
+      .wbuf_slot        (wbuf_slot),
+      .wbuf_merge       (wbuf_merge),
+      .wbuf_lost        (wbuf_lost),
+      .fwd_valid        (fwd_valid),
+      .fwd_slot         (fwd_slot),
+      .fwd_entry        (fwd_entry),
+      .fwd_ctag         (fwd_ctag)
   );
 
   // READ CAM
@@ -746,7 +723,7 @@ module kmc_cmdq #(
       .wr_merging       (wr_merging),
       .wr_merge_full    (wr_merge_full),
       .wr_release       (wr_release),
-      .wr_valid_next    (wr_valid_next),
+      .wr_valid_kept    (wr_valid_kept),
       .wr_war_any       (wr_war_any),
       .bank_live        (wr_bank_live),
       .pick_select      (wr_pick_select),
@@ -800,84 +777,84 @@ module kmc_cmdq #(
   wire [NB-1:0] bank_busy_next = rd_bank_live | wr_bank_live | (ins_rb_select & {NB{ins_valid}}) |
         (({{(NB - 1) {1'b0}}, 1'b1} << {pm_rank_reg, pm_bank_reg}) & {NB{race_lost}});
 
-  // MERGE AND OUTPUT REGISTERS
+  // WAIT FLAGS AND BANK BUSY
   always @(posedge clk) begin
     if (!rst_n) begin
-      pm_valid_reg        <= 1'b0;
-      wb_first_reg        <= 1'b0;
-      wbuf_valid_reg      <= 1'b0;
-      wbuf_lost_reg       <= 1'b0;
-      wdone_valid_reg     <= 1'b0;
-      fwd_pend_valid_reg  <= 1'b0;
-      fwd_valid_reg       <= 1'b0;
-      fill_pick_valid_reg <= 1'b0;
-      rd_wait_wr_reg      <= 1'b0;
-      wr_wait_rd_reg      <= 1'b0;
-      bank_busy_reg       <= {NB{1'b0}};
-      pin_wr_valid_reg    <= 1'b0;
-      pin_drop_valid_reg  <= 1'b0;
-      rmw_req_valid_reg   <= 1'b0;
-      iss_rd_kind_reg     <= KIND_PLAIN;
-      iss_wr_ecc_reg      <= 1'b0;
+      rd_wait_wr_reg <= 1'b0;
+      wr_wait_rd_reg <= 1'b0;
+      bank_busy_reg  <= {NB{1'b0}};
     end else begin
-      pin_wr_valid_reg <= ecc_on & ins_port_write;
-      pin_drop_valid_reg <= pin_wr_valid_reg & pm_commit;
-      iss_rd_kind_reg <= pick_read ? rd_pick_kind : KIND_PLAIN;
-      iss_wr_ecc_reg <= pick_write & wr_pick_ecc;
-      pm_valid_reg <= ins_write & wr_do_merge;
-      wb_first_reg <= ins_port_write;
-      wbuf_valid_reg <= ins_port_write | wb_first_reg;
-      wbuf_lost_reg <= race_lost;
-      wdone_valid_reg <= wdone_now | bsend_fire;
-      rmw_req_valid_reg <= ins_rmw;
-      fwd_pend_valid_reg <= ins_read & rd_do_fwd;
-      fwd_valid_reg <= fwd_pend_valid_reg & ~fwd_cancel;
-      fill_pick_valid_reg <= fill_pick_now;
       rd_wait_wr_reg <= rd_wait_any | (ins_read & rd_wait_all) | (fill_companion & |fill_cand);
       wr_wait_rd_reg      <= wr_war_any | (wr_ins_alloc & (|war_new)) | (race_lost & (|(pm_war_reg & ~rd_picked)));
       bank_busy_reg <= bank_busy_next;
     end
-    pm_target_reg <= cand_slot;
-    pm_new_reg <= wr_open_index;
-    pm_rank_reg <= ins_rank;
-    pm_bank_reg <= ins_bank;
-    pm_row_reg <= ins_row;
-    pm_lcol_reg <= ins_lcol;
-    pm_mask_reg <= ins_mask;
-    pm_urgent_reg <= ins_req[`KMC_REQ_URGENT];
-    pm_hit_reg <= ins_hit;
-    pm_war_reg <= war_new;
-    pm_cidx_reg <= ecc_index;
-    wbuf_slot_reg       <= ins_port_write ? (wr_do_merge ? cand_slot : wr_open_index) :
-        race_lost ? pm_new_reg : wbuf_slot_reg;
-    wbuf_merge_reg <= ins_port_write ? wr_do_merge : wbuf_merge_reg & ~race_lost;
-    wdone_port_reg <= wdone_now ? ins_port : bsend_port;
-    wdone_tag_reg <= wdone_now ? ins_req[`KMC_REQ_TAG] : bsend_tag;
-    wdone_resp_reg <= (~wdone_now & bsend_poison) ? `KMC_RESP_SLVERR : `KMC_RESP_OKAY;
-    rmw_req_slot_reg <= wr_open_index;
-    rmw_req_index_reg <= ecc_index;
-    rmw_req_rank_reg <= ins_rank;
-    rmw_req_bank_reg <= ins_bank;
-    rmw_req_row_reg <= ins_row;
-    rmw_req_lcol_reg <= ins_lcol;
-    fwd_pend_slot_reg <= cand_slot;
-    fwd_pend_entry_reg <= rd_alloc_index;
-    fwd_pend_ctag_reg <= ins_ctag;
-    fwd_slot_reg <= fwd_pend_slot_reg;
-    fwd_entry_reg <= fwd_pend_entry_reg;
-    fwd_ctag_reg <= fwd_pend_ctag_reg;
-    fill_pick_index_reg <= rd_pick_cidx;
-    pin_wr_index_reg <= ecc_index;
-    pin_drop_index_reg <= pin_wr_index_reg;
-    iss_rd_index_reg <= rd_pick_cidx;
-    iss_rd_rank_reg <= rd_pick_rank;
-    iss_rd_bank_reg <= rd_pick_bank;
-    iss_rd_row_reg <= rd_pick_row;
-    iss_rd_lcol_reg <= rd_pick_lcol;
-    iss_wr_index_reg <= wr_pick_cidx;
-    iss_wr_sub_reg <= wr_pick_sub;
-    iss_rd_target_reg <= rd_pick_target;
   end
+
+  // ISSUE AND ECC SIDE OUTPUTS
+  kmc_cmdq_issue #(
+      .CIDX_W(CIDX_W)
+  ) u_issue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ins_port_write (ins_port_write),
+      .ins_rmw        (ins_rmw),
+      .ins_port       (ins_port),
+      .ins_tag        (ins_req[`KMC_REQ_TAG]),
+      .ins_rank       (ins_rank),
+      .ins_bank       (ins_bank),
+      .ins_row        (ins_row),
+      .ins_lcol       (ins_lcol),
+      .wr_open_index  (wr_open_index),
+      .ecc_on         (ecc_on),
+      .ecc_index      (ecc_index),
+      .pm_commit      (pm_commit),
+      .pick_read      (pick_read),
+      .pick_write     (pick_write),
+      .fill_pick_now  (fill_pick_now),
+      .rd_pick_kind   (rd_pick_kind),
+      .rd_pick_cidx   (rd_pick_cidx),
+      .rd_pick_rank   (rd_pick_rank),
+      .rd_pick_bank   (rd_pick_bank),
+      .rd_pick_row    (rd_pick_row),
+      .rd_pick_lcol   (rd_pick_lcol),
+      .rd_pick_target (rd_pick_target),
+      .wr_pick_ecc    (wr_pick_ecc),
+      .wr_pick_cidx   (wr_pick_cidx),
+      .wr_pick_sub    (wr_pick_sub),
+      .wr_bsend_reg   (wr_bsend_reg),
+      .bsend_select   (bsend_select),
+      .bsend_fire     (bsend_fire),
+      .bsend_port     (bsend_port),
+      .bsend_tag      (bsend_tag),
+      .bsend_poison   (bsend_poison),
+      .wdone_valid    (wdone_valid),
+      .wdone_port     (wdone_port),
+      .wdone_tag      (wdone_tag),
+      .wdone_resp     (wdone_resp),
+      .pin_wr_valid   (pin_wr_valid),
+      .pin_wr_index   (pin_wr_index),
+      .pin_drop_valid (pin_drop_valid),
+      .pin_drop_index (pin_drop_index),
+      .fill_pick_valid(fill_pick_valid),
+      .fill_pick_index(fill_pick_index),
+      .rmw_req_valid  (rmw_req_valid),
+      .rmw_req_slot   (rmw_req_slot),
+      .rmw_req_index  (rmw_req_index),
+      .rmw_req_rank   (rmw_req_rank),
+      .rmw_req_bank   (rmw_req_bank),
+      .rmw_req_row    (rmw_req_row),
+      .rmw_req_lcol   (rmw_req_lcol),
+      .rd_issue_kind  (rd_issue_kind),
+      .rd_issue_index (rd_issue_index),
+      .rd_issue_rank  (rd_issue_rank),
+      .rd_issue_bank  (rd_issue_bank),
+      .rd_issue_row   (rd_issue_row),
+      .rd_issue_lcol  (rd_issue_lcol),
+      .rd_issue_target(rd_issue_target),
+      .wr_issue_ecc   (wr_issue_ecc),
+      .wr_issue_index (wr_issue_index),
+      .wr_issue_sub   (wr_issue_sub)
+  );
 
   // AGE MATRICES AND CAPS
   always @(posedge clk) begin
@@ -926,7 +903,7 @@ module kmc_cmdq #(
       .alloc_capped (ins_internal & ~race_lost & ecc_on & ~int_check_wb),
       .extra        ({WRQ{1'b0}}),
       .valid        (wr_valid_reg),
-      .live_next    (wr_valid_next),
+      .live_next    (wr_valid_kept),
       .tick         (cap_tick),
       .cap_enable   (wr_cap_enable_reg),
       .cap_threshold(wr_cap_threshold_reg),
@@ -938,10 +915,6 @@ module kmc_cmdq #(
   // A blocked check-byte cache stops the arbiter, never the counters
   assign rd_free = ecc_block ? {(RI + 1) {1'b0}} : rd_free_reg;
   assign wr_free = ecc_block ? {(WI + 1) {1'b0}} : wr_free_reg;
-  assign wdone_valid = wdone_valid_reg;
-  assign wdone_port = wdone_port_reg;
-  assign wdone_tag = wdone_tag_reg;
-  assign wdone_resp = wdone_resp_reg;
 
   assign rdq_valid = rd_valid_reg;
   assign rdq_ready = rd_ready_reg;
@@ -957,51 +930,10 @@ module kmc_cmdq #(
   assign wr_wait_rd = wr_wait_rd_reg;
   assign bank_busy = bank_busy_reg;
 
-  // The first beat goes out with the merge decided in G. When the pick
-  // register of G + 1 takes the target, wbuf_lost in G + 2 moves that beat
-  // to the slot of the second beat, unmerged.
-  assign wbuf_valid = wbuf_valid_reg;
-  assign wbuf_slot = wbuf_slot_reg;
-  assign wbuf_merge = wbuf_merge_reg;
-  assign wbuf_lost = wbuf_lost_reg;
-
-  assign fwd_valid = fwd_valid_reg;
-  assign fwd_slot = fwd_slot_reg;
-  assign fwd_entry = fwd_entry_reg;
-  assign fwd_ctag = fwd_ctag_reg;
-
   // ECC SIDE INFORMATION
   assign int_slot = int_alloc_index;
   assign ecc_fill_taken = fill_companion;
-  assign fill_pick_valid = fill_pick_valid_reg;
-  assign fill_pick_index = fill_pick_index_reg;
-  // Every port write pins its check-byte line in G + 1, a merging one too,
-  // because the merge may still lose the race and need its own entry. The
-  // spare pin of a merge that commits is given back in G + 2. The pins then
-  // come from registers only, and a write that lost its merge holds its line
-  // from the same cycle as any other write.
-  assign pin_wr_valid = pin_wr_valid_reg;
-  assign pin_wr_index = pin_wr_index_reg;
-  assign pin_drop_valid = pin_drop_valid_reg;
-  assign pin_drop_index = pin_drop_index_reg;
   assign unpin_fwd_valid = rd_fwd_free & (fwd_done_kind == KIND_DATA);
   assign unpin_fwd_index = fwd_done_cidx;
-  assign rd_issue_kind = iss_rd_kind_reg;
-  assign rd_issue_index = iss_rd_index_reg;
-  assign rd_issue_rank = iss_rd_rank_reg;
-  assign rd_issue_bank = iss_rd_bank_reg;
-  assign rd_issue_row = iss_rd_row_reg;
-  assign rd_issue_lcol = iss_rd_lcol_reg;
-  assign wr_issue_ecc = iss_wr_ecc_reg;
-  assign wr_issue_index = iss_wr_index_reg;
-  assign wr_issue_sub = iss_wr_sub_reg;
-  assign rd_issue_target = iss_rd_target_reg;
-  assign rmw_req_valid = rmw_req_valid_reg;
-  assign rmw_req_slot = rmw_req_slot_reg;
-  assign rmw_req_index = rmw_req_index_reg;
-  assign rmw_req_rank = rmw_req_rank_reg;
-  assign rmw_req_bank = rmw_req_bank_reg;
-  assign rmw_req_row = rmw_req_row_reg;
-  assign rmw_req_lcol = rmw_req_lcol_reg;
 
 endmodule

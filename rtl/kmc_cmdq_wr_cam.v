@@ -88,7 +88,7 @@ module kmc_cmdq_wr_cam #(
     output wire [            `KMC_WRQ_DEPTH-1:0] wr_merging,
     output wire [            `KMC_WRQ_DEPTH-1:0] wr_merge_full,
     output wire [            `KMC_WRQ_DEPTH-1:0] wr_release,
-    output wire [            `KMC_WRQ_DEPTH-1:0] wr_valid_next,
+    output wire [            `KMC_WRQ_DEPTH-1:0] wr_valid_kept,
     output wire                                  wr_war_any,
     output wire [     `KMC_RANKS*`KMC_BANKS-1:0] bank_live,
 
@@ -251,7 +251,11 @@ module kmc_cmdq_wr_cam #(
     end
   endgenerate
 
-  assign wr_valid_next = alloc | (wr_valid_reg & ~wr_release);
+  // Entries kept past this cycle, without the insert. The age unit reads
+  // them only for entries it does not insert, so the late allocation is
+  // left out of its cap path.
+  assign wr_valid_kept = wr_valid_reg & ~wr_release;
+  wire [WRQ-1:0] wr_valid_next = alloc | wr_valid_kept;
   assign wr_war_any = |war_kept;
 
   // CONTROL STATE

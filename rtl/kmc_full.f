@@ -16,6 +16,8 @@ rtl/kmc_cmdq_age.v
 rtl/kmc_cmdq_rd_cam.v
 rtl/kmc_cmdq_wr_cam.v
 rtl/kmc_cmdq_count.v
+rtl/kmc_cmdq_hazard.v
+rtl/kmc_cmdq_issue.v
 rtl/kmc_cmdq.v
 rtl/kmc_sched_pick.v
 rtl/kmc_sched_select.v

@@ -323,5 +323,7 @@ bind kmc_cmdq kmc_cmdq_chk #(
     .wr_waw_reg      (u_wr_cam.wr_waw_reg),
     .wr_waw_slot_reg (u_wr_cam.wr_waw_slot_reg),
     .wr_merges_reg   (u_wr_cam.wr_merges_reg),
-    .wr_holds_reg    (u_wr_cam.wr_holds_reg)
+    .wr_holds_reg    (u_wr_cam.wr_holds_reg),
+    .cand_full       (u_hazard.cand_full),
+    .fwd_cancel      (u_hazard.fwd_cancel)
 );

@@ -1,7 +1,7 @@
 UNIT_TESTS += cmdq_full cmdq_single
 .PHONY: cmdq_full cmdq_single
 
-CMDQ_SOURCES := rtl/kmc_cmdq_hit.v rtl/kmc_cmdq_age.v rtl/kmc_cmdq_rd_cam.v rtl/kmc_cmdq_wr_cam.v rtl/kmc_cmdq_count.v rtl/kmc_cmdq.v dv/checkers/kmc_cmdq_chk.sv dv/unit/cmdq/tb_kmc_cmdq.sv
+CMDQ_SOURCES := rtl/kmc_cmdq_hit.v rtl/kmc_cmdq_age.v rtl/kmc_cmdq_rd_cam.v rtl/kmc_cmdq_wr_cam.v rtl/kmc_cmdq_count.v rtl/kmc_cmdq_hazard.v rtl/kmc_cmdq_issue.v rtl/kmc_cmdq.v dv/checkers/kmc_cmdq_chk.sv dv/unit/cmdq/tb_kmc_cmdq.sv
 
 # Loops over the 64 entries are kept rolled, which cuts the C++ build from
 # minutes to about one.
