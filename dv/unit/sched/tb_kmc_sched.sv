@@ -1047,6 +1047,43 @@ module tb_kmc_sched;
             quiet_traffic();
         end
 
+        // Capped reads beside a stream of capped writes to one bank, with no
+        // refresh or MR4 poll, so the bound has no interference term. Both
+        // queues press for the direction in almost every cycle, and only the
+        // order of the capped entries lets the reads through within the bound.
+        begin
+            logic [`KMC_TSET_W-1:0] set;
+            longint reads_before;
+            longint wait_before;
+            longint phase_wait;
+            set = minimum_set();
+            set[`KMC_T_CCDL] = 16;
+            set[`KMC_T_WTRL] = 16;
+            new_timing(set);
+            reads_before = placed[`KMC_CMD_RD];
+            wait_before = queue.capped_wait;
+            queue.capped_wait = 0;
+            queue.rd_cap = 100;
+            queue.wr_cap = 100;
+            wm_high = 6'd4;
+            wm_low = 6'd2;
+            fixed_bank = 5;
+            wr_keep = 28;
+            rd_percent = 10;
+            run(20000);
+            quiet_traffic();
+            queue.rd_cap = 0;
+            queue.wr_cap = 0;
+            wm_high = 6'd20;
+            wm_low = 6'd6;
+            phase_wait = queue.capped_wait;
+            if (wait_before > queue.capped_wait) queue.capped_wait = wait_before;
+            $display("capped reads beside capped writes: %0d reads, longest wait after the cap %0d cycles (bound %0d)",
+                     placed[`KMC_CMD_RD] - reads_before, phase_wait, (RDQ + WRQ) * entry_cycles(set));
+            if (placed[`KMC_CMD_RD] - reads_before < 500) fail("too few reads beside the capped write stream");
+            checks++;
+        end
+
         $display("commands placed: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFAB %0d REFPB %0d REFP2B %0d MRR %0d",
                  placed[`KMC_CMD_ACT], placed[`KMC_CMD_RD], placed[`KMC_CMD_WR], placed[`KMC_CMD_PRE],
                  placed[`KMC_CMD_PREA], placed[`KMC_CMD_REFAB], placed[`KMC_CMD_REFPB], placed[`KMC_CMD_REFP2B],
