@@ -8,7 +8,12 @@ plan and the requirements (rows SR-1 to SR-6). Rows ER-1 and ER-2 come
 from the same kind of review of three later changes: the check-byte lookup
 taken a cycle before the grant, the swap held until every bank is closed,
 and one postponed-refresh event per rank. Rows ER-3 and ER-4 come from the
-review of the pipelined scheduler pick. The last column names the
+review of the pipelined scheduler pick. Rows ER-5 to ER-8 come from the
+review of three later changes: refresh paid by REFab once a switch or a
+training job has closed a rank, the registered refresh and maintenance
+requests of the scheduler, and the order of capped entries across the two
+queues. ER-8 was found by the unit test rather than by reading.
+The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -213,6 +218,50 @@ does not pass yet, and the row says so.
        an entry of the same bank keeps flags that are exact for that bank.
      - sched_unit (a held read of open bank 3 leaves its slot, and in the
        same cycle a row hit to bank 7 within tRCD of its ACT takes it)
+   * - ER-5
+     - kmc_ref moves a rank between its rotation and REFab payment while
+       kmc_sched grants a refresh one cycle after it registers the request.
+       A REFpb request of bank 9 shown in cycle t is granted in t + 2, after
+       the close of a switch has turned the rank to payment in t + 1. The
+       PHY gets REFpb to bank 9 while kmc_ref takes 16 off the debt and
+       restarts the age of every bank, so 15 banks count as refreshed and
+       can pass their deadline unseen.
+     - high
+     - The payment mode follows the close only after the rank's request
+       has been low for two cycles, and a REFab request also skips the
+       cycle after its grant. Every grant therefore answers a request of
+       the mode and command type in force.
+     - unit_ref (payment in all three granularities), formal-kmc_ref (a
+       paying rank requests urgent REFab to bank 0), top_set1_refresh,
+       top_switch_debt
+   * - ER-6
+     - Per-2-bank refresh with P = 1 and debt +31 when a switch starts. The
+       close pays with REFab until no refresh of the rank is urgent, which
+       takes four REFabs of tRFCab each, about 644 cycles against the
+       600-cycle target.
+     - medium
+     - None yet. Listed in the README's known issues.
+     - none (worked by hand)
+   * - ER-7
+     - Both queues hold capped entries that are ready, and the column
+       direction alternates between them. A capped read waits while capped
+       writes of a write stream keep arriving and win every other turn, with
+       no bound (4,619 cycles in sched_unit at seed 4).
+     - high
+     - Each entry is stamped when it is capped, and the queue whose oldest
+       capped entry is older takes the direction and both picks. The
+       specification states the longest wait from the queue depths and
+       the timing set.
+     - sched_unit at seeds 4, 7, 16, 23, 24, 37 and 39, and its directed
+       case of capped reads beside a capped write stream
+   * - ER-8
+     - A non-urgent refresh decides its precharge from the row hits of the
+       cycle before, once the refresh request is registered. A column pick
+       to the same bank in the same cycle then meets a PRE to that bank.
+     - high
+     - PRE and PREA steps of a refresh give way to any column pick of the
+       cycle. kmc_bank asserts every pair of slots is legal.
+     - sched_unit at seeds 4 and 23 (failed before the fix)
 
 Later changes
 -------------
