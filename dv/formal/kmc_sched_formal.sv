@@ -320,6 +320,8 @@ module kmc_sched_formal (
       .rst_n        (rst_n),
       .swap_done    (swap_done),
       .bank_open    (bank_open),
+      .rank_pd      (rank_pd),
+      .rank_sr      (rank_sr),
       .timing_active(timing_active),
       .phy_cmd_valid(phy_cmd_valid),
       .phy_cmd_type (phy_cmd_type),

@@ -49,6 +49,8 @@
     always @(posedge clk) begin
       bit postponed[2];
       int step;
+      int limit;
+      int fall;
       if (!rst_n) begin
         primed = 1'b0;
       end else begin
@@ -61,8 +63,8 @@
           if (review_watch && primed && !swap_last && !freeze_last[r]) begin
             if (pay_last[r]) begin
               // A REFab pays a rotation, never below -L, before the interval
-              int limit = int'(debt_last[r]) < -int'(pullin_last) ? int'(debt_last[r]) : -int'(pullin_last);
-              int fall = int'(debt_last[r]) - (gran_last == `KMC_REFGRAN_PB ? 16 : 8);
+              limit = int'(debt_last[r]) < -int'(pullin_last) ? int'(debt_last[r]) : -int'(pullin_last);
+              fall = int'(debt_last[r]) - (gran_last == `KMC_REFGRAN_PB ? 16 : 8);
               step = int'(debt_now[r]) - (fall < limit ? limit : fall);
             end else begin
               step = int'(debt_now[r]) - int'(debt_last[r]) + int'(grant_last[r]);
