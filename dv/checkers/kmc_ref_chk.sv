@@ -52,6 +52,14 @@ module kmc_ref_chk (
   wire [12:0] service_ticks = {1'b0, spacing} > close_wait ? {1'b0, spacing} : close_wait;
   wire [WAIT_W-1:0] service_bound = WAIT_W'((service_ticks + 13'd1) >> 1) + WAIT_W'(SERVICE_SLACK);
 
+  // A rank that pays by REFab outside all-bank refresh waits tRFCpb after
+  // its last REFpb and tRFCab between REFabs
+  wire [11:0] rfc_larger = timing_active[`KMC_T_RFCAB] > timing_active[`KMC_T_RFCPB] ?
+      timing_active[`KMC_T_RFCAB] : timing_active[`KMC_T_RFCPB];
+  wire [12:0] paying_ticks = {1'b0, rfc_larger} > close_wait ? {1'b0, rfc_larger} : close_wait;
+  wire [WAIT_W-1:0] paying_bound = WAIT_W'((paying_ticks + 13'd1) >> 1) + WAIT_W'(SERVICE_SLACK);
+  logic [`KMC_RANKS-1:0] paying;  // REFab asked or granted since the last rotation grant
+
   logic [`KMC_RANKS-1:0] req_last;
   logic [`KMC_RANKS-1:0] grant_last;
   logic [`KMC_RANKS-1:0] refab_last;  // the grant of the last cycle was a REFab
@@ -101,6 +109,7 @@ module kmc_ref_chk (
       req_last <= '0;
       grant_last <= '0;
       refab_last <= '0;
+      paying <= '0;
       mrr_req_last <= 1'b0;
       pull_in_last <= '0;
     end else begin
@@ -108,6 +117,10 @@ module kmc_ref_chk (
       grant_last <= ref_grant;
       for (int r = 0; r < `KMC_RANKS; r++)
         refab_last[r] <= ref_grant[r] && ref_type[r*`KMC_CMD_W+:`KMC_CMD_W] == `KMC_CMD_REFAB;
+      for (int r = 0; r < `KMC_RANKS; r++)
+        if (all_bank) paying[r] <= 1'b0;
+        else if (ref_req[r] && ref_type[r*`KMC_CMD_W+:`KMC_CMD_W] == `KMC_CMD_REFAB) paying[r] <= 1'b1;
+        else if (ref_grant[r]) paying[r] <= 1'b0;
       mrr_req_last <= mrr_req;
       for (int r = 0; r < `KMC_RANKS; r++) pull_in_last[r] <= ref_grant[r] && debt[r] <= 0;
     end
@@ -209,8 +222,8 @@ module kmc_ref_chk (
   // Debt stays within P plus a few intervals unless the refresh rate asked
   // for is above what the timing set can place. Then urgent refreshes must
   // still follow each other at the rate the timing set allows.
-  wire debt_ceiling = (debt[0] <= debt_limit || urgent_wait[0] <= service_bound) &&
-      (debt[1] <= debt_limit || urgent_wait[1] <= service_bound);
+  wire debt_ceiling = (debt[0] <= debt_limit || urgent_wait[0] <= (paying[0] ? paying_bound : service_bound)) &&
+      (debt[1] <= debt_limit || urgent_wait[1] <= (paying[1] ? paying_bound : service_bound));
 
   // A swap that changes the granularity converts ages from a registered
   // maximum, so every rank must have been frozen for a cycle already
