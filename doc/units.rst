@@ -180,19 +180,6 @@ reflects.
 kmc_bank asserts that every pick it receives is legal, and it never drops
 or delays a pick.
 
-Refresh requests, maintenance commands and the MR4 poll are registered in
-kmc_sched before they are decoded. A pick in cycle t uses the request, its
-type, bank, rank and urgency as they were in t - 1, and so do the blocks
-that an urgent refresh, a maintenance command or an urgent poll put on
-entry picks. The command is taken in t only if the inputs in t still show
-the same request (valid, type, rank and bank, and for maintenance also the
-MRA and MRD fields), so a grant always matches the request of its pick
-cycle, and a request that is dropped or changed is served one cycle later
-at the earliest. The poll is urgent in t when it was urgent in t - 1 and
-was not granted then. The non-urgent refresh also reads the row hits of
-t - 1, so its PRE and PREA steps give way to any column pick of the same
-cycle.
-
 Row pick priority is maintenance, an urgent MR4 poll, urgent refresh,
 capped entries, ACT, the idle bank bypass, PRE, refresh requests that are
 not urgent, MRR for MR4 polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
@@ -217,8 +204,7 @@ lookup     t - 1      per entry: valid, rank and bank, column flag, ACT
                       flag with and without the cap block, PRE flag under
                       a cap block
 pick       t          row and column pick registers, grants, direction,
-                      MR4 poll wait, idle close counters, registered
-                      requests, capped stamps
+                      MR4 poll wait, idle close counters, capped stamps
 place      t + 1      PHY slot registers in kmc_bank
 =========  =========  ====================================================
 
@@ -237,10 +223,9 @@ port               direction  meaning
 
 In cycle t the registered lookups are combined with the entry's valid,
 ready, hit and capped bits of cycle t, the direction, the masks of the pick
-in the register, traffic hold and the blocks of the requests registered in
-t - 1 (urgent refresh, maintenance, an urgent MR4 poll). Each of these is
-found by comparing the rank and bank registered with the lookup with the
-one request behind it, so
+in the register and the blocks of cycle t (urgent refresh, maintenance, an
+urgent MR4 poll, traffic hold). Each of these is found by comparing the
+rank and bank registered with the lookup with the one request behind it, so
 no per-bank vector is indexed by entry in the pick cycle and the rank and
 bank inputs of the queue stay off the pick path. The registered rank and
 bank equal those of every candidate, because a candidate must be settled
@@ -293,8 +278,8 @@ The scheduler is split into these modules:
 =======================  ==================================================
 module                   contents
 =======================  ==================================================
-``kmc_sched``            pick registers, masks, field masks, MR4 poll
-                         wait, column and row selects
+``kmc_sched``            pick registers, masks, field masks, maintenance,
+                         MR4 poll, column and row selects
 ``kmc_sched_queue``      candidates, age picks and winner fields of a queue
 ``kmc_sched_entry``      per-entry lookup registers and candidate bits
 ``kmc_sched_pick``       class filter and age order of one pick
@@ -304,8 +289,6 @@ module                   contents
 ``kmc_sched_close``      miss precharge and idle close
 ``kmc_sched_bypass``     ACT for a new entry in a bank with no ready entry
 ``kmc_sched_row``        priority of the row sources
-``kmc_sched_request``    registered refresh, maintenance and MR4 poll
-                         requests, their blocks and grants
 ``kmc_sched_direction``  column direction
 ``kmc_sched_order``      capped stamps and the order of both queues
 =======================  ==================================================

@@ -28,7 +28,6 @@ rtl/kmc_sched_close.v
 rtl/kmc_sched_bypass.v
 rtl/kmc_sched_queue.v
 rtl/kmc_sched_row.v
-rtl/kmc_sched_request.v
 rtl/kmc_sched_order.v
 rtl/kmc_sched_direction.v
 rtl/kmc_sched.v

@@ -268,94 +268,68 @@ module kmc_sched (
   // of this one while the watermarks keep the direction.
   wire [NB-1:0] hit_pending = (dir_write ? wr_hits : rd_hits) | capped_hit;
 
-  // REQUESTS OF THE PREVIOUS CYCLE
-  // Refresh, maintenance and MR4 poll requests are registered before they
-  // are decoded per bank, so these inputs reach the picks only through the
-  // compare that confirms a request is still presented.
-  wire [NR-1:0] seen_ref_req;
-  wire [NR-1:0] seen_ref_urgent;
-  wire [NR*CMD_W-1:0] seen_ref_type;
-  wire [NR*BANK_W-1:0] seen_ref_bank;
-  wire [NB-1:0] seen_hit_pending;
-  wire [NR-1:0] ref_still;
-  wire seen_maint_valid;
-  wire [CMD_W-1:0] seen_maint_type;
-  wire [RANK_W-1:0] seen_maint_rank;
-  wire [BANK_W-1:0] seen_maint_bank;
-  wire [MRA_W-1:0] seen_maint_mra;
-  wire [MRD_W-1:0] seen_maint_mrd;
-  wire maint_go;
-  wire maint_mrr_block;
-  wire [NB-1:0] maint_block;
-  wire mrr_urgent;
-  wire [RANK_W-1:0] mrr_rank;
-  wire mrr_go;
-  wire [NB-1:0] mrr_block;
-  wire [NR-1:0] mrr_rank_hold;
+  // MAINTENANCE
+  wire maint_rankwide = (maint_type == `KMC_CMD_PREA) | (maint_type == `KMC_CMD_REFAB) |
+        (maint_type == `KMC_CMD_PDE) | (maint_type == `KMC_CMD_PDX) | (maint_type == `KMC_CMD_SRE) |
+        (maint_type == `KMC_CMD_SRX) | (maint_type == `KMC_CMD_MRW) | (maint_type == `KMC_CMD_MRR);
+  wire [INDEX_W-1:0] maint_index = {maint_rank, maint_bank};
+  wire [INDEX_W-1:0] maint_pair_low = {maint_rank, 1'b0, maint_bank[PAIR_W-1:0]};
+  wire [INDEX_W-1:0] maint_pair_high = {maint_rank, 1'b1, maint_bank[PAIR_W-1:0]};
+  wire maint_mrr_block = maint_valid & (maint_type == `KMC_CMD_MRR);
+  reg maint_flag;
 
-  // MR4 POLL WAIT
+  always @* begin
+    case (maint_type)
+      `KMC_CMD_PRE: maint_flag = pre_ok[maint_index] & ~bank_mask[maint_index];
+      `KMC_CMD_PREA: maint_flag = prea_ok[maint_rank] & ~rank_mask[maint_rank];
+      `KMC_CMD_REFAB: maint_flag = refab_ok[maint_rank] & ~rank_mask[maint_rank];
+      `KMC_CMD_REFPB:
+      maint_flag = refpb_ok[maint_index] & ~bank_mask[maint_index] & ~actref_mask[maint_rank];
+      `KMC_CMD_REFP2B:
+      maint_flag = refpb_ok[maint_pair_low] & refpb_ok[maint_pair_high] & ~bank_mask[maint_pair_low] &
+                ~bank_mask[maint_pair_high] & ~actref_mask[maint_rank];
+      `KMC_CMD_PDE: maint_flag = pde_ok[maint_rank] & ~rank_mask[maint_rank];
+      `KMC_CMD_PDX: maint_flag = pdx_ok[maint_rank] & ~rank_mask[maint_rank];
+      `KMC_CMD_SRE: maint_flag = sre_ok[maint_rank] & ~rank_mask[maint_rank];
+      `KMC_CMD_SRX: maint_flag = srx_ok[maint_rank] & ~rank_mask[maint_rank];
+      `KMC_CMD_MRW: maint_flag = mrw_ok[maint_rank] & ~rank_mask[maint_rank];
+      `KMC_CMD_MRR: maint_flag = mrr_ok[maint_rank] & ~rank_mask[maint_rank] & ~col_mask;
+      default: maint_flag = 1'b0;
+    endcase
+  end
+
+  // Skip the maintenance request while its command is in the pick register,
+  // because maint_valid drops only in the cycle after maint_ready.
+  wire maint_go = maint_valid & ~maint_ready_reg & maint_flag;
+
+  // A rank-wide maintenance command keeps ACTs and column picks off its
+  // rank until it is placed, so closed banks stay closed for it.
+  wire [NB-1:0] maint_block;
+
+  generate
+    for (b = 0; b < NB; b = b + 1) begin : g_maint_block
+      localparam [INDEX_W-1:0] INDEX = b;
+      assign maint_block[b] = maint_valid & ((maint_rankwide & (maint_rank == INDEX[INDEX_W-1:BANK_W])) |
+                ((maint_type == `KMC_CMD_PRE) & (maint_index == INDEX)));
+    end
+  endgenerate
+
+  // MR4 POLL
   // A poll that has waited MRR_URGENT_WAIT cycles stops every column pick,
   // because the MRR needs the data bus, and keeps row picks off its rank so
   // that no new rank mask can push it back.
-  wire mrr_urgent_now = ref_mrr_req & (mrr_wait_reg == MRR_URGENT_WAIT);
+  wire mrr_urgent = ref_mrr_req & (mrr_wait_reg == MRR_URGENT_WAIT);
+  wire mrr_go = ref_mrr_req & mrr_ok[ref_mrr_rank] & ~rank_mask[ref_mrr_rank] & ~col_mask & ~traffic_hold;
   wire [MRR_WAIT_W-1:0] mrr_wait_next = (~ref_mrr_req | ref_mrr_grant_reg) ? {MRR_WAIT_W{1'b0}} :
-        mrr_urgent_now ? mrr_wait_reg : mrr_wait_reg + 1'b1;
+        mrr_urgent ? mrr_wait_reg : mrr_wait_reg + 1'b1;
+  wire [NB-1:0] mrr_block;
 
-  kmc_sched_request u_request (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .traffic_hold    (traffic_hold),
-      .ref_req         (ref_req),
-      .ref_urgent      (ref_urgent),
-      .ref_type        (ref_type),
-      .ref_bank        (ref_bank),
-      .ref_mrr_req     (ref_mrr_req),
-      .ref_mrr_rank    (ref_mrr_rank),
-      .mrr_urgent_now  (mrr_urgent_now),
-      .mrr_granted     (ref_mrr_grant_reg),
-      .hit_pending     (hit_pending),
-      .maint_valid     (maint_valid),
-      .maint_type      (maint_type),
-      .maint_rank      (maint_rank),
-      .maint_bank      (maint_bank),
-      .maint_mra       (maint_mra),
-      .maint_mrd       (maint_mrd),
-      .maint_taken     (maint_ready_reg),
-      .pre_ok          (pre_ok),
-      .refpb_ok        (refpb_ok),
-      .prea_ok         (prea_ok),
-      .refab_ok        (refab_ok),
-      .mrw_ok          (mrw_ok),
-      .mrr_ok          (mrr_ok),
-      .pde_ok          (pde_ok),
-      .pdx_ok          (pdx_ok),
-      .sre_ok          (sre_ok),
-      .srx_ok          (srx_ok),
-      .bank_mask       (bank_mask),
-      .rank_mask       (rank_mask),
-      .actref_mask     (actref_mask),
-      .col_mask        (col_mask),
-      .seen_ref_req    (seen_ref_req),
-      .seen_ref_urgent (seen_ref_urgent),
-      .seen_ref_type   (seen_ref_type),
-      .seen_ref_bank   (seen_ref_bank),
-      .seen_hit_pending(seen_hit_pending),
-      .ref_still       (ref_still),
-      .seen_maint_valid(seen_maint_valid),
-      .seen_maint_type (seen_maint_type),
-      .seen_maint_rank (seen_maint_rank),
-      .seen_maint_bank (seen_maint_bank),
-      .seen_maint_mra  (seen_maint_mra),
-      .seen_maint_mrd  (seen_maint_mrd),
-      .maint_go        (maint_go),
-      .maint_mrr_block (maint_mrr_block),
-      .maint_block     (maint_block),
-      .mrr_urgent      (mrr_urgent),
-      .mrr_rank        (mrr_rank),
-      .mrr_go          (mrr_go),
-      .mrr_block       (mrr_block),
-      .mrr_rank_hold   (mrr_rank_hold)
-  );
+  generate
+    for (b = 0; b < NB; b = b + 1) begin : g_mrr_block
+      localparam [INDEX_W-1:0] INDEX = b;
+      assign mrr_block[b] = mrr_urgent & (ref_mrr_rank == INDEX[INDEX_W-1:BANK_W]);
+    end
+  endgenerate
 
   // REFRESH STEPS
   wire [NB-1:0] urgent_block;
@@ -366,12 +340,12 @@ module kmc_sched (
 
   kmc_sched_refresh u_refresh (
       .traffic_hold(traffic_hold),
-      .ref_req     (seen_ref_req),
-      .ref_urgent  (seen_ref_urgent),
-      .ref_type    (seen_ref_type),
-      .ref_bank    (seen_ref_bank),
+      .ref_req     (ref_req),
+      .ref_urgent  (ref_urgent),
+      .ref_type    (ref_type),
+      .ref_bank    (ref_bank),
       .bank_open   (bank_open),
-      .hit_pending (seen_hit_pending),
+      .hit_pending (hit_pending),
       .pre_ok      (pre_ok),
       .refpb_ok    (refpb_ok),
       .prea_ok     (prea_ok),
@@ -386,9 +360,17 @@ module kmc_sched (
       .ref_pre_bank(ref_pre_bank)
   );
 
-  wire [NR-1:0] ref_any = (ref_do_prea | ref_do_pre | ref_do_ref) & ref_still;
-  wire [NR-1:0] urgent_any = ref_any & seen_ref_urgent;
-  wire [NR-1:0] normal_any;
+  wire [NR-1:0] ref_any = ref_do_prea | ref_do_pre | ref_do_ref;
+  wire [NR-1:0] urgent_any = ref_any & ref_urgent;
+  wire [NR-1:0] mrr_rank_hold;
+  wire [NR-1:0] normal_any = ref_any & ~ref_urgent & ~mrr_rank_hold;
+
+  generate
+    for (r = 0; r < NR; r = r + 1) begin : g_mrr_rank_hold
+      localparam [RANK_W-1:0] RANK = r;
+      assign mrr_rank_hold[r] = mrr_urgent & (ref_mrr_rank == RANK);
+    end
+  endgenerate
 
   // READ/WRITE DIRECTION
   kmc_sched_direction u_direction (
@@ -413,7 +395,7 @@ module kmc_sched (
   // The bank flags and cap blocks are looked up per entry one cycle ahead.
   // The masks of the pick being placed and the blocks of this cycle are
   // applied per entry by compare, so no per-bank vector is indexed here.
-  wire [NR-1:0] urgent_live = seen_ref_req & seen_ref_urgent;
+  wire [NR-1:0] urgent_live = ref_req & ref_urgent;
 
   wire [RDQ*RDQ+WRQ*WRQ-1:0] queue_older = {wrq_older, rdq_older};
   wire [2*NB-1:0] queue_col_ok_next = {wr_ok_next, rd_ok_next};
@@ -471,14 +453,14 @@ module kmc_sched (
           .col_rank     (col_rank_reg),
           .col_bank     (col_bank_reg),
           .urgent_live  (urgent_live),
-          .ref_type     (seen_ref_type),
-          .ref_bank     (seen_ref_bank),
-          .maint_valid  (seen_maint_valid),
-          .maint_type   (seen_maint_type),
-          .maint_rank   (seen_maint_rank),
-          .maint_bank   (seen_maint_bank),
+          .ref_type     (ref_type),
+          .ref_bank     (ref_bank),
+          .maint_valid  (maint_valid),
+          .maint_type   (maint_type),
+          .maint_rank   (maint_rank),
+          .maint_bank   (maint_bank),
           .mrr_urgent   (mrr_urgent),
-          .mrr_rank     (mrr_rank),
+          .mrr_rank     (ref_mrr_rank),
           .traffic_hold (traffic_hold),
           .dir_match    (queue_dir_match[q]),
           .col_any      (queue_col_any[q]),
@@ -546,12 +528,6 @@ module kmc_sched (
   wire col_both_capped = rd_col_capped & wr_col_capped;
   wire col_next_write = wr_col_any & (~rd_col_any | ((wr_col_capped == rd_col_capped) ?
         (col_both_capped ? write_first : dir_write) : wr_col_capped));
-
-  // A refresh that is not urgent decides on the row hits of the cycle
-  // before, so a hit that has just appeared may be picked for a column in
-  // this cycle. Its precharge steps give way to any column pick.
-  assign normal_any = ref_any & ~seen_ref_urgent & ~mrr_rank_hold &
-        ~({NR{col_next_valid}} & (ref_do_prea | ref_do_pre));
 
   // ENTRY ROW PICK
   wire both_capped = rd_row_capped & wr_row_capped;
@@ -648,20 +624,20 @@ module kmc_sched (
 
   kmc_sched_row u_row (
       .maint_go      (maint_go),
-      .maint_type    (seen_maint_type),
-      .maint_rank    (seen_maint_rank),
-      .maint_bank    (seen_maint_bank),
-      .maint_mra     (seen_maint_mra),
-      .maint_mrd     (seen_maint_mrd),
+      .maint_type    (maint_type),
+      .maint_rank    (maint_rank),
+      .maint_bank    (maint_bank),
+      .maint_mra     (maint_mra),
+      .maint_mrd     (maint_mrd),
       .mrr_urgent    (mrr_urgent),
       .mrr_go        (mrr_go),
-      .ref_mrr_rank  (mrr_rank),
+      .ref_mrr_rank  (ref_mrr_rank),
       .urgent_any    (urgent_any),
       .normal_any    (normal_any),
       .ref_do_prea   (ref_do_prea),
       .ref_do_pre    (ref_do_pre),
-      .ref_type      (seen_ref_type),
-      .ref_bank      (seen_ref_bank),
+      .ref_type      (ref_type),
+      .ref_bank      (ref_bank),
       .ref_pre_bank  (ref_pre_bank),
       .entry_go      (entry_go),
       .entry_is_act  (entry_is_act),

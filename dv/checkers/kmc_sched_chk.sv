@@ -79,11 +79,8 @@ module kmc_sched_chk (
     logic [NR-1:0] ref_req_q, ref_urgent_q;
     logic [NR*CMD_W-1:0] ref_type_q;
     logic [NR*BANK_W-1:0] ref_bank_q;
-    logic [NR-1:0] ref_req_q2, ref_urgent_q2;
-    logic [NR*CMD_W-1:0] ref_type_q2;
-    logic [NR*BANK_W-1:0] ref_bank_q2;
     logic ref_mrr_req_q;
-    logic [RANK_W-1:0] ref_mrr_rank_q, ref_mrr_rank_q2;
+    logic [RANK_W-1:0] ref_mrr_rank_q;
     logic maint_valid_q;
     logic [CMD_W-1:0] maint_type_q;
     logic [RANK_W-1:0] maint_rank_q;
@@ -100,16 +97,12 @@ module kmc_sched_chk (
     // MR4 POLL WAIT
     localparam int POLL_URGENT_WAIT = 32;
     int poll_wait;
-    logic poll_urgent_q, poll_urgent_q2;
+    logic poll_urgent_q;
 
-    // The scheduler registers the urgency before it decodes it, so a pick
-    // respects the urgency of the cycle before its pick cycle. A poll in its
-    // grant cycle no longer counts.
     always_ff @(posedge clk) begin
         if (!rst_n || !ref_mrr_req || ref_mrr_grant) poll_wait <= 0;
         else if (poll_wait < POLL_URGENT_WAIT) poll_wait <= poll_wait + 1;
-        poll_urgent_q <= rst_n && ref_mrr_req && !ref_mrr_grant && poll_wait == POLL_URGENT_WAIT;
-        poll_urgent_q2 <= rst_n && poll_urgent_q;
+        poll_urgent_q <= rst_n && ref_mrr_req && poll_wait == POLL_URGENT_WAIT;
     end
 
     always_ff @(posedge clk) begin
@@ -132,11 +125,6 @@ module kmc_sched_chk (
         ref_urgent_q <= ref_urgent;
         ref_type_q <= ref_type;
         ref_bank_q <= ref_bank;
-        ref_req_q2 <= prev_valid ? ref_req_q : '0;  // the scheduler holds its copy in reset
-        ref_urgent_q2 <= ref_urgent_q;
-        ref_type_q2 <= ref_type_q;
-        ref_bank_q2 <= ref_bank_q;
-        ref_mrr_rank_q2 <= ref_mrr_rank_q;
         ref_mrr_req_q <= ref_mrr_req;
         ref_mrr_rank_q <= ref_mrr_rank;
         maint_valid_q <= maint_valid;
@@ -167,13 +155,11 @@ module kmc_sched_chk (
             if (wrq_valid[i] && wrq_ready[i]) ready_banks[{wrq_rank[i*RANK_W+:RANK_W], wrq_bank[i*BANK_W+:BANK_W]}] = 1'b1;
     end
 
-    // URGENT REFRESH TARGETS SEEN BY THE PICK
-    // Requests are registered before they are decoded, so the pick placed
-    // now keeps off the targets of two cycles back.
+    // URGENT REFRESH TARGETS OF THE PREVIOUS CYCLE
     function automatic logic urgent_target(input logic [RANK_W-1:0] rank, input logic [BANK_W-1:0] bank);
-        logic [CMD_W-1:0] kind = ref_type_q2[rank*CMD_W+:CMD_W];
-        logic [BANK_W-1:0] named = ref_bank_q2[rank*BANK_W+:BANK_W];
-        if (!(ref_req_q2[rank] && ref_urgent_q2[rank])) return 1'b0;
+        logic [CMD_W-1:0] kind = ref_type_q[rank*CMD_W+:CMD_W];
+        logic [BANK_W-1:0] named = ref_bank_q[rank*BANK_W+:BANK_W];
+        if (!(ref_req_q[rank] && ref_urgent_q[rank])) return 1'b0;
         if (kind == `KMC_CMD_REFAB) return 1'b1;
         if (kind == `KMC_CMD_REFP2B) return named[BANK_W-2:0] == bank[BANK_W-2:0];
         return named == bank;
@@ -228,7 +214,7 @@ module kmc_sched_chk (
     wire grant_single = (grants & (grants - 1'b1)) == '0;
     // The poll count of the design, which also holds the induction
     wire poll_counted = poll_wait == int'(mrr_wait_reg);
-    wire poll_respected = !poll_urgent_q2 || (!col_cmd_valid && !(row_act && row_cmd_rank == ref_mrr_rank_q2));
+    wire poll_respected = !poll_urgent_q || (!col_cmd_valid && !(row_act && row_cmd_rank == ref_mrr_rank_q));
     logic grant_match;
 
     // The per-entry lookups made one cycle ahead must agree with the flags

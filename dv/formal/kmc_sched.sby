@@ -14,7 +14,7 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. --top kmc_sched_formal kmc_defs.vh kmc_bank_timer.v kmc_bank_tset.v kmc_bank_state.v kmc_bank_rank.v kmc_bank_slots.v kmc_bank.v kmc_sched_pick.v kmc_sched_select.v kmc_sched_entry.v kmc_sched_summary.v kmc_sched_refresh.v kmc_sched_close.v kmc_sched_bypass.v kmc_sched_queue.v kmc_sched_row.v kmc_sched_request.v kmc_sched_order.v kmc_sched_direction.v kmc_sched.v kmc_bank_prop.sv kmc_sched_prop.sv kmc_sched_chk.sv kmc_sched_formal.sv
+read_slang -DFORMAL -I. --top kmc_sched_formal kmc_defs.vh kmc_bank_timer.v kmc_bank_tset.v kmc_bank_state.v kmc_bank_rank.v kmc_bank_slots.v kmc_bank.v kmc_sched_pick.v kmc_sched_select.v kmc_sched_entry.v kmc_sched_summary.v kmc_sched_refresh.v kmc_sched_close.v kmc_sched_bypass.v kmc_sched_queue.v kmc_sched_row.v kmc_sched_order.v kmc_sched_direction.v kmc_sched.v kmc_bank_prop.sv kmc_sched_prop.sv kmc_sched_chk.sv kmc_sched_formal.sv
 prep -top kmc_sched_formal
 
 [files]
@@ -34,7 +34,6 @@ rtl/kmc_sched_close.v
 rtl/kmc_sched_bypass.v
 rtl/kmc_sched_queue.v
 rtl/kmc_sched_row.v
-rtl/kmc_sched_request.v
 rtl/kmc_sched_order.v
 rtl/kmc_sched_direction.v
 rtl/kmc_sched.v

@@ -407,18 +407,6 @@ module tb_kmc_sched;
         seen_wr_bank <= wrq_bank;
     endtask
 
-    // REQUESTS AS PRESENTED ONE CYCLE EARLIER
-    // The scheduler registers refresh, maintenance and MR4 poll requests
-    // before it decodes them into bank blocks.
-    logic [NR-1:0] seen_ref_req, seen_ref_urgent;
-    logic [NR*CMD_W-1:0] seen_ref_type;
-    logic [NR*4-1:0] seen_ref_bank;
-    bit seen_maint_valid;
-    logic [CMD_W-1:0] seen_maint_type;
-    logic [`KMC_RANK_W-1:0] seen_maint_rank, seen_mrr_rank;
-    logic [3:0] seen_maint_bank;
-    bit seen_mrr_req, seen_mrr_urgent;
-
     // MAIN LOOP
     int expect_rd = -1, expect_wr = -1;
     bit blocked[NR][NBR];
@@ -445,10 +433,6 @@ module tb_kmc_sched;
             for (r = 0; r < NR; r++) ref_pointer[r] = 0;
             seen_rd_valid <= '0;
             seen_wr_valid <= '0;
-            seen_ref_req = '0;
-            seen_maint_valid = 1'b0;
-            seen_mrr_req = 1'b0;
-            seen_mrr_urgent = 1'b0;
             for (r = 0; r < NR; r++)
                 for (b = 0; b < NBR; b++) begin
                     cap_seen[r][b] = 0;
@@ -512,8 +496,7 @@ module tb_kmc_sched;
                             sre_ok, srx_ok);
             rules.set_picks(row_cmd_valid, row_cmd_type, row_cmd_rank, row_cmd_bank, col_cmd_valid, col_cmd_rank,
                             col_cmd_bank);
-            mrr_poll = ref_mrr_req && seen_mrr_req && ref_mrr_rank == seen_mrr_rank &&
-                rules.row_allowed(`KMC_CMD_MRR, seen_mrr_rank, 0) && !traffic_hold;
+            mrr_poll = ref_mrr_req && rules.row_allowed(`KMC_CMD_MRR, ref_mrr_rank, 0) && !traffic_hold;
             mrr_urgent_now = ref_mrr_req && mrr_wait_model == POLL_URGENT_WAIT;
             presented_cap_block();
             presented_entries();
@@ -527,27 +510,15 @@ module tb_kmc_sched;
             for (r = 0; r < NR; r++)
                 for (b = 0; b < NBR; b++) begin
                     bit urgent_here, maint_here;
-                    urgent_here = seen_ref_req[r] && seen_ref_urgent[r] &&
-                        (seen_ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFAB ||
-                         (seen_ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFPB && seen_ref_bank[r*4+:4] == b) ||
-                         (seen_ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && seen_ref_bank[r*4+:3] == (b & 7)));
-                    maint_here = seen_maint_valid && seen_maint_rank == r &&
-                        (kmc_pick_rules::rankwide(seen_maint_type) ||
-                         (seen_maint_type == `KMC_CMD_PRE && seen_maint_bank == b));
+                    urgent_here = ref_req[r] && ref_urgent[r] &&
+                        (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFAB ||
+                         (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFPB && ref_bank[r*4+:4] == b) ||
+                         (ref_type[r*CMD_W+:CMD_W] == `KMC_CMD_REFP2B && ref_bank[r*4+:3] == (b & 7)));
+                    maint_here = maint_valid && maint_rank == r &&
+                        (kmc_pick_rules::rankwide(maint_type) || (maint_type == `KMC_CMD_PRE && maint_bank == b));
                     blocked[r][b] = urgent_here || maint_here || cap_seen[r][b] || traffic_hold || mrr_poll ||
-                        seen_mrr_urgent || (seen_maint_valid && seen_maint_type == `KMC_CMD_MRR);
+                        mrr_urgent_now || (maint_valid && maint_type == `KMC_CMD_MRR);
                 end
-            seen_ref_req = ref_req;
-            seen_ref_urgent = ref_urgent;
-            seen_ref_type = ref_type;
-            seen_ref_bank = ref_bank;
-            seen_maint_valid = maint_valid;
-            seen_maint_type = maint_type;
-            seen_maint_rank = maint_rank;
-            seen_maint_bank = maint_bank;
-            seen_mrr_req = ref_mrr_req;
-            seen_mrr_rank = ref_mrr_rank;
-            seen_mrr_urgent = mrr_urgent_now && !ref_mrr_grant;
             expect_rd = queue.best(0, rules, blocked);
             expect_wr = queue.best(1, rules, blocked);
 

@@ -7,7 +7,7 @@ UNIT_TESTS += $(addprefix sched_unit_,$(SCHED_CAP_SEEDS))
 SCHED_UNIT_SRC := rtl/kmc_bank_timer.v rtl/kmc_bank_tset.v rtl/kmc_bank_state.v rtl/kmc_bank_rank.v \
   rtl/kmc_bank_slots.v rtl/kmc_bank.v rtl/kmc_sched_pick.v rtl/kmc_sched_select.v rtl/kmc_sched_entry.v \
   rtl/kmc_sched_summary.v rtl/kmc_sched_refresh.v rtl/kmc_sched_close.v rtl/kmc_sched_bypass.v rtl/kmc_sched_queue.v \
-  rtl/kmc_sched_row.v rtl/kmc_sched_request.v rtl/kmc_sched_order.v rtl/kmc_sched_direction.v rtl/kmc_sched.v dv/checkers/kmc_bank_chk.sv \
+  rtl/kmc_sched_row.v rtl/kmc_sched_order.v rtl/kmc_sched_direction.v rtl/kmc_sched.v dv/checkers/kmc_bank_chk.sv \
   dv/checkers/kmc_sched_chk.sv dv/formal/kmc_bank_prop.sv dv/formal/kmc_sched_prop.sv dv/unit/sched/tb_kmc_sched.sv
 
 $(BUILD)/sched/Vtb_kmc_sched: $(SCHED_UNIT_SRC) dv/unit/sched/kmc_queue_model.svh dv/unit/bank/kmc_proto_ref.svh \
