@@ -220,15 +220,19 @@ With the old 30% port delays on every port, on earlier trees:
 kmc_ecc holds each channel's check-byte cache in four fakeregfile_64x64
 macros with bit write masks (136,463 cells when it was built from flops).
 
-The whole single build (`make synth UNIT=kmc_single`, 354,176 cells,
-48,706 um2, 16 macros) meets setup at floorplan, on the tree before the
-switch's close step waited for urgent refresh. Its worst setup paths end in
-kmc_sched (`row_cmd_bank`, `cap_turn_reg`).
+The whole single build (`make synth UNIT=kmc_single`, with the port
+budgets, present tree) has 354,230 cells, 48,698 um2 and 16 macros, and
+meets setup at floorplan. Its own ports keep 30% each way, and its worst
+setup paths end inside kmc_sched (`row_cmd_row`).
 
 | corner | worst setup | worst hold (before clock tree synthesis) |
 |---|---|---|
-| WC | +3.7 ps | +47.3 ps |
-| BC | +854.0 ps | -2.3 ps |
+| WC | +1.5 ps | +47.3 ps |
+| BC | +866.8 ps | -2.3 ps |
+
+With the old 30% port delays, on the tree before the switch's close step
+waited for urgent refresh, it had 354,176 cells and 48,706 um2, with
++3.7 ps of WC setup, +854.0 ps of BC setup and the same hold figures.
 
 `make synth` of the full build got through Yosys and ABC (1,181,790 cells,
 163,392 um2), but its floorplan timing has not been read.
