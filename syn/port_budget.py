@@ -55,15 +55,15 @@ class Design:
         return self.drivers[name]
 
     def sources(self, name, bit, receiver):
-        """Sources of one bit seen from a receiver instance, and whether glue lies between."""
+        """Sources of one bit seen from a receiver instance, and the wrappers whose logic lies between."""
         if isinstance(bit, str):
-            return frozenset(), False
+            return frozenset(), frozenset()
         key = (name, bit, receiver)
         if key in self.memo:
             return self.memo[key]
-        self.memo[key] = (frozenset(), False)
+        self.memo[key] = (frozenset(), frozenset())
         driver = self.driver_index(name).get(bit)
-        found, glue = frozenset(), False
+        found, glue = frozenset(), frozenset()
         if driver is None:
             pass
         elif driver[0] == "port":
@@ -88,12 +88,13 @@ class Design:
             elif kind in FLOPS or (kind == "$memrd_v2" and "1" in str(cell["parameters"].get("CLK_ENABLE", ""))):
                 found = frozenset({("flop", name)})
             else:
-                glue = True
+                glue = frozenset({base(name)})
                 for port, bits in cell["connections"].items():
                     if cell["port_directions"].get(port) == "input":
                         for input_bit in bits:
-                            more, _ = self.sources(name, input_bit, receiver)
+                            more, wrappers = self.sources(name, input_bit, receiver)
                             found |= more
+                            glue |= wrappers
         self.memo[key] = (found, glue)
         return found, glue
 
@@ -120,18 +121,21 @@ class Design:
 
 
 def read_budget(file_name):
-    rows = {}
+    rows, glue_rows = {}, {}
     with open(file_name) as budget:
         for line in budget:
             if line.startswith("#") or not line.strip():
                 continue
             module, port, driver, receiver, reason = line.rstrip("\n").split("\t")
+            if driver == "glue":
+                glue_rows[(module, port)] = reason
+                continue
             if int(driver) + int(receiver) > 100:
                 sys.exit(f"port_budget: {module} {port} shares add up past the cycle")
             if not reason.strip():
                 sys.exit(f"port_budget: {module} {port} has no reason")
             rows[(module, port)] = (int(driver), int(receiver))
-    return rows
+    return rows, glue_rows
 
 
 def main():
@@ -139,7 +143,7 @@ def main():
         sys.exit("usage: port_budget.py HIERARCHY.json BUDGET.tsv UNIT SHARES.tcl")
     hierarchy, budget_file, unit, output = sys.argv[1:5]
     design = Design(json.load(open(hierarchy))["modules"])
-    budget = read_budget(budget_file)
+    budget, glue_rows = read_budget(budget_file)
     flop, macro, external, glue_row, unlisted_row = (
         budget[("*", kind)] for kind in ("flop", "macro", "external", "glue", "unlisted"))
     external_share, glue_extra = external[0], glue_row[0]
@@ -176,7 +180,7 @@ def main():
             return flop[0]
         return external_share
 
-    inputs, outputs, notes = {}, {}, []
+    inputs, outputs, wrappers = {}, {}, {}
     for instance in instances:
         receiver = path(instance)
         for port, info in design.modules[instance]["ports"].items():
@@ -186,11 +190,13 @@ def main():
                 outputs[port] = driver_share(instance, port)[1]
                 continue
             parent, cell_name = design.parent[instance]
-            found, glue = frozenset(), False
+            found, glue = frozenset(), frozenset()
             for bit in design.modules[parent]["cells"][cell_name]["connections"][port]:
                 more, through = design.sources(parent, bit, receiver)
                 found |= more
                 glue |= through
+            if glue:
+                wrappers.setdefault(port, set()).update(glue)
             if (unit, port) in budget:
                 arrival = budget[(unit, port)][0]
                 how = "table"
@@ -212,6 +218,13 @@ def main():
             sdc.write(f"dict set kmc_input_share {port} {arrival / 100:.2f} ;# {how} {names}\n")
         for port, rest in sorted(outputs.items()):
             sdc.write(f"dict set kmc_output_share {port} {rest / 100:.2f}\n")
+    # Inputs behind wrapper logic are named in the table, so a change of the
+    # RTL that adds or removes such logic is reported here.
+    for port in sorted(set(wrappers) - {p for m, p in glue_rows if m == unit}):
+        through = " and ".join(sorted(wrappers[port]))
+        print(f"port_budget: {unit}.{port} is driven through {through} and has no glue row")
+    for port in sorted({p for m, p in glue_rows if m == unit} - set(wrappers)):
+        print(f"port_budget: {unit}.{port} has a glue row but no wrapper logic before it")
     for module, port in sorted(set(unlisted)):
         print(f"port_budget: no row for the combinational output {module}.{port}, it takes {unlisted_row[0]}%")
 
