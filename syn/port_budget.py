@@ -3,6 +3,7 @@ import json
 import re
 import sys
 import threading
+import traceback
 
 # UNITS RUN ALONE
 UNITS = {
@@ -229,10 +230,22 @@ def main():
         print(f"port_budget: no row for the combinational output {module}.{port}, it takes {unlisted_row[0]}%")
 
 
+def run(outcome):
+    try:
+        main()
+    except SystemExit as stop:
+        outcome.append(stop.code)
+    except BaseException:
+        traceback.print_exc()
+        outcome.append(1)
+
+
 if __name__ == "__main__":
     # Glue cones are traced by recursion, deeper than the default stack allows
     sys.setrecursionlimit(200000)
     threading.stack_size(512 * 1024 * 1024)
-    worker = threading.Thread(target=main)
+    outcome = []
+    worker = threading.Thread(target=run, args=(outcome,))
     worker.start()
     worker.join()
+    sys.exit(outcome[0] if outcome else 0)
