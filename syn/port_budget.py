@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import json
-import re
 import sys
 import threading
 import traceback
@@ -31,7 +30,7 @@ class Design:
         self.parent = {}
         for name, module in modules.items():
             for cell_name, cell in module["cells"].items():
-                if cell["type"] in modules and modules[cell["type"]]["cells"] is not None:
+                if cell["type"] in modules and not self.is_blackbox(cell["type"]):
                     self.parent[cell["type"]] = (name, cell_name)
         self.drivers = {}
         self.memo = {}
