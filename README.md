@@ -240,15 +240,40 @@ waited for urgent refresh, it had 354,176 cells and 48,706 um2, with
 ### Layout
 
 `make pnr UNIT=<module>` continues one module through placement, clock
-tree, routing and the final reports, from the same config and SDC. Neither
-build fits the memory of our machine as one layout, so the design is laid
-out unit by unit. Slack is on the final database with extracted
-parasitics. Cells include the buffers and clock tree that the flow adds and
-leave out fill and tap cells.
+tree, routing and the final reports, from the same config, SDC and port
+budgets. Neither build fits the memory of our machine as one layout, so the
+design is laid out unit by unit. Slack is on the final database with
+extracted parasitics, over the paths to flops and to outputs. Cells include
+the buffers and clock tree that the flow adds and leave out fill and tap
+cells.
+
+kmc_bank has its own floorplan in `syn/config.mk`. Its 2,513 pins are
+placed three tracks apart on a core at 35% utilization, which spreads them
+over every side, where one track apart at 50% crowded them and global
+routing overflowed beside them. With the port budgets its global routing
+had no overflow.
+
+Clock tree synthesis with the port budgets, on the present tree:
+
+| unit | insertion delay at WC | hold endpoints repaired | hold buffers |
+|---|---|---|---|
+| kmc_arb | 139 to 158 ps | 0 | 0 |
+| kmc_init | 203 to 229 ps | 0 | 0 |
+| kmc_bank | 265 to 300 ps | 465 | 799 |
+
+The kmc_bank endpoints are the `timing_set0` and `timing_set1` inputs,
+which load the `timing_active` flops of kmc_bank_tset directly at the far
+end of a tree twice as deep as the 130 ps of the port budget. Hold repair
+keeps the flow's default limit of 20% of the instances, except in
+kmc_axi_port_rob, kmc_dp_write and kmc_ecc (`syn/repair_limit.tcl`), whose
+register-file write pins sat at 170 to 260 ps of clock tree in their last
+layouts and which have not been laid out with the port budgets.
+
+With the old 30% port delays, on earlier trees unless marked:
 
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|
-| kmc_pwr | 2,250 | 281 | 55% | +486.8 / 0 ps | +11.0 / 0 ps | +605.1 / 0 ps | +49.5 / 0 ps | 0 | 68 min |
+| kmc_pwr (present tree) | 2,250 | 281 | 55% | +486.8 / 0 ps | +11.0 / 0 ps | +605.1 / 0 ps | +49.5 / 0 ps | 0 | 8 min |
 | kmc_axi_port_split | 1,271 | 168 | 55% | +90.4 / 0 ps | +19.4 / 0 ps | +627.7 / 0 ps | +50.5 / 0 ps | 0 | 37 min |
 | kmc_arb | 8,232 | 968 | 60% | +21.3 / 0 ps | +10.9 / 0 ps | +384.7 / 0 ps | +43.2 / 0 ps | 0 | 39 min |
 | kmc_ref (before the per-rank postponed events) | 11,348 | 1,341 | 50% | +117.4 / 0 ps | +23.2 / 0 ps | +724.1 / 0 ps | +44.4 / 0 ps | 0 | 101 min |
@@ -257,11 +282,7 @@ leave out fill and tap cells.
 
 kmc_bank, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob,
 kmc_axi_port_wbuf, kmc_ecc, kmc_sched and the submodules of kmc_cmdq have
-no finished layout (see Known issues). Hold repair may insert more buffers
-than the flow's default limit of 20% of the instances
-(`syn/repair_limit.tcl`), because units whose inputs load flops or
-register-file write pins directly need hundreds of picoseconds of hold
-delay on every input bit.
+no finished layout (see Known issues).
 
 ### Gate-level simulation
 
