@@ -49,7 +49,7 @@ area_section && /^Design area / {
   next
 }
 /^== worst setup endpoints/ { endpoints = 1; next }
-endpoints && /\((MET|VIOLATED)\)$/ && shown < 5 { path[++shown] = $0; next }
+endpoints && /\((MET|VIOLATED)\)$/ { path[++paths] = $0; value[paths] = $(NF - 1) + 0; next }
 END {
   if (failed) exit 1
   if (cells == "") fail("no cell count")
@@ -60,8 +60,17 @@ END {
     if (!(wanted[n] in worst)) fail("no section " wanted[n])
     printf "%s worst %.1f ps total %.1f ps\n", wanted[n], worst[wanted[n]], total[wanted[n]]
   }
-  if (!endpoints || shown == 0) fail("no worst setup endpoints")
-  for (n = 1; n <= shown; n++) print path[n]
+  if (!endpoints || paths == 0) fail("no worst setup endpoints")
+
+  # The paths to outputs form a group of their own, so the worst of both
+  # groups are printed in order of slack
+  for (shown = 1; shown <= 5 && shown <= paths; shown++) {
+    best = 0
+    for (n = 1; n <= paths; n++)
+      if (!(n in done) && (best == 0 || value[n] < value[best])) best = n
+    done[best] = 1
+    print path[best]
+  }
 }
 ' "$summary"
 
