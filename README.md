@@ -250,24 +250,38 @@ cells.
 kmc_bank has its own floorplan in `syn/config.mk`. Its 2,513 pins are
 placed three tracks apart on a core at 35% utilization, which spreads them
 over every side, where one track apart at 50% crowded them and global
-routing overflowed beside them. With the port budgets its global routing
-had no overflow.
+routing overflowed beside them.
 
-Clock tree synthesis with the port budgets, on the present tree:
+With the port budgets, on the present tree:
 
-| unit | insertion delay at WC | hold endpoints repaired | hold buffers |
-|---|---|---|---|
-| kmc_arb | 139 to 158 ps | 0 | 0 |
-| kmc_init | 203 to 229 ps | 0 | 0 |
-| kmc_bank | 265 to 300 ps | 465 | 799 |
+| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
+|---|---|---|---|---|---|---|---|---|---|
+| kmc_arb | 8,020 | 952 | 59% | +100.5 / 0 ps | +99.5 / 0 ps | +249.6 / 0 ps | +49.6 / 0 ps | 0 | 30 min |
 
-The kmc_bank endpoints are the `timing_set0` and `timing_set1` inputs,
-which load the `timing_active` flops of kmc_bank_tset directly at the far
-end of a tree twice as deep as the 130 ps of the port budget. Hold repair
-keeps the flow's default limit of 20% of the instances, except in
-kmc_axi_port_rob, kmc_dp_write and kmc_ecc (`syn/repair_limit.tcl`), whose
-register-file write pins sat at 170 to 260 ps of clock tree in their last
-layouts and which have not been laid out with the port budgets.
+The worst kmc_arb setup paths end at `grant_req`, an output driven from a
+flop. Every layout with the port budgets, finished or not, is listed below.
+Setup is the WC figure after global routing with estimated parasitics, and
+the insertion delay is the WC figure after clock tree synthesis.
+
+| unit (`make pnr UNIT=...`) | stage reached | clock tree insertion | hold buffers | routing overflow | WC setup (worst / total) |
+|---|---|---|---|---|---|
+| kmc_arb | finished | 139 to 158 ps | 0 | 0 | met / 0 ps |
+| kmc_init | stopped at 30% of the first detailed routing pass (1,824 violations, 4.5 GB) | 203 to 229 ps | 0 | 0 | met / 0 ps |
+| kmc_bank | stopped at 30% of the first detailed routing pass (1,374 violations, 7.2 GB) | 265 to 300 ps | 799 | 0 | -61.9 / -4,434.6 ps |
+
+The first kmc_bank detailed routing was killed when the machine ran out of
+memory, and the later attempts and kmc_init were stopped to keep memory
+free for other runs. The kmc_bank setup failures are outputs driven from
+flops (`timing_active`), launched at 253 ps of clock tree against the
+130 ps of the port budget. Its hold buffers sit on 465 endpoints where the
+`timing_set0` and `timing_set1` inputs load the `timing_active` flops of
+kmc_bank_tset directly, at the far end of the same tree. A single insertion
+delay therefore does not fit kmc_bank, whose tree is twice that of kmc_pwr.
+
+Hold repair keeps the flow's default limit of 20% of the instances, except
+in kmc_axi_port_rob, kmc_dp_write and kmc_ecc (`syn/repair_limit.tcl`),
+whose register-file write pins sat at 170 to 260 ps of clock tree in their
+last layouts and which have not been laid out with the port budgets.
 
 With the old 30% port delays, on earlier trees unless marked:
 
