@@ -188,9 +188,8 @@ delays are taken against a virtual clock (`clk_ports`) with 130 ps of
 source latency, and `clk` has the same ideal latency until clock tree
 synthesis. The figure comes from the kmc_pwr layout, whose tree measured
 102 to 120 ps at WC and 50 to 60 ps at BC (`make pnr UNIT=kmc_pwr` with the
-old 30% port delays, present tree). The kmc_bank tree is deeper (265 to
-300 ps at WC after clock tree synthesis). Worst slack is taken over the
-paths to flops and the paths to outputs.
+old 30% port delays, present tree). Worst slack is taken over the paths to
+flops and the paths to outputs.
 
 With the port budgets, on the present tree:
 
