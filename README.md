@@ -265,12 +265,12 @@ the insertion delay is the WC figure after clock tree synthesis.
 | unit (`make pnr UNIT=...`) | stage reached | clock tree insertion | hold buffers | routing overflow | WC setup (worst / total) |
 |---|---|---|---|---|---|
 | kmc_arb | finished | 139 to 158 ps | 0 | 0 | met / 0 ps |
-| kmc_init | stopped at 30% of the first detailed routing pass (1,824 violations, 4.5 GB) | 203 to 229 ps | 0 | 0 | met / 0 ps |
+| kmc_init | stopped at 60% of the third detailed routing pass (1,483 violations, 6.6 GB) | 203 to 229 ps | 0 | 0 | met / 0 ps |
 | kmc_bank | stopped at 30% of the first detailed routing pass (1,374 violations, 7.2 GB) | 265 to 300 ps | 799 | 0 | -61.9 / -4,434.6 ps |
 
 The first kmc_bank detailed routing was killed when the machine ran out of
-memory, and the later attempts and kmc_init were stopped to keep memory
-free for other runs. The kmc_bank setup failures are outputs driven from
+memory, and a second attempt was stopped to keep memory free for other
+runs. The kmc_init detailed routing was stopped for time. The kmc_bank setup failures are outputs driven from
 flops (`timing_active`), launched at 253 ps of clock tree against the
 130 ps of the port budget. Its hold buffers sit on 465 endpoints where the
 `timing_set0` and `timing_set1` inputs load the `timing_active` flops of
