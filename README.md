@@ -188,9 +188,8 @@ delays are taken against a virtual clock (`clk_ports`) with 130 ps of
 source latency, and `clk` has the same ideal latency until clock tree
 synthesis. The figure comes from the kmc_pwr layout, whose tree measured
 102 to 120 ps at WC and 50 to 60 ps at BC (`make pnr UNIT=kmc_pwr` with the
-old 30% port delays, present tree). The kmc_bank tree is deeper (265 to
-300 ps at WC after clock tree synthesis). Worst slack is taken over the
-paths to flops and the paths to outputs.
+old 30% port delays, present tree). Worst slack is taken over the paths to
+flops and the paths to outputs.
 
 With the port budgets, on the present tree:
 
@@ -220,15 +219,19 @@ With the old 30% port delays on every port, on earlier trees:
 kmc_ecc holds each channel's check-byte cache in four fakeregfile_64x64
 macros with bit write masks (136,463 cells when it was built from flops).
 
-The whole single build (`make synth UNIT=kmc_single`, 354,176 cells,
-48,706 um2, 16 macros) meets setup at floorplan, on the tree before the
-switch's close step waited for urgent refresh. Its worst setup paths end in
-kmc_sched (`row_cmd_bank`, `cap_turn_reg`).
+The whole single build (`make synth UNIT=kmc_single`, with the port
+budgets, present tree) has 354,230 cells, 48,698 um2 and 16 macros, and
+meets setup at floorplan. Its own ports keep 30% each way, and its worst
+setup paths end inside kmc_sched (`row_cmd_row`).
 
 | corner | worst setup | worst hold (before clock tree synthesis) |
 |---|---|---|
-| WC | +3.7 ps | +47.3 ps |
-| BC | +854.0 ps | -2.3 ps |
+| WC | +1.5 ps | +47.3 ps |
+| BC | +866.8 ps | -2.3 ps |
+
+With the old 30% port delays, on the tree before the switch's close step
+waited for urgent refresh, it had 354,176 cells and 48,706 um2, with
++3.7 ps of WC setup, +854.0 ps of BC setup and the same hold figures.
 
 `make synth` of the full build got through Yosys and ABC (1,181,790 cells,
 163,392 um2), but its floorplan timing has not been read.
@@ -236,15 +239,54 @@ kmc_sched (`row_cmd_bank`, `cap_turn_reg`).
 ### Layout
 
 `make pnr UNIT=<module>` continues one module through placement, clock
-tree, routing and the final reports, from the same config and SDC. Neither
-build fits the memory of our machine as one layout, so the design is laid
-out unit by unit. Slack is on the final database with extracted
-parasitics. Cells include the buffers and clock tree that the flow adds and
-leave out fill and tap cells.
+tree, routing and the final reports, from the same config, SDC and port
+budgets. Neither build fits the memory of our machine as one layout, so the
+design is laid out unit by unit. Slack is on the final database with
+extracted parasitics, over the paths to flops and to outputs. Cells include
+the buffers and clock tree that the flow adds and leave out fill and tap
+cells.
+
+kmc_bank has its own floorplan in `syn/config.mk`. Its 2,513 pins are
+placed three tracks apart on a core at 35% utilization, which spreads them
+over every side, where one track apart at 50% crowded them and global
+routing overflowed beside them.
+
+With the port budgets, on the present tree:
 
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|
-| kmc_pwr | 2,250 | 281 | 55% | +486.8 / 0 ps | +11.0 / 0 ps | +605.1 / 0 ps | +49.5 / 0 ps | 0 | 68 min |
+| kmc_arb | 8,020 | 952 | 59% | +100.5 / 0 ps | +99.5 / 0 ps | +249.6 / 0 ps | +49.6 / 0 ps | 0 | 30 min |
+
+The worst kmc_arb setup paths end at `grant_req`, an output driven from a
+flop. Every layout with the port budgets, finished or not, is listed below.
+Setup is the WC figure after global routing with estimated parasitics, and
+the insertion delay is the WC figure after clock tree synthesis.
+
+| unit (`make pnr UNIT=...`) | stage reached | clock tree insertion | hold buffers | routing overflow | WC setup (worst / total) |
+|---|---|---|---|---|---|
+| kmc_arb | finished | 139 to 158 ps | 0 | 0 | met / 0 ps |
+| kmc_init | stopped at 60% of the third detailed routing pass (1,483 violations, 6.6 GB) | 203 to 229 ps | 0 | 0 | met / 0 ps |
+| kmc_bank | stopped at 30% of the first detailed routing pass (1,374 violations, 7.2 GB) | 265 to 300 ps | 799 | 0 | -61.9 / -4,434.6 ps |
+
+The first kmc_bank detailed routing was killed when the machine ran out of
+memory, and a second attempt was stopped to keep memory free for other
+runs. The kmc_init detailed routing was stopped for time. The kmc_bank setup failures are outputs driven from
+flops (`timing_active`), launched at 253 ps of clock tree against the
+130 ps of the port budget. Its hold buffers sit on 465 endpoints where the
+`timing_set0` and `timing_set1` inputs load the `timing_active` flops of
+kmc_bank_tset directly, at the far end of the same tree. A single insertion
+delay therefore does not fit kmc_bank, whose tree is twice that of kmc_pwr.
+
+Hold repair keeps the flow's default limit of 20% of the instances, except
+in kmc_axi_port_rob, kmc_dp_write and kmc_ecc (`syn/repair_limit.tcl`),
+whose register-file write pins sat at 170 to 260 ps of clock tree in their
+last layouts and which have not been laid out with the port budgets.
+
+With the old 30% port delays, on earlier trees unless marked:
+
+| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
+|---|---|---|---|---|---|---|---|---|---|
+| kmc_pwr (present tree) | 2,250 | 281 | 55% | +486.8 / 0 ps | +11.0 / 0 ps | +605.1 / 0 ps | +49.5 / 0 ps | 0 | 8 min |
 | kmc_axi_port_split | 1,271 | 168 | 55% | +90.4 / 0 ps | +19.4 / 0 ps | +627.7 / 0 ps | +50.5 / 0 ps | 0 | 37 min |
 | kmc_arb | 8,232 | 968 | 60% | +21.3 / 0 ps | +10.9 / 0 ps | +384.7 / 0 ps | +43.2 / 0 ps | 0 | 39 min |
 | kmc_ref (before the per-rank postponed events) | 11,348 | 1,341 | 50% | +117.4 / 0 ps | +23.2 / 0 ps | +724.1 / 0 ps | +44.4 / 0 ps | 0 | 101 min |
@@ -253,11 +295,7 @@ leave out fill and tap cells.
 
 kmc_bank, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob,
 kmc_axi_port_wbuf, kmc_ecc, kmc_sched and the submodules of kmc_cmdq have
-no finished layout (see Known issues). Hold repair may insert more buffers
-than the flow's default limit of 20% of the instances
-(`syn/repair_limit.tcl`), because units whose inputs load flops or
-register-file write pins directly need hundreds of picoseconds of hold
-delay on every input bit.
+no finished layout (see Known issues).
 
 ### Gate-level simulation
 
