@@ -490,7 +490,7 @@
         for (int s = 0; s < 2; s++)
           if (phy_cmd_valid[c*2+s] &&
               phy_cmd_type[(c*2+s)*4+:4] inside {`KMC_CMD_REFAB, `KMC_CMD_REFPB, `KMC_CMD_REFP2B})
-            dr6_paid[c][int'(phy_cmd_rank[c*2+s])] += refresh_weight(phy_cmd_type[(c*2+s)*4+:4]);
+            dr6_paid[c][int'(phy_cmd_rank[c*2+s])]++;
       end
     end
   end

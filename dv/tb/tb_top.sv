@@ -489,15 +489,25 @@ module tb_top #(
     return mr4[1:0] == 2'd0 ? 1 : mr4[1:0] == 2'd1 ? 2 : 4;
   endfunction
 
-  // Refreshes a command pays. A REFab counts as one full rotation of the
-  // granularity in force.
-  function automatic int refresh_weight(logic [3:0] kind);
-    if (kind != `KMC_CMD_REFAB) return 1;
-    case (u_fw.timing[timing_active].gran)
-      `KMC_REFGRAN_PB:  return 16;
-      `KMC_REFGRAN_P2B: return 8;
-      default:          return 1;
-    endcase
+  // Refreshes a command pays. A REFab outside all-bank refresh counts as one
+  // rotation, but leaves the debt that the elapsed intervals give no lower
+  // than -L and never raises it.
+  function automatic int refresh_paid(int c, phy_cmd_t cmd);
+    int     gran;
+    int     interval;
+    int     targets;
+    int     pullin;
+    longint debt;
+    longint after;
+    gran = u_fw.timing[timing_active].gran;
+    if (cmd.kind != `KMC_CMD_REFAB || gran == `KMC_REFGRAN_AB) return 1;
+    interval = gran == `KMC_REFGRAN_PB ? u_fw.timing[timing_active].refipb : u_fw.timing[timing_active].refip2b;
+    targets = gran == `KMC_REFGRAN_PB ? 16 : 8;
+    pullin = int'(u_fw.ref0[11:8]);
+    debt = refresh_time[c][cmd.rank] / interval - refresh_commands[c][cmd.rank];
+    after = debt - targets;
+    if (after < -pullin) after = debt < -pullin ? debt : -pullin;
+    return int'(debt - after);
   endfunction
 
   // Every refresh target advances in rotation; the gap per bank is kept in
@@ -505,7 +515,7 @@ module tb_top #(
   function automatic void note_refresh(int c, phy_cmd_t cmd);
     int banks[$];
     int target;
-    refresh_commands[c][cmd.rank] += refresh_weight(cmd.kind);
+    refresh_commands[c][cmd.rank] += refresh_paid(c, cmd);
     case (cmd.kind)
       `KMC_CMD_REFAB: begin
         /* verilator unroll_disable */
