@@ -8,12 +8,10 @@ plan and the requirements (rows SR-1 to SR-6). Rows ER-1 and ER-2 come
 from the same kind of review of three later changes: the check-byte lookup
 taken a cycle before the grant, the swap held until every bank is closed,
 and one postponed-refresh event per rank. Rows ER-3 and ER-4 come from the
-review of the pipelined scheduler pick. Rows ER-5 to ER-8 come from the
-review of three later changes: refresh paid by REFab once a switch or a
-training job has closed a rank, the registered refresh and maintenance
-requests of the scheduler, and the order of capped entries across the two
-queues. ER-8 was found by the unit test rather than by reading.
-The last column names the
+review of the pipelined scheduler pick. Rows ER-5 to ER-7 come from the
+review of two later changes: refresh paid by REFab once a switch or a
+training job has closed a rank, and the order of capped entries across the
+two queues. The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -220,17 +218,17 @@ does not pass yet, and the row says so.
        same cycle a row hit to bank 7 within tRCD of its ACT takes it)
    * - ER-5
      - kmc_ref moves a rank between its rotation and REFab payment while
-       kmc_sched grants a refresh one cycle after it registers the request.
-       A REFpb request of bank 9 shown in cycle t is granted in t + 2, after
-       the close of a switch has turned the rank to payment in t + 1. The
-       PHY gets REFpb to bank 9 while kmc_ref takes 16 off the debt and
-       restarts the age of every bank, so 15 banks count as refreshed and
-       can pass their deadline unseen.
+       a refresh request is shown. A REFpb request of bank 9 is up when
+       the close of a switch turns the rank to payment, and kmc_sched grants
+       it in that cycle. The PHY gets REFpb to bank 9 while kmc_ref takes 16
+       off the debt and restarts the age of every bank, so 15 banks count as
+       refreshed and can pass their deadline unseen.
      - high
      - The payment mode follows the close only after the rank's request
        has been low for two cycles, and a REFab request also skips the
        cycle after its grant. Every grant therefore answers a request of
-       the mode and command type in force.
+       the mode and command type in force, even from a scheduler that
+       grants a cycle late.
      - unit_ref (payment in all three granularities), formal-kmc_ref (a
        paying rank requests urgent REFab to bank 0), top_set1_refresh,
        top_switch_debt
@@ -254,14 +252,6 @@ does not pass yet, and the row says so.
        the timing set.
      - sched_unit at seeds 4, 7, 16, 23, 24, 37 and 39, and its directed
        case of capped reads beside a capped write stream
-   * - ER-8
-     - A non-urgent refresh decides its precharge from the row hits of the
-       cycle before, once the refresh request is registered. A column pick
-       to the same bank in the same cycle then meets a PRE to that bank.
-     - high
-     - PRE and PREA steps of a refresh give way to any column pick of the
-       cycle. kmc_bank asserts every pair of slots is legal.
-     - sched_unit at seeds 4 and 23 (failed before the fix)
 
 Later changes
 -------------
