@@ -118,10 +118,15 @@ Units
        merged data
    * - kmc_sched: first-ready oldest-first, age caps, bank groups,
        watermark turnaround
-     - sched_unit, formal kmc_sched, top_dr4, top_live_cap_zero, top_perf_*
+     - sched_unit, sched_unit_4 to sched_unit_39, formal kmc_sched, top_dr4,
+       top_live_cap_zero, top_perf_*
      - unit queue model and pick rules, proof of pick legality, top_dr4 fails
        on a read or write not answered within 20,000 cycles. sched_unit
-       drains writes that wait on an uncapped read with both caps at 0
+       drains writes that wait on an uncapped read with both caps at 0. Every
+       sched_unit seed checks the wait of each capped request against the
+       bound of the specification, computed from the timing set in force, and
+       a directed case places capped reads beside a capped write stream to
+       one bank
    * - kmc_bank: every timing counter, two timing sets that swap atomically
      - bank_unit, formal kmc_bank, top_switch_live, top_dr15, every top-level
        test
