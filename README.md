@@ -45,12 +45,15 @@ of each run in `doc/verification.rst`. Software uses the register header
   reserved for inline ECC.
 - First-ready oldest-first scheduling with age caps, urgency, watermark
   direction changes and idle close, one row and one column command per
-  cycle.
+  cycle. Capped requests of both queues are served in the order they were
+  capped, within a wait bound that the specification states.
 - Bank timing for every relation of the specification in ticks, with two
   timing sets and a swap that waits for every counter to run out and every
   bank to be closed.
 - All-bank, per-bank and per-2-bank refresh with postponement, pull-in,
   per-target ages and MR4 rate changes, carried across a frequency switch.
+  Once a switch or a training job has closed a rank, owed refresh is paid
+  by REFab, one rotation each.
 - Idle power-down and self-refresh per rank, software self-refresh,
   periodic training, and a frequency-switch sequencer that moves both
   channels between the two timing sets under live traffic.
@@ -191,17 +194,17 @@ synthesis. The figure comes from the kmc_pwr layout, whose tree measured
 old 30% port delays, present tree). Worst slack is taken over the paths to
 flops and the paths to outputs.
 
-With the port budgets, on the present tree:
+With the port budgets, on the present tree unless marked:
 
 | unit (`make synth UNIT=...`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold | worst setup endpoint |
 |---|---|---|---|---|---|---|---|---|
 | kmc_arb | 6,309 | 805 | 0 | +157.6 ps | +89.2 ps | +213.6 ps | +49.1 ps | `grant_req` (from a flop) |
-| kmc_ref | 12,727 | 1,414 | 0 | +135.1 ps | +69.6 ps | +203.0 ps | +46.6 ps | `ref_type` (from a flop) |
-| kmc_csr | 19,559 | 2,562 | 0 | +42.1 ps | +88.2 ps | +111.1 ps | +48.4 ps | `store_index` (40% share) |
+| kmc_ref (before the REFab payment) | 12,727 | 1,414 | 0 | +135.1 ps | +69.6 ps | +203.0 ps | +46.6 ps | `ref_type` (from a flop) |
+| kmc_csr (before the named APB fields) | 19,559 | 2,562 | 0 | +42.1 ps | +88.2 ps | +111.1 ps | +48.4 ps | `store_index` (40% share) |
 | kmc_init | 20,807 | 2,868 | 0 | +160.5 ps | +98.2 ps | +215.0 ps | +51.1 ps | `mrr_result` (from a flop) |
 | kmc_bank | 26,993 | 3,591 | 0 | +23.1 ps | +85.6 ps | +204.7 ps | +57.3 ps | `act_ok_next` (65% share) |
 
-With the old 30% port delays on every port, on earlier trees:
+With the old 30% port delays on every port, on earlier trees unless marked:
 
 | unit (`make synth UNIT=...`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
@@ -212,15 +215,16 @@ With the old 30% port delays on every port, on earlier trees:
 | kmc_axi_port_rob | 15,531 | 3,046 | 12 | +23.6 ps | +37.0 ps | +913.9 ps | +37.0 ps |
 | kmc_csr (before the error-log submodule and the decode-error count change) | 19,793 | 2,585 | 0 | +531.4 ps | +88.2 ps | +964.7 ps | +48.2 ps |
 | kmc_bank (before its split and the closed-bank swap) | 27,075 | 3,704 | 0 | +519.2 ps | +80.4 ps | +882.2 ps | +55.2 ps |
-| kmc_cmdq | 98,965 | 14,853 | 0 | -10.8 ps | +69.6 ps | +405.6 ps | +37.6 ps |
-| kmc_ecc (before the pin drop and the write-back launch skip) | 57,445 | 8,614 | 4 | +123.7 ps | +69.6 ps | +450.3 ps | +49.5 ps |
-| kmc_sched (pick pipeline) | 73,701 | 8,009 | 0 | -299.1 ps | +88.2 ps | +493.9 ps | +49.3 ps |
+| kmc_cmdq (present tree) | 99,125 | 14,861 | 0 | +0.2 ps | +69.6 ps | +470.4 ps | +36.7 ps |
+| kmc_ecc (present tree) | 59,011 | 8,704 | 4 | +1.3 ps | +89.7 ps | +521.0 ps | +40.3 ps |
+| kmc_sched (pick pipeline, before the capped order) | 73,701 | 8,009 | 0 | -299.1 ps | +88.2 ps | +493.9 ps | +49.3 ps |
 
 kmc_ecc holds each channel's check-byte cache in four fakeregfile_64x64
 macros with bit write masks (136,463 cells when it was built from flops).
 
 The whole single build (`make synth UNIT=kmc_single`, with the port
-budgets, present tree) has 354,230 cells, 48,698 um2 and 16 macros, and
+budgets, on the tree before the REFab payment, the capped order and the
+queue and datapath rework) has 354,230 cells, 48,698 um2 and 16 macros, and
 meets setup at floorplan. Its own ports keep 30% each way, and its worst
 setup paths end inside kmc_sched (`row_cmd_row`).
 
@@ -233,8 +237,9 @@ With the old 30% port delays, on the tree before the switch's close step
 waited for urgent refresh, it had 354,176 cells and 48,706 um2, with
 +3.7 ps of WC setup, +854.0 ps of BC setup and the same hold figures.
 
-`make synth` of the full build got through Yosys and ABC (1,181,790 cells,
-163,392 um2), but its floorplan timing has not been read.
+`make synth` of the full build (1,037,431 cells, 144,972 um2, 82 macros,
+on the tree before the same changes) got through Yosys and ABC, but its
+floorplan timing repair ran out of memory (see Known issues).
 
 ### Layout
 
@@ -286,7 +291,7 @@ With the old 30% port delays, on earlier trees unless marked:
 
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|
-| kmc_pwr (present tree) | 2,250 | 281 | 55% | +486.8 / 0 ps | +11.0 / 0 ps | +605.1 / 0 ps | +49.5 / 0 ps | 0 | 8 min |
+| kmc_pwr (before the REFab payment) | 2,250 | 281 | 55% | +486.8 / 0 ps | +11.0 / 0 ps | +605.1 / 0 ps | +49.5 / 0 ps | 0 | 8 min |
 | kmc_axi_port_split | 1,271 | 168 | 55% | +90.4 / 0 ps | +19.4 / 0 ps | +627.7 / 0 ps | +50.5 / 0 ps | 0 | 37 min |
 | kmc_arb | 8,232 | 968 | 60% | +21.3 / 0 ps | +10.9 / 0 ps | +384.7 / 0 ps | +43.2 / 0 ps | 0 | 39 min |
 | kmc_ref (before the per-rank postponed events) | 11,348 | 1,341 | 50% | +117.4 / 0 ps | +23.2 / 0 ps | +724.1 / 0 ps | +44.4 / 0 ps | 0 | 101 min |
@@ -346,32 +351,31 @@ and 8,019 s of CPU time in all.
 
 ## Known issues
 
-Every test of `make test` and `make perf` passes on the present tree.
+Every test of `make test` passes on the present tree. Of `make perf`, only the six `_ab` and `_ecc` utilization tests were run on it.
 
-- kmc_sched can turn the unknown fields of empty queue entries into an unknown `row_cmd_valid` on gates, seen on an earlier netlist and absent from the two since, because synthesis may fold the valid mask into the index decode (masking each entry's index with its valid would prevent it).
-- `slot_ready_reg` of kmc_axi_port_rob is unknown for free slots in four-state simulation, because the descriptor fields it reloads from have no reset; it is read only for a non-empty queue and no output is affected.
-- `make gls` has not been run on the present tree, only on the netlist before the switch's close step waited for urgent refresh and the scheduler's queues were instanced from one loop, because a re-synthesis and the four replays take about three hours here.
+- `make gls` has not been run on the present tree, only on the netlist before the REFab payment, the capped order, the valid masks of the scheduler picks and the queue and datapath rework, because a re-synthesis and the four replays take about three hours here. The valid masks that keep empty queue entries from making `row_cmd_valid` unknown are therefore not yet shown on gates.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
-- kmc_sched misses setup at WC by 299.1 ps at its own boundary after two attempts with the pick pipeline (`make synth UNIT=kmc_sched`; -625 ps before it), on paths from the `ref_*`, `maint_*` and queue rank and bank inputs, which arrive at 30% of the cycle, through the per-entry refresh block and the row pick to `row_cmd_type`; inside the whole single build, with its real input arrivals, the same endpoints meet setup by 3.7 ps.
-- `make synth` of the full build has no floorplan or OpenSTA timing, because each run takes several hours on this machine, and the single build's -2.3 ps of BC hold is a figure before clock tree synthesis, which only a layout repairs.
-- kmc_cmdq misses setup at its own boundary by 10.8 ps at WC (`make synth UNIT=kmc_cmdq`, floorplan), on the path from `grant_valid` through the write CAM line compare and the candidate OR to the ready bit of a newly claimed write entry (-107.4 ps before its last change).
-- `wbuf_slot` and `wbuf_merge` of kmc_cmdq still run from `col_pick_index` through `race_lost` to the outputs (+230.9 ps at the unit boundary), and `fwd_valid` and `fill_pick_*` likewise (+93.5 ps), because registering them needs kmc_dp_write to take a late correction of the first write beat.
-- Timing hazards found by reading are not yet measured: the early tag compare and the free count of kmc_ecc, the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
-- Some field positions are literals (kmc_pwr, kmc_csr_apb, kmc_dp_ecc, kmc_ecc, kmc_ecc_scrub), and some payload registers have no reset (pointers of the read reorder buffer and W line buffer, split state, the tags of kmc_ecc) because reset valid bits mask them.
-- Only kmc_pwr, kmc_axi_port_split, kmc_arb, kmc_ref (before its postponed-event change), kmc_init and kmc_csr have a finished layout, because a unit with thousands of pins takes several hours to route on this machine: the last layouts of kmc_axi_port_rob, kmc_dp_read, kmc_axi_port_wbuf and kmc_cmdq_rd_cam were stopped in detailed routing, kmc_ecc in global routing, kmc_cmdq_wr_cam in clock tree synthesis and kmc_sched in placement, and kmc_cmdq_age, kmc_cmdq_hit and kmc_cmdq_count have not been started.
-- kmc_axi_port_rob, kmc_dp_write and kmc_ecc need 5,286, 8,397 and 3,682 hold buffers in clock tree synthesis, because the 5% minimum input delay of the port budget leaves out the 170 to 260 ps of clock tree delay that the launching flop would also see. With the default buffer limit the first layouts of kmc_axi_port_rob and kmc_dp_write stopped there with -56 ps and -141 ps of hold left.
-- kmc_dp_write has no layout after two attempts: the second stops in global routing with 129 overflowed edges at 50% utilization once its hold buffers are in, and the first stopped in clock tree synthesis at the hold buffer limit.
-- kmc_dp_read and kmc_axi_port_wbuf have no layout after two attempts, both stopped for time in routing each time, and the second layout of kmc_axi_port_rob was stopped in detailed routing, with 6,660 violations left after the router's first pass (kmc_dp_read 4,912).
-- kmc_init misses setup after layout by -10.0 ps at WC, a figure of the layout before its store read was registered, because the second layout was stopped in detailed routing.
-- kmc_bank has no layout, because global routing overflowed next to its 2,513 pins at 50% utilization and clock tree synthesis hit the buffer limit of the flow at 30%.
-- An overlapped switch costs 840 cycles against 600 when a COMMIT lowers the postponement limit below the refresh debt during the switch (top_live_changes at seed 271), because the specification requires the 15 urgent per-bank refreshes before SRE.
-- With both age caps at 0, reads can wait as long as ready writes keep coming (the first round of top_live_cap_zero takes 20,074 cycles to drain), because no bound is specified for that setting.
-- sched_unit fails at seeds 4, 7, 16, 23, 24, 37 and 39 (not seeds of the suite), where both queues are full of capped entries in the MR4 write-stream phase and the longest wait reaches 4,619 cycles against the testbench's 3,000, because the specification bounds no wait of a capped entry and the scheduler keeps no age order across the two queues.
-- `.ci/run` was not measured on two cores with nothing else running, and needs 8,019 s of CPU time, so it cannot fit 60 minutes on two cores; on eight cores it took 26 min 28 s against about 15.
+- kmc_sched misses setup at its own boundary after three attempts. The pick pipeline left -299.1 ps with the old 30% port delays. Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps but placed a REFpb within tpbR2pbR of the rank's last one in top_irq, so it was taken out again. The figure of the present tree with the port budgets is in the synthesis table.
+- `make synth` of the full build (1,037,431 cells) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered, so its slack (-11,159.9 ps) is no timing figure. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
+- The single build's -2.3 ps of BC hold is a figure before clock tree synthesis, which only a layout repairs.
+- kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps (both with the old 30% port delays), and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
+- Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs. The early tag compare (+302.0 ps) and the free count (+296.8 ps) of kmc_ecc meet at its own boundary.
+- One clock tree insertion figure (130 ps) does not fit every unit: the trees measured 102 to 120 ps (kmc_pwr), 139 to 158 ps (kmc_arb), 203 to 229 ps (kmc_init) and 265 to 300 ps (kmc_bank), so the flop-driven outputs of kmc_bank fail setup after global routing (-61.9 ps), and BC hold at unit inputs is optimistic because BC trees are about half as long.
+- The combinational shares of `syn/port_budget.tsv` come from reading the RTL, and the flat 10% for wrapper logic likely understates the SEC-DED decoder into kmc_dp_read and kmc_map into kmc_axi_port_rob. The rows of kmc_cmdq, kmc_ecc and kmc_sched were written before their rework and have not been revisited.
+- Only kmc_arb has a finished layout with the port budgets. kmc_init and kmc_bank were stopped in detailed routing (6.6 and 7.2 GB at 20,000 to 27,000 cells), and kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_ecc, kmc_sched and the kmc_cmdq submodules have no layout. The older layouts of kmc_pwr, kmc_ref and kmc_csr predate their present RTL.
+- kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob have no layout after two attempts each with the old port delays (global routing overflow, or stopped for time in detailed routing).
+- A switch that starts with per-2-bank debt +31 and P = 1 needs four REFabs of tRFCab each, about 644 cycles against 600 (worked by hand, no test). In all-bank granularity a REFab still pays only one refresh, so a debt far above P costs one tRFCab each.
+- Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
+- The overlapped switch of top_live_changes at seed 271, which cost 840 cycles on an earlier tree, costs at most 230 on the present one (`top_live_changes_271`).
+- The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L; nothing compares the model's debt with the design's beyond the accept of the switch in top_switch_debt.
+- The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
+- `formal-kmc_sched` takes 188 s on a quiet machine and 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
+- The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof. bank_unit does not catch mutant row 73 (tRRD before REFpb one tick short); only the proof does.
+- `.ci/run` was not measured on two cores with nothing else running; at about 8,000 s of CPU time it cannot fit 60 minutes on two cores.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
-- A switch that starts at a refresh debt far above the postponement limit, right after a switch that changed the refresh granularity, costs 745 cycles (full) and 693 (single build) against 600 in top_set1_refresh, because SRE waits for about ten urgent refreshes, which alone take about 600 cycles.
-- `make coverage` takes 1 h 58 min at `JOBS=3` on a loaded machine against about 90 minutes, because instrumented tests run six to seven times slower than the normal ones.
-- Some logic is written twice and not yet shared: several hand-written FIFO pointers in the datapath, and port lists where two testbenches connect the same module (found by the duplicates scan and by reading).
+- `make coverage` was last run on an earlier tree and takes about two hours at `JOBS=3`, because instrumented tests run six to seven times slower than the normal ones. The exclusions of `dv/cover/exclusions.tsv` that point into kmc_cmdq by line number predate its split.
+- kmc_cmdq.v is 939 lines, of which about 250 are logic and the rest ports, declarations and instance connections.
+- Some logic is written twice and not yet shared, mostly port lists and instance connections where two wrappers or testbenches connect the same module (found by the duplicates scan).
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
@@ -379,7 +383,6 @@ Every test of `make test` and `make perf` passes on the present tree.
 - The scrub bound is not proved; top_sr6 does not exercise its interval term (its 48-cycle interval does not hold the scrubber back), which top_sr6_interval does at a 1024-cycle interval.
 - The ECC rules are stricter than the ordering models, because partial-word writes never merge, an entry with a read-modify-write is not forwarded from before its merge, and new check bytes wait for every earlier read rather than reads of the same line.
 - The immediate-assertion forms of the checkers in `dv/checkers`, among them those of kmc_pwr and kmc_ecc, have not been run in SymbiYosys, only the property modules of `dv/formal`.
-- The formal proofs leave out the state rules that RD, WR and PRE need an open bank and that a rank in power-down or self-refresh takes only PDX or SRX, tRPpb, tRPab and tRRD before a refresh, and timings beyond the proof ranges, because no property has been written for them (simulation checks them); the reachability bound is proved only for the share of kmc_pwr_channel.
-- The column, mode-register and exit relations are proved with the second rank idle, and across ranks only tCCD_R and tRTW at bank 0 of each rank, because a proof of all of them at both ranks took about three times the CPU time.
+- The formal proofs leave out timings beyond the proof ranges, and the column, mode-register and exit relations are proved with the second rank idle, and across ranks only tCCD_R and tRTW at bank 0 of each rank, because a proof of all of them at both ranks took about three times the CPU time.
 - The kmc_sched proof leaves the column timing fields free and proves only the row properties of kmc_bank.
 - The 16-tick margin in the refresh rule of the specification matches the slack of the refresh checker and has not been proved.
