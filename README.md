@@ -356,7 +356,7 @@ Every test of `make test` passes on the present tree. Of `make perf`, only the s
 
 - `make gls` has not been run on the present tree, only on the netlist before the REFab payment, the capped order, the valid masks of the scheduler picks and the queue and datapath rework, because a re-synthesis and the four replays take about three hours here. The valid masks that keep empty queue entries from making `row_cmd_valid` unknown are therefore not yet shown on gates.
 - 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
-- kmc_sched misses setup at its own boundary after three attempts. The pick pipeline left -299.1 ps with the old 30% port delays. Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps but placed a REFpb within tpbR2pbR of the rank's last one in top_irq, so it was taken out again. With the port budgets the present tree misses by 164.7 ps, on paths from the queue inputs through the row pick to the pick register (`make synth UNIT=kmc_sched`).
+- kmc_sched misses setup at its own boundary after three attempts. The pick pipeline left -299.1 ps with the old 30% port delays. Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps but placed a REFpb within tpbR2pbR of the rank's last one in top_irq, so it was taken out again. With the port budgets the present tree misses by 164.7 ps, on paths that end at the row pick register (`row_cmd_type`, `row_cmd_bank`, `make synth UNIT=kmc_sched`).
 - `make synth` of the full build (1,037,431 cells) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered, so its slack (-11,159.9 ps) is no timing figure. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
 - The single build's -2.3 ps of BC hold is a figure before clock tree synthesis, which only a layout repairs.
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps (both with the old 30% port delays), and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
