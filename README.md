@@ -111,10 +111,12 @@ ECC, check-byte transfers count as bus time.
 | random reads over all banks of both ranks | 65% | 86.1% | `top_perf_random` |
 | random reads, all-bank refresh | 65% | 79.6% | `top_perf_random_ab` |
 | random reads, ECC | 65% | 66.1% | `top_perf_random_ecc` |
-| random 2:1 read/write mix | 55% | 73.2% | `top_perf_mix` |
-| random 2:1 read/write mix, all-bank refresh | 55% | 67.7% | `top_perf_mix_ab` |
-| random 2:1 read/write mix, ECC | 55% | 56.3% | `top_perf_mix_ecc` |
+| random 2:1 read/write mix | 55% | 73.0% | `top_perf_mix` |
+| random 2:1 read/write mix, all-bank refresh | 55% | 67.8% | `top_perf_mix_ab` |
+| random 2:1 read/write mix, ECC | 55% | 56.5% | `top_perf_mix_ecc` |
 | frequency switch cost beyond PHY lock and tXSR | at most 600 cycles | 120 | `top_switch_cost` |
+| switch cost at per-bank refresh debt +31 | at most 600 cycles | 252 | `top_switch_debt`, `top_switch_debt_single` |
+| switch cost right after a granularity change, debt above P | at most 600 cycles | 263 (single build 262) | `top_set1_refresh`, `top_set1_refresh_single` |
 | AR accept to ACT with the rank in power-down | none stated | 10 | `top_latency_pd` |
 
 The `_ab` and `_ecc` tests run in `make perf`, the others in `make test`.
