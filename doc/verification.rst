@@ -1242,14 +1242,9 @@ Design review rows
 Without a passing test
 ----------------------
 
-* Coverage has only partial figures, from the first 64 tests on both
-  builds, because ``make coverage`` has not run to its end.
-* The switch cost at any refresh debt fails on the present tree, because
-  the refresh owed at the switch is paid by one REFPB or REFP2B per
-  tpbR2pbR before SRE. top_switch_debt and top_switch_debt_single report
-  782 and 784 cycles at debt +31, and top_set1_refresh and
-  top_set1_refresh_single 745 and 693 cycles, against the target of 600.
-* Timing of the whole design at 575 MHz has no run. Only kmc_arb,
-  kmc_ref, kmc_init, kmc_pwr and kmc_axi_port_split have been through
-  ``make pnr``, and ``make gls`` fails on the netlist of kmc_single.
+* ``make coverage`` was last run on an earlier tree, where it failed its
+  own check (two aborted tests and one cover point per build not hit).
+* Timing of the whole full build has no floorplan figure, and the layouts
+  are unit by unit, as the README lists them. ``make gls`` has not been run
+  on the present tree.
 
