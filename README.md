@@ -146,15 +146,19 @@ what the proofs leave out are in `doc/verification.rst`.
 
 `make mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv`
 (drawn with `dv/mutants/draw.sh` over every unit) to a copy of the tree and
-runs its smallest killing test, which may be a proof (`formal-kmc_bank` for
-row 66, the activate window one tick loose). The table has 46 rows, 27 in
-control and 19 in data logic. Rows 62 to 64 (channel and top-level wiring)
-are killed by top_bursts_single, each on a single-build testbench of its
-own, in 427 to 504 s of the 900 s limit.
+runs its smallest killing test, which may be a proof. Rows 66 and 71 to 82
+were written by hand against the kmc_bank proofs: each loosens one arc of
+the timed Petri net by a tick or removes it (the activate window, tRPpb,
+tRPab and tRRD before a refresh, the open bank of PRE, RD and WR, and the
+power-down and self-refresh states), and each is killed by `formal-kmc_bank`
+or `formal-kmc_bank_col`. The table has 58 rows, 39 in control and 19 in
+data logic. Rows 62 to 64 (channel and top-level wiring) are killed by
+top_bursts_single, each on a single-build testbench of its own, in 193 to
+244 s of the 900 s limit.
 
 | result in the last `make ci` | rows |
 |---|---|
-| killed | 37 |
+| killed | 49 |
 | survived, proved equivalent by a SymbiYosys miter (`make equiv`, rerun by `make mutants`) | 7 |
 | waived, with the reason in the table | 2 |
 
@@ -313,7 +317,7 @@ with the ASAP7 cell models, once from unknown flops and with seeds 1, 2
 and 3 for the start values of the flops that have no reset. The outputs are
 compared in every cycle. On the netlist of the tree before the switch's
 close step waited for urgent refresh and the scheduler's two queues became
-one generate loop, all four replays match the RTL recording in all 3,105
+one generate loop (not rerun since), all four replays match the RTL recording in all 3,105
 cycles and end in `GLS PASSED` (`make gls`). Every one of the 16,671 flops
 with a reset is known at reset release in every replay. The flop classes
 and the unknowns traced are in `doc/verification.rst`.
