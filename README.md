@@ -132,12 +132,12 @@ task fails the target.
 
 | make target | size | engine | properties | time |
 |---|---|---|---|---|
-| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 50 s |
-| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 27 s |
-| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 10 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 116 s |
-| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 8 s |
-| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 56 s |
+| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 61 s |
+| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 36 s |
+| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 12 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 106 s |
+| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 9 s |
+| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 11 cycles of quiet | 34 s |
 
 Times are wall times from the last `make ci`. Harnesses, assumptions and
 what the proofs leave out are in `doc/verification.rst`.
@@ -153,8 +153,8 @@ tRPab and tRRD before a refresh, the open bank of PRE, RD and WR, and the
 power-down and self-refresh states), and each is killed by `formal-kmc_bank`
 or `formal-kmc_bank_col`. The table has 58 rows, 39 in control and 19 in
 data logic. Rows 62 to 64 (channel and top-level wiring) are killed by
-top_bursts_single, each on a single-build testbench of its own, in 193 to
-244 s of the 900 s limit.
+top_bursts_single, each on a single-build testbench of its own, in 175 to
+217 s of the 900 s limit.
 
 | result in the last `make ci` | rows |
 |---|---|
@@ -346,15 +346,15 @@ kmc_cmdq_age at 55.4% (single).
 
 ### CI time
 
-A clean-clone `.ci/run` of this tree (`make ci JOBS=8`) took 26 min 28 s
-and 8,019 s of CPU time in all.
+A clean-clone `.ci/run` of this tree (`make ci JOBS=8`) took 13 min 22 s
+and 5,120 s of CPU time in all.
 
 | stage | wall | CPU |
 |---|---|---|
-| static (`lint`, `elab`) | 123 s | 224 s |
-| `test` (132 passed) | 786 s | 4,652 s |
-| `formal` | 175 s | 571 s |
-| `mutants` | 504 s | 2,572 s |
+| static (`lint`, `elab`) | 73 s | 152 s |
+| `test` (142 passed) | 404 s | 3,130 s |
+| `formal` | 106 s | 374 s |
+| `mutants` | 219 s | 1,464 s |
 
 ## Known issues
 
@@ -376,9 +376,9 @@ Every test of `make test` passes on the present tree. Of `make perf`, only the s
 - The overlapped switch of top_live_changes at seed 271, which cost 840 cycles on an earlier tree, costs at most 230 on the present one (`top_live_changes_271`).
 - The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L; nothing compares the model's debt with the design's beyond the accept of the switch in top_switch_debt.
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
-- `formal-kmc_sched` takes 116 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
+- `formal-kmc_sched` takes 106 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof. bank_unit does not catch mutant row 73 (tRRD before REFpb one tick short); only the proof does.
-- `.ci/run` was not measured on two cores with nothing else running; at about 8,000 s of CPU time it cannot fit 60 minutes on two cores.
+- `.ci/run` was not measured on two cores with nothing else running. At 5,120 s of CPU time it needs at least 43 minutes there.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - `make coverage` was last run on an earlier tree and takes about two hours at `JOBS=3`, because instrumented tests run six to seven times slower than the normal ones. The exclusions of `dv/cover/exclusions.tsv` that point into kmc_cmdq by line number predate its split.
 - kmc_cmdq.v is 939 lines, of which about 250 are logic and the rest ports, declarations and instance connections.
