@@ -370,10 +370,9 @@ Every test of `make test` passes on the present tree. Of `make perf`, only the s
 - One clock tree insertion figure (130 ps) does not fit every unit: the trees measured 102 to 120 ps (kmc_pwr), 139 to 158 ps (kmc_arb), 203 to 229 ps (kmc_init) and 265 to 300 ps (kmc_bank), so the flop-driven outputs of kmc_bank fail setup after global routing (-61.9 ps), and BC hold at unit inputs is optimistic because BC trees are about half as long.
 - The combinational shares of `syn/port_budget.tsv` come from reading the RTL, and the flat 10% for wrapper logic likely understates the SEC-DED decoder into kmc_dp_read and kmc_map into kmc_axi_port_rob. The rows of kmc_cmdq, kmc_ecc and kmc_sched were written before their rework and have not been revisited.
 - Only kmc_arb has a finished layout with the port budgets. kmc_init and kmc_bank were stopped in detailed routing (6.6 and 7.2 GB at 20,000 to 27,000 cells), and kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_ecc, kmc_sched and the kmc_cmdq submodules have no layout. The older layouts of kmc_pwr, kmc_ref and kmc_csr predate their present RTL.
-- kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob have no layout after two attempts each with the old port delays (global routing overflow, or stopped for time in detailed routing).
+- kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob have no layout after two attempts each with the old port delays (global routing overflow, or stopped for time in detailed routing), and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout with the port budgets to show it is still needed.
 - A switch that starts with per-2-bank debt +31 and P = 1 needs four REFabs of tRFCab each, about 644 cycles against 600 (worked by hand, no test). In all-bank granularity a REFab still pays only one refresh, so a debt far above P costs one tRFCab each.
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
-- The overlapped switch of top_live_changes at seed 271, which cost 840 cycles on an earlier tree, costs at most 230 on the present one (`top_live_changes_271`).
 - The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L; nothing compares the model's debt with the design's beyond the accept of the switch in top_switch_debt.
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
 - `formal-kmc_sched` takes 106 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
