@@ -286,7 +286,8 @@ RTL must follow them:
   that queue is more than half full, or fewer than four cache entries are
   free to take, kmc_ecc holds ``rd_free`` and ``wr_free`` at zero. The grant
   register is then empty from the second cycle on, and the internal port
-  inserts in every cycle that a reserved entry of its kind is free.
+  inserts in every cycle that a reserved entry of its kind is free and no
+  merge into the write queue is pending.
 - With ECC a write that writes part of a word never merges, and no write
   merges into an entry whose read-modify-write is outstanding. Such a
   write takes a new entry ordered behind the unissued one, and its own
