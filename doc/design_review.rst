@@ -33,8 +33,8 @@ does not pass yet, and the row says so.
        the placement cycle. The scheduler masks the previous pick's bank,
        rank-wide picks, ACT after ACT and column after column. ACT fills its
        cycle. kmc_bank asserts every pick is legal.
-     - sched_unit, bank_unit, formal kmc_sched, top_dr1; make model
-       (OLD_PICK)
+     - sched_unit, bank_unit, formal-kmc_sched, top_dr1, top_pick_hazards;
+       make model (OLD_PICK)
    * - DR-2
      - A forwarded read has no entry and no return slot, and the write's
        slot is reused before the forward reads it.
@@ -106,7 +106,8 @@ does not pass yet, and the row says so.
        never merge, and a read is forwarded from an entry with a
        read-modify-write only after its merge, with SLVERR on a beat that
        holds a poisoned word.
-     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors, top_forward_poison
+     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors, top_forward_poison,
+       top_forward_poison_2
    * - DR-13
      - After traffic a bank stays open or the rank is in power-down, so AR
        to ACT takes 11 to 17 cycles.
@@ -124,14 +125,14 @@ does not pass yet, and the row says so.
      - Counters of the old timing set still run after the swap.
      - medium
      - The swap waits until every counter has expired.
-     - bank_unit, pwr_unit, formal kmc_bank, top_dr15
+     - bank_unit, pwr_unit, formal-kmc_bank, top_dr15
    * - SR-1
      - A scrub write-back is kept for a write inserted while the scrub read
        was queued.
      - high
      - Drop the write-back when a write to the line was inserted after the
        scrub read entered the read CAM.
-     - top_sr1; make model (OLD_SCRUB_DROP)
+     - top_sr1, top_sr1_aimed; make model (OLD_SCRUB_DROP)
    * - SR-2
      - An older read is decoded with the check bytes of a younger write.
      - high
@@ -180,8 +181,8 @@ does not pass yet, and the row says so.
      - low
      - No change to the design. The specification now judges both by the
        debt at the start of the cycle.
-     - top_er2 (postponed and pull-in counts against the debt at the
-       start of each cycle), unit_ref
+     - top_er2 and top_er2_2 (postponed and pull-in counts against the
+       debt at the start of each cycle), unit_ref
    * - ER-3
      - With the masks of DR-1 held for two cycles of picks, a column pick
        masks the column picks of the next two cycles, and a row hit to the
@@ -215,7 +216,9 @@ does not pass yet, and the row says so.
        up and comes from kmc_cmdq in the pick cycle. A slot taken again by
        an entry of the same bank keeps flags that are exact for that bank.
      - sched_unit (a held read of open bank 3 leaves its slot, and in the
-       same cycle a row hit to bank 7 within tRCD of its ACT takes it)
+       same cycle a row hit to bank 7 within tRCD of its ACT takes it),
+       top_pick_hazards (a row miss sent as a row hit to another bank
+       frees its entry)
    * - ER-5
      - kmc_ref moves a rank between its rotation and REFab payment while
        a refresh request is shown. A REFpb request of bank 9 is up when
@@ -250,8 +253,29 @@ does not pass yet, and the row says so.
        capped entry is older takes the direction and both picks. The
        specification states the longest wait from the queue depths and
        the timing set.
-     - sched_unit at seeds 4, 7, 16, 23, 24, 37 and 39, and its directed
-       case of capped reads beside a capped write stream
+     - sched_unit (its directed case of capped reads beside a capped
+       write stream fails without the capped order), and sched_unit_4,
+       sched_unit_7, sched_unit_16, sched_unit_23, sched_unit_24,
+       sched_unit_37 and sched_unit_39, which check every capped wait
+       against the bound
+
+Budgets
+-------
+
+The budget review recomputed the command-bus ticks of random traffic, the
+ACT rates under tFAW and tRRD, bank parallelism, the reorder buffer sizes
+(64 lines a channel across four ports), the one-cycle map and CAM compare,
+the two-stage SEC-DED decode and the cost of a frequency switch, and found
+that they fit. Two margins are thin, and a test shows each:
+
+* Sequential reads with all-bank refresh were estimated to cap near 91.6%
+  against the 90% target. top_perf_seq_ab measures them (make perf).
+* The 2:1 mix needs at least 8 between wm_high and wm_low. Every
+  performance test runs with 20 and 8 (top_perf_mix, top_perf_mix_ab,
+  top_perf_mix_ecc).
+
+The switch was estimated at 200 to 350 cycles against 600, and
+top_switch_cost measures it.
 
 Later changes
 -------------
