@@ -293,6 +293,9 @@ module                   contents
 ``kmc_sched_order``      capped stamps and the order of both queues
 =======================  ==================================================
 
+kmc_sched_order sits inside kmc_sched_direction, and kmc_sched_select
+serves kmc_sched, kmc_sched_queue, kmc_sched_bypass and kmc_sched_order.
+
 Issued column commands and data
 -------------------------------
 
@@ -631,6 +634,37 @@ are passed down by name to the modules that declare them. kmc_channel and
 the modules under it serve one channel and take no ``NUM_CHANNELS``, and
 kmc_bank and kmc_ref take no parameter at all. The cache index width
 ``CIDX_W`` is 5 (32 entries) in every module that declares it.
+
+FIFO pointers (kmc_fifo_ptr):
+
+Every FIFO of the ports, the data path and the check-byte cache keeps its
+storage in its own module and takes its pointers from kmc_fifo_ptr. The
+depth is ``2**ADDR_W``. The module holds a read and a write pointer, each
+with one wrap bit, and gives ``wr_addr``, ``rd_addr``, ``empty``, ``full``
+and ``count`` from them. A push and a pop may share a cycle, a full FIFO
+included. The user must never pop an empty FIFO, nor push a full one
+without a pop in the same cycle.
+
+kmc_fifo_chk is bound to every instance. It asserts those two rules, a
+count no higher than the depth, flags that agree with the count, and a
+count that moves by exactly push minus pop. A unit testbench that builds a
+module with a FIFO must list ``rtl/kmc_fifo_ptr.v`` and
+``dv/checkers/kmc_fifo_chk.sv`` both.
+
+==================  ===========================================  ==========
+module              FIFO                                         depth
+==================  ===========================================  ==========
+kmc_axi_port_fifo   body behind the head register, in the read   4, 2, 8
+                    and write request FIFOs of each channel,
+                    the R FIFO of kmc_axi_port_rob and the
+                    filled line FIFO of kmc_axi_port_wbuf
+kmc_dp_read         read tag FIFO, forward queue                 128, 64
+kmc_dp_rmw          beat queue                                   8
+kmc_dp_ecc          side FIFO, check-byte update queue           128, 32
+kmc_ecc_intq        internal request queue, read-modify-write    8, 4
+                    queue
+kmc_ecc_store       write-back queue, ``ib_*`` beat buffer       4, 2
+==================  ===========================================  ==========
 
 AXI port (kmc_axi_port):
 
