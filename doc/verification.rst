@@ -118,8 +118,10 @@ Units
        merged data
    * - kmc_sched: first-ready oldest-first, age caps, bank groups,
        watermark turnaround
-     - sched_unit, sched_unit_4 to sched_unit_39, formal kmc_sched, top_dr4,
-       top_live_cap_zero, top_perf_*
+     - sched_unit, sched_unit_4, sched_unit_7, sched_unit_16,
+       sched_unit_23, sched_unit_24, sched_unit_37, sched_unit_39,
+       formal-kmc_sched, top_dr4, top_live_cap_zero, top_pick_hazards,
+       top_perf_*
      - unit queue model and pick rules, proof of pick legality, top_dr4 fails
        on a read or write not answered within 20,000 cycles. sched_unit
        drains writes that wait on an uncapped read with both caps at 0. Every
@@ -128,21 +130,22 @@ Units
        a directed case places capped reads beside a capped write stream to
        one bank
    * - kmc_bank: every timing counter, two timing sets that swap atomically
-     - bank_unit, formal kmc_bank, top_switch_live, top_dr15, every top-level
+     - bank_unit, formal-kmc_bank, formal-kmc_bank_col,
+       formal-kmc_bank_ranks, top_switch_live, top_dr15, every top-level
        test
      - net and protocol checker on every command. The switch task fails when
        STATUS.timing_sel shows the new set before ``freq_ack`` or the old one
        after the first SRX
    * - kmc_ref: three granularities, postponement and pull-in limits,
        MR4 rate changes
-     - unit_ref, formal kmc_ref, top_refresh_ab, top_refresh_pb,
+     - unit_ref, formal-kmc_ref, top_refresh_ab, top_refresh_pb,
        top_refresh_p2b, top_dr7_pb, top_dr7_p2b, top_dr8, top_urgent_ranks,
        top_mr4_bound
      - unit refresh model, refresh count per rank within P + L + 2 intervals
        of elapsed time, largest gap per bank within P + 1 rotations, rotation
        order, MR4 poll on the PHY within 64 cycles of falling due
    * - kmc_pwr: idle power-down, self-refresh, switch sequencer
-     - pwr_unit, pwr_unit_single, formal kmc_pwr_channel, top_switch_*,
+     - pwr_unit, pwr_unit_single, formal-kmc_pwr_channel, top_switch_*,
        top_commit_live, top_sr_exit_switch, top_switch_pd_sr
      - unit model, PDE or SRE not right behind a PREA of the rank, a rank
        not in the expected state within 60,000 cycles, a post routine later
@@ -270,18 +273,18 @@ Protocol model, properties and invariants
        rule
    * - bound checkers mirror the arcs, SymbiYosys proves them at two banks
        with short timings
-     - every top-level test, formal kmc_bank, kmc_bank_col, kmc_bank_ranks
-       and kmc_sched
+     - every top-level test, formal-kmc_bank, formal-kmc_bank_col,
+       formal-kmc_bank_ranks and formal-kmc_sched
      - protocol checker, k-induction at depth 16 and 12 (see Formal proofs)
    * - power-down and self-refresh reachable within a bound once traffic
        stops
-     - formal kmc_pwr_channel, top_switch_live, top_sr_exit_switch,
+     - formal-kmc_pwr_channel, top_switch_live, top_sr_exit_switch,
        top_train_in_pd
      - PDR proof of the unit's own 11 cycles, ``power_down_reachable`` and
        ``self_refresh_reachable`` of the protocol checker while the test
        enables the bound
    * - no more than four ACTs in one window
-     - formal kmc_bank, top_trace_faw, top_trace_faw_single
+     - formal-kmc_bank, top_trace_faw, top_trace_faw_single
      - tFAW arc of the net and checker. The proof allows tFAW up to 24
        ticks, so five ACTs fit in one window at two banks, and it kills
        mutant 66 (window flag one tick loose). top_trace_faw sets tFAW to 40
@@ -312,7 +315,7 @@ cover task fails when one is not reached.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 40 20 12 12
+   :widths: 16 42 18 12 12
 
    * - proof
      - harness
@@ -325,19 +328,19 @@ cover task fails when one is not reached.
        (ready flag, masks of the previous pick, pairing).
      - k-induction, depth 16
      - 20
-     - 149 s
+     - 213 s
    * - kmc_bank_col
      - the kmc_bank harness, with the column, rank and power-state
        properties only
      - k-induction, depth 12
      - 20
-     - 65 s
+     - 107 s
    * - kmc_bank_ranks
      - the kmc_bank_col harness at bank 0 of both ranks, with tCCD_R and
        tRTW only
      - k-induction, depth 12
      - 20
-     - 58 s
+     - 31 s
    * - kmc_sched
      - kmc_sched with kmc_bank, two read and two write entries, rank 0,
        banks 0 and 1. Queue entries, maintenance requests of every row
@@ -345,31 +348,24 @@ cover task fails when one is not reached.
        inputs.
      - k-induction, depth 16
      - 20
-     - 268 s
+     - 241 s
    * - kmc_ref
      - kmc_ref, both ranks
      - k-induction, depth 8
      - 40
-     - 250 s
+     - 16 s
    * - kmc_pwr_channel
      - one channel sequencer, with a model of the rank states and the PHY
        data
      - PDR, unbounded
      - 30
-     - 133 s
+     - 68 s
 
-The times are those of one ``make formal`` run, which took 13 min 56 s
-with one proof at a time while other builds shared the machine. In
-``make ci`` the four run side by side, and the formal stage took 310 s.
-The kmc_bank and kmc_bank_col rows come from later runs with the state
-and refresh rules, one proof at a time on a machine loaded about four
-times over. kmc_bank took 149 s (99 s of CPU time) against 105 s (94 s)
-for the tree before these rules, and kmc_bank_col 65 s (44 s).
-kmc_bank_ranks, which reads the same property module, passed in 76 s
-(18 s) beside other proofs. Run back to back with ``make -j8 formal``,
-the six proofs took 257 s and the four of the earlier tree 197 s, at a
-similar load average. kmc_pwr_channel, which did not change, took 236 s
-and 85 s in those runs, so the difference is mostly contention for cores.
+The times are those of one ``make JOBS=2 -j2 formal`` on the present tree,
+in which every proof and every cover task passed. It took 6 min 27 s of
+wall time and 400 s of CPU time, two proofs at a time, on a machine at a
+load average of about 16. Proof times grow several fold with the load, and
+the README gives those of the last ``make ci``.
 
 The kmc_bank and kmc_sched harnesses take row timings up to 12 ticks, tFAW
 up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
@@ -467,79 +463,66 @@ assertion of that arc, and the unchanged proofs pass.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 44 18 20 10
+   :widths: 8 50 18 24
 
    * - row
      - change
      - proof
      - failed assertion
-     - time
    * - 71
      - tRPpb term removed from the REFPB flag
      - kmc_bank
      - ``f_refresh_rppb_met``, step 8
-     - 26 s
    * - 72
      - tRPab one tick loose in the REFPB flag
      - kmc_bank
      - ``f_refresh_rpab_met``, step 6
-     - 23 s
    * - 73
      - tRRD one tick loose in the REFPB flag
      - kmc_bank
      - ``f_refresh_rrd_met``, step 6
-     - 17 s
    * - 74
      - tRPab one tick loose in the REFAB flag
      - kmc_bank
      - ``f_refresh_rpab_met``, step 6
-     - 16 s
    * - 75
      - tRPpb one tick loose in the REFAB flag
      - kmc_bank
      - ``f_refresh_rppb_met``, step 8
-     - 23 s
    * - 76
      - open term removed from the PRE flag
      - kmc_bank
      - ``f_pre_to_open``, step 6
-     - 23 s
    * - 77
      - open term removed from the RD flag
      - kmc_bank_col
      - ``f_col_to_open``, step 6
-     - 24 s
    * - 78
      - open term removed from the WR flag
      - kmc_bank_col
      - ``f_col_to_open``, step 6
-     - 22 s
    * - 79
      - power-down term removed from the awake condition
      - kmc_bank_col
      - ``f_pd_exit_only``, step 6
-     - 22 s
    * - 80
      - self-refresh term removed from the awake condition
      - kmc_bank_col
      - ``f_sr_exit_only``, step 6
-     - 21 s
    * - 81
      - power-down term removed from the PDX flag
      - kmc_bank_col
      - ``f_pd_exit_only``, step 6
-     - 19 s
    * - 82
      - self-refresh term removed from the SRX flag
      - kmc_bank_col
      - ``f_sr_exit_only``, step 6
-     - 19 s
 
-The times are wall times of the whole make target, two copies side by
-side on a machine loaded about twice over. With the property module and
-harness of the tree before these rules, the proofs pass on the copies of
-rows 71 to 76, 81 and 82. kmc_bank_col already failed on the other four,
-on ``f_rtp_met`` (row 77) and ``f_wr_met`` (row 78) at step 8, and on the
+Each copy was run with ``make formal-kmc_bank`` or ``make
+formal-kmc_bank_col`` on the tree that added these rules. With the property
+module and harness of the tree before them, the proofs pass on the copies of
+rows 71 to 76, 81 and 82. kmc_bank_col already failed on the other four, on
+``f_rtp_met`` (row 77) and ``f_wr_met`` (row 78) at step 8, and on the
 harness lemma that a rank in power-down or self-refresh has every bank
 closed (rows 79 and 80) at step 6.
 
@@ -600,8 +583,11 @@ top_sr1 runs at seed 204. Since the column direction gives way when its
 queue has no ready entry, scrub reads wait less, and at the earlier seed
 195 (and at 196 and 197) no write reached a line while its scrub read was
 queued, so the test failed its own precondition. At seeds 198 and 201 to
-205 the race is reached one to four times a run, which is thin, so the
-stimulus of this test should be made to aim at it.
+205 the race is reached one to four times a run, which is thin.
+top_sr1_aimed aims at it. It keeps the bank of each scrubbed line busy with
+row hits to another row, so the scrub read waits for its age cap, and sends
+a full write of the line into that wait. It fails when fewer than 20 races
+are reached in a run.
 
 Resets
 ------
@@ -729,21 +715,30 @@ Flow
      - stage of ``make ci``, six proofs
    * - 30 one-line mutants, at most two waived
      - ``make mutants``
-     - stage of ``make ci``, 45 rows of which 36 killed, 7 proved
-       equivalent and 2 waived
+     - stage of ``make ci``. The table has 58 rows (39 in control and 19
+       in data logic). In the last ``make ci`` 49 were killed, 7 survived
+       and were proved equivalent, and 2 are waived
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
-     - run to its end, outside ``make ci``. Every module is at or above
-       90% of lines and branches on both builds, and one cover point per
-       build is not hit (see the README)
+     - not a stage of ``make ci``. Last run on an earlier tree, where it
+       failed its own check (two aborted tests and one cover point per
+       build not hit), and not run since
    * - Murphi ordering models
      - ``make model``
      - outside ``make ci``, as required
+   * - full-size synthesis and timing
+     - ``make synth``
+     - outside ``make ci``. The full build got through Yosys and ABC on an
+       earlier tree, but its floorplan timing repair ran out of memory, so
+       it has no timing figure. kmc_sched misses setup at its own boundary
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. Only kmc_arb, kmc_ref, kmc_init, kmc_pwr,
-       kmc_axi_port_split and kmc_csr are laid out. ``make gls`` passes
-       with all four replays on a netlist of an earlier tree (see below)
+     - outside ``make ci``. Only kmc_arb has a finished layout with the
+       port budgets on the present tree. kmc_pwr, kmc_axi_port_split,
+       kmc_ref, kmc_init and kmc_csr were laid out on earlier trees with
+       the old port delays, and the other units have no finished layout.
+       ``make gls`` passes with all four replays on a netlist of an
+       earlier tree (see below)
 
 Gate-level simulation
 ---------------------
@@ -900,10 +895,10 @@ diverged.
        mask that the RTL applies to the per-bank summaries and candidates.
        The netlist of the present RTL, which also holds a change of the
        direction logic of kmc_sched, maps the module differently, and
-       ``row_cmd_valid`` stays known there. The RTL is not changed for
-       this class yet. The pessimism can come back with any new mapping,
-       so kmc_sched should mask the index of every entry with its valid
-       before the decode.
+       ``row_cmd_valid`` stays known there. The pessimism could come back
+       with any new mapping, so kmc_sched now masks every field of an
+       entry with its valid before the picks. No netlist with that change
+       has been replayed yet.
    * - ``slot_ready_reg`` of kmc_axi_port_rob
      - 32
      - A flop with a reset that reloads in every cycle from the descriptor
@@ -920,8 +915,10 @@ only flops with a reset that go unknown in the first 42 cycles.
 Results
 ~~~~~~~
 
-Each replay covers the cycles of top_gls_single, 3,167 before the pick
-pipeline and 3,105 with it. Wall times are from a loaded machine.
+Every replay was run by ``make gls`` on a netlist of an earlier tree, the
+latest one before the switch's close step waited for urgent refresh. Each
+covers the cycles of top_gls_single, 3,167 before the pick pipeline and
+3,105 with it. Wall times are from a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -964,22 +961,26 @@ Testbench build
 
 Each top-level testbench is one Verilator model of the whole build with
 every checker, property module and cover module bound in. Verilator inlines
-all 448 instances of tb_full into the root class, so each channel, port and
-bound checker is compiled once per instance. The C++ compile of that model
-is the largest single cost of ``make test``, and it decides whether a
-mutant of the channel or top level can be built within its limit.
+every instance of tb_full (448 on an earlier tree) into the root class, so
+each channel, port and bound checker is compiled once per instance. The C++
+compile of that model is the largest single cost of ``make test``, and it
+decides whether a mutant of the channel or top level can be built within its
+limit.
 
 We compile the fast code of every simulation model at ``-Og`` and the
 start-up code at ``-O0`` (``SIM_OPT`` in the Makefile, ``TB_OPT`` in
-``dv/tests.mk``). On one 6 MB file group of tb_full, g++ took 69 s at ``-O1``
-and 32 s at ``-Og``, and top_perf_random ran 19% slower at ``-Og`` (125.0 s
-against 104.7 s). The mutant stage builds top-level testbenches at ``-O0``,
-because a mutant that changes the root model misses the object cache for
-every file. ``-fno-inline-functions-called-once`` gave nothing.
+``dv/tests.mk``). On an earlier tree, on one 6 MB file group of tb_full, g++
+took 69 s at ``-O1`` and 32 s at ``-Og``, and top_perf_random ran 19% slower
+at ``-Og`` (125.0 s against 104.7 s). The mutant stage builds top-level
+testbenches at ``-O0``, because a mutant that changes the root model misses
+the object cache for every file. ``-fno-inline-functions-called-once`` gave
+nothing.
 
-We measured the builds pinned to two cores (``taskset -c 0,1``,
-``JOBS=2``) without the object cache, on a machine shared with other builds
-at a load average of 14 to 21, so the CPU times are the figures to compare:
+We measured ``make build/tb_full/Vtb_top`` and
+``make build/tb_single/Vtb_top`` on an earlier tree, pinned to two cores
+(``taskset -c 0,1``, ``JOBS=2``) without the object cache, on a machine
+shared with other builds at a load average of 14 to 21, so the CPU times are
+the figures to compare:
 
 .. list-table::
    :header-rows: 1
@@ -995,15 +996,15 @@ at a load average of 14 to 21, so the CPU times are the figures to compare:
      - 867 s
      - 474 s
 
-The 148 MB of C++ of tb_full, counted by hierarchical name, is 61 MB of
-design (the two channels 48 MB, of which the command queues take 14.5 MB,
-kmc_ecc 11.4 MB, the bank property module 6.5 MB, the datapath 4.1 MB and
-the scheduler 3.5 MB, and the four ports 11 MB), 51 MB of test program and
-4.1 MB of protocol checker. Of the test program, 36 MB are the firmware and
-APB tasks, which Verilator pastes into every place they are called. Moving
-them into a class reached through a virtual interface would compile them
-once; we have not done it. Verilator 5.052 refuses ``no_inline`` for these
-tasks, because they read module signals.
+On that tree the 148 MB of C++ of tb_full, counted by hierarchical name, was
+61 MB of design (the two channels 48 MB, of which the command queues take
+14.5 MB, kmc_ecc 11.4 MB, the bank property module 6.5 MB, the datapath 4.1
+MB and the scheduler 3.5 MB, and the four ports 11 MB), 51 MB of test
+program and 4.1 MB of protocol checker. Of the test program, 36 MB are the
+firmware and APB tasks, which Verilator pastes into every place they are
+called. Moving them into a class reached through a virtual interface would
+compile them once; we have not done it. Verilator 5.052 refuses
+``no_inline`` for these tasks, because they read module signals.
 
 The write line buffer of ``kmc_axi_port_wbuf`` holds one mask and one data
 vector per entry, written under the byte enables of the beat. As one
@@ -1032,42 +1033,18 @@ Continuous integration time
 ---------------------------
 
 ``make ci`` prints the wall time of each stage and the CPU time of the
-processes it ran. A clean-clone ``.ci/run`` of the present tree on all
-eight cores (``JOBS=8``) took 44 min 40 s and 9,736 s of CPU time. It ran
-with an empty object cache and two layout runs beside it, and the
-simulation models were compiled at ``-Og``.
+processes it ran. The README gives the stage times of the last clean-clone
+``.ci/run`` (``make ci JOBS=8``) of the present tree. Mutant rows 62 to 64
+each build a whole single-build testbench at ``-O0`` (about 320 s of CPU),
+so on a loaded machine they come closest to the 900 s limit of a mutant.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25
-
-   * - stage
-     - wall
-     - CPU
-   * - static
-     - 261 s
-     - 260 s
-   * - test
-     - 1,340 s
-     - 4,472 s
-   * - formal
-     - 223 s
-     - 555 s
-   * - mutants
-     - 856 s
-     - 4,448 s
-
-In that run the four proofs of ``make formal`` ran side by side, and
-mutant rows 62 to 64 took 541 to 634 s each of their 900 s limit. Each of
-those rows builds a whole single-build testbench at ``-O0`` (about 320 s of
-CPU).
-
-Pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the shared
-machine, a clone of an earlier tree ran its static stage in 828 s (281 s
-CPU) and its test stage in 5,070 s (4,076 s CPU). It was stopped in the
-formal stage, so no two-core total is measured. From the CPU times, a
-two-core run needs about 66 minutes with mutant rows 62 to 64 active and
-about 57 without them, against the 60-minute target.
+An earlier clean-clone ``.ci/run``, of an earlier tree with an empty object
+cache and two layout runs beside it, took 44 min 40 s and 9,736 s of CPU
+time, and rows 62 to 64 took 541 to 634 s each. Pinned to two cores
+(``taskset -c 0,1``, ``JOBS=2``) on the shared machine, a clone of another
+earlier tree ran its static stage in 828 s (281 s CPU) and its test stage
+in 5,070 s (4,076 s CPU). It was stopped in the formal stage, so no
+two-core total is measured.
 
 Run conditions
 --------------
@@ -1081,23 +1058,118 @@ compare.
   At 50% utilization global routing overflowed next to its 2,513 pins, and
   at 30% clock tree synthesis hit the buffer limit of the flow. The second
   layout of kmc_init, with the registered store read, was stopped in
-  detailed routing, so the README gives the first layout.
-* The pick pipeline of kmc_sched first reached -293.4 ps at WC but let
-  random reads with ECC fall to 64.4%, because the idle-bank ACT bypass
-  waited for banks whose entries were not ready. With that fixed it held
-  every target at -330.9 ps, and a second attempt on the path from the
-  queue inputs reached -299.1 ps.
+  detailed routing, so the README gives the first layout. A third kmc_bank
+  layout, with the port budgets at 35% utilization and its pins three
+  tracks apart, was stopped in detailed routing.
+* In ``make synth UNIT=kmc_sched`` on earlier trees, with the old port
+  delays, the pick pipeline first reached -293.4 ps at WC but let random
+  reads with ECC fall to 64.4%, because the idle-bank ACT bypass waited for
+  banks whose entries were not ready. With that fixed it held every target
+  at -330.9 ps, and a second attempt on the path from the queue inputs
+  reached -299.1 ps.
 * A registered ``pin_wr_valid`` in kmc_cmdq first failed ``a_pin_kept``
   with the early check-byte lookup (top_ecc_random, seed 161). It holds
   since every port write is pinned in G + 1 and kmc_ecc skips the
   write-back launch of a line looked up the cycle before.
-* ``make coverage`` builds its instrumented testbenches at ``-Og``. On
-  the loaded machine they took 23 and 21 minutes to build with at most
-  2.2 GB per process, and the instrumented tests ran six to seven times
-  slower than the normal ones.
+* ``make coverage`` builds its instrumented testbenches at ``-Og``. In its
+  last run, on an earlier tree and the loaded machine, they took 23 and 21
+  minutes to build with at most 2.2 GB per process, and the instrumented
+  tests ran six to seven times slower than the normal ones.
 * The mutant stage once failed on a full build disk (empty status files).
   The runner now removes each copy's build folder after its result, and
   ``.ci/run`` stops when less than 25 GB is free.
+
+Further tests
+-------------
+
+These tests are not named in the tables above. Each also carries the
+checks of every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 36 38
+
+   * - test
+     - stimulus
+     - check that fails
+   * - top_ecc_random
+     - ECC on, random traffic over lines filled beforehand
+     - transaction model
+   * - top_decerr_single
+     - the decode-error bursts of top_decerr on the single build
+     - transaction model, CNT_DECERR below the lines sent
+   * - top_apb_errors, top_apb_errors_single
+     - every access that the register map refuses, under traffic on every
+       port
+     - an access without PSLVERR, a refused read with nonzero PRDATA, a
+       register changed by a refused write
+   * - top_live_changes, top_live_changes_2, top_live_changes_single
+     - random traffic while switches, MR4 rate changes, COMMITs of QoS and
+       scheduler settings and a new granularity for the next switch come
+       at random points, some settings committed while a switch runs
+     - transaction model, the net's deadline, open transactions at the end
+   * - top_ref_overrun
+     - a timing set that breaks the refresh rule, overload, then a clear
+       of REF_ERR and a cool-down
+     - no overrun counted, debt of a 1x channel above +31, REF_ERR fields,
+       ``irq`` with IRQ_STATUS.ref_overrun enabled, ``irq`` high with
+       nothing pending
+   * - top_ref_ranks_same_cycle
+     - both ranks at 1x with row hits on every bank, so their intervals
+       fall in one cycle while both owe refresh
+     - CNT_REF_POSTPONED not two higher for each such cycle, too few such
+       cycles
+   * - top_sr6_interval
+     - partial writes on every channel with a scrub interval of 1,024
+       cycles
+     - more read-modify-write RDs between two scrub RDs than the bound of
+       the specification, scrub RDs closer than the interval, a mean gap
+       that the interval did not set
+   * - top_switch_twice
+     - a start before initialization, then a second start while each of
+       three switches runs under traffic
+     - a start that is not refused, a switch that does not end
+   * - top_train_idle, top_train_idle_single
+     - periodic training asked for while every rank is awake and the
+       power job is idle
+     - ``train_phy_req`` still high, no periodic training step, a rank not
+       awake at the step
+   * - top_train_timeout_single
+     - a training acknowledge long after TRAIN_TIMEOUT at bring-up
+     - STATUS.init_error not set, no init_done interrupt after the late
+       acknowledge, CNT_TRAIN_TIMEOUT against the late steps seen
+   * - top_commit_live_single, top_mr4_bound_single, top_refresh_ab_single,
+       top_refresh_p2b_single, top_sr_exit_switch_single,
+       top_switch_in_train_single, top_switch_pd_sr_single,
+       top_switch_twice_single, top_train_in_pd_single,
+       top_train_in_switch_single
+     - the test of the same name on the single build, for its cover points
+     - as the full-build test
+   * - cmdq_full_ecc
+     - cmdq_full with ``ecc_on`` high, the testbench playing kmc_ecc
+     - unit reference of line versions
+   * - unit_dp_rl_bound
+     - RL 255 with one RD every two cycles, so 128 reads are in flight
+     - tag, beat, data or response of a return out of command order, a
+       missing return, fewer reads in flight than the test sets
+   * - unit_dp_long_rl
+     - 70 reads at a fixed RL of 150
+     - as unit_dp_rl_bound
+   * - unit_dp_ecc_log
+     - read beats with injected word faults through the ECC decode
+     - return beats, corrected and uncorrectable counts, and the logged
+       word and entry against a reference decoder
+   * - unit_ram_1r1w
+     - each RAM wrapper (64x64, 32x46, 128x64 tiles and flops)
+     - read data against a reference image
+   * - csr_store_race
+     - a routine that calls one MRW word twice while the store is written
+     - a refused write that changes the routine, one run that executes
+       the word two ways, a write with the engine idle that ends with
+       PSLVERR
+   * - axi_port_decerr_count
+     - FIXED bursts beyond the mapped capacity
+     - CNT_DECERR against the lines failed up to two cycles before
 
 Tests outside make ci
 ---------------------
@@ -1155,7 +1227,8 @@ Design review rows
      - tests
      - check that fails
    * - DR-1
-     - sched_unit, bank_unit, formal kmc_sched, top_dr1, top_trace_faw
+     - sched_unit, bank_unit, formal-kmc_sched, top_dr1, top_pick_hazards,
+       top_trace_faw
      - pick legality assertion of kmc_bank, proof that no illegal command
        issues, the net on back-to-back row hits and ACT, PRE and RD at
        minimum timings
@@ -1198,7 +1271,8 @@ Design review rows
      - audit of at least 256 stored check bytes, transaction model on both
        halves after evictions
    * - DR-12
-     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors, top_forward_poison
+     - unit_ecc_code, top_ecc_rmw_double, top_ecc_errors,
+       top_forward_poison, top_forward_poison_2
      - SLVERR of the poisoned word, CNT_ECC_UNCORR and ECC_ERR_INFO, reads
        and partial writes queued behind the poisoned write, and reads
        forwarded from a merged entry with a poisoned word (SLVERR on that
@@ -1212,14 +1286,16 @@ Design review rows
      - transaction model on bursts across holes and the capacity limit,
        CNT_DECERR at least the lines sent
    * - DR-15
-     - bank_unit, pwr_unit, formal kmc_bank, top_dr15
+     - bank_unit, pwr_unit, formal-kmc_bank, top_dr15
      - the net after a low to high switch with a one-cycle PHY lock, exact
        switch cost, and the proof that a swap finds every interval run out
        and every bank closed
    * - SR-1
-     - top_sr1
-     - transaction model, and the test fails if no write reached a line
-       while its scrub read was queued
+     - top_sr1, top_sr1_aimed
+     - transaction model. top_sr1 fails if no write reached a line while
+       its scrub read was queued, and top_sr1_aimed if fewer than 20 did,
+       or if CNT_SCRUB_CORR and CNT_SCRUB_DROP do not add up to the scrubs
+       that found a corrected word
    * - SR-2
      - top_sr2
      - transaction model, ECC_ERR_INFO must stay empty
@@ -1238,13 +1314,51 @@ Design review rows
      - tpbR2act arc of the net and checker. top_trace_pbr2act fails unless
        at least 20 ACTs to another bank follow a REFPB within tpbR2act + 8
        ticks
+   * - ER-1
+     - unit_ecc_cache, top_er1
+     - one check-byte read on the PHY per cold check-byte line read twice
+       in consecutive grants
+   * - ER-2
+     - unit_ref, top_er2, top_er2_2
+     - CNT_REF_POSTPONED and CNT_REF_PULLIN against the counts that the
+       debt at the start of each cycle gives, with grants placed in the
+       cycle of an interval
+   * - ER-3
+     - top_perf_seq, top_perf_random, top_perf_mix and their ``_ab`` and
+       ``_ecc`` forms
+     - utilization metrics against the targets
+   * - ER-4
+     - sched_unit, top_pick_hazards, top_pick_hazards_2,
+       top_pick_hazards_single, top_pick_hazards_single_2
+     - pick legality and the flag reference of sched_unit on a slot freed
+       and taken again in one cycle. top_pick_hazards fails unless each of
+       its aims is reached at least 20 times, among them a row miss sent
+       just as a row hit to another bank frees its entry
+   * - ER-5
+     - unit_ref, formal-kmc_ref, top_set1_refresh, top_switch_debt
+     - unit refresh model of the payment in all three granularities, the
+       proof that a paying rank asks for urgent REFAB to bank 0, the net's
+       deadline across switches at high debt
+   * - ER-6
+     - none
+     - worked by hand (about 644 cycles against 600), listed in the
+       README's known issues
+   * - ER-7
+     - sched_unit, sched_unit_4, sched_unit_7, sched_unit_16,
+       sched_unit_23, sched_unit_24, sched_unit_37, sched_unit_39
+     - the wait of every capped request against the bound of the
+       specification. Only the directed case of sched_unit (capped reads
+       beside a capped write stream) fails without the capped order
 
 Without a passing test
 ----------------------
 
 * ``make coverage`` was last run on an earlier tree, where it failed its
   own check (two aborted tests and one cover point per build not hit).
-* Timing of the whole full build has no floorplan figure, and the layouts
-  are unit by unit, as the README lists them. ``make gls`` has not been run
-  on the present tree.
+* Timing of the whole full build has no floorplan figure, kmc_sched misses
+  setup at its own boundary, and only kmc_arb has a finished layout with
+  the port budgets. ``make gls`` has not been run on the present tree.
+* A switch that starts at per-2-bank debt +31 with P = 1 (review row ER-6)
+  has no test. Worked by hand, it costs about 644 cycles against the
+  600-cycle target.
 
