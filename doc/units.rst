@@ -355,7 +355,7 @@ The check-byte cache makes at most one read (a lookup or a write-back half)
 and one write (a fill beat or a check-byte update) a cycle, which a single
 register file row of 32 check bytes serves without banking. A lookup of a
 row that is written in the same cycle takes the written bytes from a bypass
-register in kmc_ecc.
+register in kmc_ecc_store.
 
 The wrapper, and the simulation models of the macros in
 ``rtl/fakeregfile_*.v``, behave as follows. A read
