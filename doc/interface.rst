@@ -450,6 +450,10 @@ The single-channel build keeps the same map with these differences:
 
 More rules of the register file:
 
+* A write changes only the bytes whose PSTRB bit is set. CTRL.init_start,
+  COMMIT and SWITCH_CTRL.start act only when byte 0 is written, and the
+  valid and overflow bits of ECC_ERR_INFO and REF_ERR clear only when
+  byte 3 is written.
 * CTRL.init_start has no effect while STATUS.init_busy is set or after
   STATUS.init_done. A write of CTRL.ecc_enable after init_done is ignored,
   and the bit reads zero in the single-channel build.
