@@ -59,6 +59,11 @@ them unless a test is built around one of them.
      - ``kmc_axi_chk``, one per port
      - a payload that changes or drops while stalled, an unsolicited R or B,
        a wrong RLAST, a B before its data, a ready output during reset
+   * - APB checker
+     - ``kmc_apb_chk``, on the register port
+     - a protocol rule of the driver broken (PENABLE without PSEL, a setup
+       not followed by its access phase, a payload that changes), a read
+       with byte strobes, PREADY low for more than one access cycle
    * - unit checkers
      - ``dv/checkers/kmc_<unit>_chk.sv`` and the property modules of
        ``dv/formal``
@@ -725,7 +730,10 @@ Flow
        build not hit), and not run since
    * - Murphi ordering models
      - ``make model``
-     - outside ``make ci``, as required
+     - outside ``make ci``, as required. On the present tree the six runs
+       of the present rules pass with the state counts that the ordering
+       section of the interface specification gives, and each of the
+       eight runs of an older rule finds its expected counterexample
    * - full-size synthesis and timing
      - ``make synth``
      - outside ``make ci``. The full build got through Yosys and ABC on an
