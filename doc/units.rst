@@ -627,7 +627,9 @@ named by their job. The unit keeps its ports, and its submodules are
 connected by name inside it, so the tables below matter only to someone
 who reads or binds to internal signals. The single-channel build leaves
 kmc_ecc and its submodules, kmc_ecc_enc, kmc_ecc_dec, kmc_dp_ecc and
-kmc_dp_rmw out of its file list.
+kmc_dp_rmw out of its file list. kmc_map, kmc_arb, kmc_ref and kmc_init
+are single modules, and kmc_pwr holds one kmc_pwr_channel per channel
+beside its job controller.
 
 The build parameters ``NUM_PORTS``, ``NUM_CHANNELS`` and ``ECC_PRESENT``
 are passed down by name to the modules that declare them. kmc_channel and
