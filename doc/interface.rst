@@ -534,9 +534,11 @@ cycle (the cycle with PREADY low). That count holds every event up to two
 cycles before that cycle, and none later. Offsets of the block that the
 table does not list end with PSLVERR.
 
-Commands are counted on slot 0 of the PHY command interface, which carries
-every row command. Read and write lines per port are counted at the
-arbiter grant, so each line of a burst counts once.
+Commands are counted in the cycle they are on the PHY. Refresh, PDE and
+SRE commands are taken from slot 0, which carries every row command, and
+RD and WR from slot 1. An MRR is not counted as a read. Read and write
+lines per port are counted at the arbiter grant, so each line of a burst
+counts once.
 
 ===  ==================  ===============================================
 n    name                event
