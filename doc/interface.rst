@@ -807,8 +807,9 @@ on the PHY, so a rank never leaves the data bus in the middle of a burst.
 
 PDX is placed as soon as tCKE allows once any of these holds: a request for
 the rank is queued, the wake hint is high, the rank owes a refresh, an MR4
-poll of the rank is waiting, pd_enable is clear, the rank is to enter
-self-refresh, or training or a frequency switch starts. The wake hint starts
+poll of the rank is waiting, pd_enable is clear, a COMMIT raises pd_idle
+above the idle count, the rank is to enter self-refresh, or training or a
+frequency switch starts. The wake hint starts
 the exit while the request is still on its way to the command queue, so tXP
 runs in its shadow. A refresh that falls due in power-down therefore takes
 the rank out, is served, and the idle count lets the rank enter again.
@@ -821,7 +822,8 @@ SRE in the same way.
 
 SRX is placed as soon as tSR allows once any of these holds: a request for
 the rank is queued, the wake hint is high while sw_sr_request is clear,
-sr_enable and sw_sr_request are both clear, or training or a frequency
+sr_enable and sw_sr_request are both clear, a COMMIT raises sr_idle above
+the idle count while sw_sr_request is clear, or training or a frequency
 switch starts. Commands to the rank follow tXSR later. While sw_sr_request
 stays set, a rank that left self-refresh for traffic enters it again as
 soon as no request for it is queued and it owes no refresh.
