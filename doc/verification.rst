@@ -1090,8 +1090,8 @@ compare.
 Further tests
 -------------
 
-These tests are not named in the tables above. Each also carries the
-checks of every top-level test.
+These tests are not named in the tables above. The top-level ones among
+them also carry the checks of every top-level test.
 
 .. list-table::
    :header-rows: 1
