@@ -377,7 +377,7 @@ up to 24 ticks and tRFCab and tRFCpb up to 16 ticks, which keeps every
 interval within the induction depth. Five ACTs at two banks need at least
 20 ticks, because every ACT after the second needs a PRE in a cycle of its
 own, so a tFAW of 21 or 23 ticks makes the window bind. The cover
-``seen_faw_only`` is reached with a closed bank that a fifth ACT could take
+``f_seen_faw_only`` is reached with a closed bank that a fifth ACT could take
 under every arc but tFAW, one tick early. Mutant 66 (the window flag one
 tick loose) fails the proof at step 14. The earlier harness, with tFAW up
 to 20 ticks, passed with the mutant applied.
