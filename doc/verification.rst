@@ -430,7 +430,7 @@ between ranks, and those of kmc_bank_col the other-group cases and
 tpbR2act. The relations within a rank are proved with rank 1 idle only,
 because a proof of every column and rank property at both ranks with two
 banks each took about 230 s of CPU time, against about 90 s and 20 s for
-the two now. On a copy of kmc_bank, each ready-flag compare behind these
+the two proofs that replaced it, on the tree that split them. On a copy of kmc_bank, each ready-flag compare behind these
 relations was made one tick loose in turn, and each copy fails a proof in
 the base case.
 
