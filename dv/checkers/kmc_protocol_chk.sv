@@ -500,6 +500,8 @@ module kmc_protocol_chk #(
   logic [31:0] quiet_cycles_reg;
   logic [31:0] pd_bound_reg;
   logic [31:0] sr_bound_reg;
+  logic pd_enable_reg;
+  logic sr_enable_reg;
   logic [NUM_RANKS-1:0] pd_reached_reg;  // in power-down or self-refresh since the count began
   logic [NUM_RANKS-1:0] sr_reached_reg;
   logic traffic_command;
@@ -512,7 +514,8 @@ module kmc_protocol_chk #(
     if (known(command[s]) && (command[s].kind == `KMC_CMD_ACT || command[s].kind == `KMC_CMD_RD ||
                               command[s].kind == `KMC_CMD_WR))
       traffic_command = 1'b1;
-    restart = !quiet || traffic_command || pd_bound != pd_bound_reg || sr_bound != sr_bound_reg;
+    restart = !quiet || traffic_command || pd_bound != pd_bound_reg || sr_bound != sr_bound_reg ||
+        pd_enable != pd_enable_reg || sr_enable != sr_enable_reg;
     unreachable = '0;
     unreachable[I_PD_REACHABLE] = pd_enable && !restart && quiet_cycles_reg == pd_bound &&
         !(&pd_reached_reg);
@@ -523,6 +526,8 @@ module kmc_protocol_chk #(
   always_ff @(posedge clk) begin
     pd_bound_reg <= pd_bound;
     sr_bound_reg <= sr_bound;
+    pd_enable_reg <= pd_enable;
+    sr_enable_reg <= sr_enable;
     if (!rst_n || restart) begin
       quiet_cycles_reg <= '0;
       pd_reached_reg   <= '0;
