@@ -157,7 +157,7 @@ module kmc_cmdq #(
   localparam [WRQ-1:0] WR_OPEN_MASK = {WRQ{1'b1}} >> RESERVED;
 
   // LOWEST SET BIT
-  function [RDQ-1:0] lowest_rd;
+  function [RDQ-1:0] lowest;
     input [RDQ-1:0] bits;
     reg [RDQ-1:0] below;
     integer step;
@@ -166,20 +166,7 @@ module kmc_cmdq #(
       for (step = 1; step < RDQ; step = step * 2) begin
         below = below | (below << step);
       end
-      lowest_rd = bits & ~(below << 1);
-    end
-  endfunction
-
-  function [WRQ-1:0] lowest_wr;
-    input [WRQ-1:0] bits;
-    reg [WRQ-1:0] below;
-    integer step;
-    begin
-      below = bits;
-      for (step = 1; step < WRQ; step = step * 2) begin
-        below = below | (below << step);
-      end
-      lowest_wr = bits & ~(below << 1);
+      lowest = bits & ~(below << 1);
     end
   endfunction
 
@@ -384,10 +371,15 @@ module kmc_cmdq #(
   // The lowest free entry of each range comes from a prefix OR, a few gate
   // levels deep, instead of a priority chain across the CAM. With no entry
   // free, entry 0 is selected as before.
-  wire [RDQ-1:0] rd_open_first = lowest_rd(~rd_valid_reg & RD_OPEN_MASK);
-  wire [RDQ-1:0] rd_res_first = lowest_rd(~rd_valid_reg & ~RD_OPEN_MASK);
-  wire [WRQ-1:0] wr_open_first = lowest_wr(~wr_valid_reg & WR_OPEN_MASK);
-  wire [WRQ-1:0] wr_res_first = lowest_wr(~wr_valid_reg & ~WR_OPEN_MASK);
+  wire [RDQ-1:0] rd_open_first = lowest(~rd_valid_reg & RD_OPEN_MASK);
+  wire [RDQ-1:0] rd_res_first = lowest(~rd_valid_reg & ~RD_OPEN_MASK);
+  // Write searches run at read width, so only the low bits are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ-1:0] wr_open_lowest = lowest({{(RDQ - WRQ) {1'b0}}, ~wr_valid_reg & WR_OPEN_MASK});
+  wire [RDQ-1:0] wr_res_lowest = lowest({{(RDQ - WRQ) {1'b0}}, ~wr_valid_reg & ~WR_OPEN_MASK});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WRQ-1:0] wr_open_first = wr_open_lowest[WRQ-1:0];
+  wire [WRQ-1:0] wr_res_first = wr_res_lowest[WRQ-1:0];
   wire [RDQ-1:0] rd_open_select = {rd_open_first[RDQ-1:1], ~|rd_open_first[RDQ-1:1]};
   wire [RDQ-1:0] rd_res_select = {rd_res_first[RDQ-1:1], ~|rd_res_first[RDQ-1:1]};
   wire [WRQ-1:0] wr_open_select = {wr_open_first[WRQ-1:1], ~|wr_open_first[WRQ-1:1]};
