@@ -90,6 +90,18 @@ module kmc_ecc_intq #(
   localparam [LCOL_W-1:0] CHECK_LCOL = `KMC_ECC_LCOL_FIRST;
   localparam [LCOL_W-GROUP_W-1:0] CHECK_LCOL_HIGH = CHECK_LCOL[LCOL_W-1:GROUP_W];
 
+  // CHECK-BYTE LINE ENTRY
+  function [INTQ_W-1:0] check_entry;
+    input [KIND_W-1:0] kind;
+    input [TAG_W-1:0] tag;
+    input [CIDX_W-1:0] index;
+    begin
+      check_entry = {
+        kind, tag[TAG_W-1:GROUP_W], CHECK_LCOL_HIGH, tag[GROUP_W-1:0], index, {SLOT_W{1'b0}}
+      };
+    end
+  endfunction
+
   // A fill the queue did not take beside its read goes through the queue
   wire fill_push = fill_new & ~fill_taken;
 
@@ -170,36 +182,16 @@ module kmc_ecc_intq #(
 
   always @(posedge clk) begin
     if (fill_push) begin
-      intq_reg[intq_wr_addr] <= {
-        KIND_FILL,
-        req_tag[TAG_W-1:GROUP_W],
-        CHECK_LCOL_HIGH,
-        req_tag[GROUP_W-1:0],
-        use_index,
-        {SLOT_W{1'b0}}
-      };
+      intq_reg[intq_wr_addr] <= check_entry(KIND_FILL, req_tag, use_index);
     end else if (rmw_fill_push) begin
-      intq_reg[intq_wr_addr] <= {
-        KIND_FILL,
-        rmw_line[LINE_W-1:LCOL_W],
-        CHECK_LCOL_HIGH,
-        rmw_line[`KMC_ECC_GROUP],
-        rmw_cidx,
-        {SLOT_W{1'b0}}
-      };
+      intq_reg[intq_wr_addr] <=
+          check_entry(KIND_FILL, {rmw_line[LINE_W-1:LCOL_W], rmw_line[`KMC_ECC_GROUP]}, rmw_cidx);
     end else if (rmw_push) begin
       intq_reg[intq_wr_addr] <= {KIND_RMW, rmw_line, rmw_cidx, rmw_slot};
     end else if (scrub_wb_push) begin
       intq_reg[intq_wr_addr] <= {KIND_SCRUB_WB, scrub_wb_line, scrub_wb_index, {SLOT_W{1'b0}}};
     end else if (wb_launch) begin
-      intq_reg[intq_wr_addr] <= {
-        KIND_WRITE_BACK,
-        clean_tag[TAG_W-1:GROUP_W],
-        CHECK_LCOL_HIGH,
-        clean_tag[GROUP_W-1:0],
-        clean_index,
-        {SLOT_W{1'b0}}
-      };
+      intq_reg[intq_wr_addr] <= check_entry(KIND_WRITE_BACK, clean_tag, clean_index);
     end
   end
 
