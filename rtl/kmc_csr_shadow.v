@@ -155,6 +155,11 @@ module kmc_csr_shadow #(
   endgenerate
 
   // OTHER SHADOWS AND ACTIVE COPIES
+  wire [1:0] write_sched = {write_sched1, write_sched0};
+  wire [1:0] write_ref = {write_ref1, write_ref0};
+  wire [1:0] write_pwr = {write_pwr1, write_pwr0};
+  integer word;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sched_shadow_reg      <= {`KMC_SCHEDCFG_W{1'b0}};
@@ -170,29 +175,22 @@ module kmc_csr_shadow #(
       ecc_scrub0_active_reg <= {WORD_W{1'b0}};
       ecc_scrub1_active_reg <= {WORD_W{1'b0}};
     end else begin
-      if (write_sched0) begin
-        sched_shadow_reg[0+:WORD_W] <= merge_word(sched_shadow_reg[0+:WORD_W], wdata, byte_mask) &
-            SCHED_MASK[0+:WORD_W];
-      end
-      if (write_sched1) begin
-        sched_shadow_reg[WORD_W+:WORD_W] <= merge_word(sched_shadow_reg[WORD_W+:WORD_W], wdata,
-                                                       byte_mask) & SCHED_MASK[WORD_W+:WORD_W];
-      end
-      if (write_ref0) begin
-        ref_shadow_reg[0+:WORD_W] <= merge_word(ref_shadow_reg[0+:WORD_W], wdata, byte_mask) &
-            REF_MASK[0+:WORD_W];
-      end
-      if (write_ref1) begin
-        ref_shadow_reg[WORD_W+:WORD_W] <=
-            merge_word(ref_shadow_reg[WORD_W+:WORD_W], wdata, byte_mask) & REF_MASK[WORD_W+:WORD_W];
-      end
-      if (write_pwr0) begin
-        pwr_shadow_reg[0+:WORD_W] <= merge_word(pwr_shadow_reg[0+:WORD_W], wdata, byte_mask) &
-            PWR_MASK[0+:WORD_W];
-      end
-      if (write_pwr1) begin
-        pwr_shadow_reg[WORD_W+:WORD_W] <=
-            merge_word(pwr_shadow_reg[WORD_W+:WORD_W], wdata, byte_mask) & PWR_MASK[WORD_W+:WORD_W];
+      for (word = 0; word < 2; word = word + 1) begin
+        if (write_sched[word]) begin
+          sched_shadow_reg[word*WORD_W+:WORD_W] <=
+              merge_word(sched_shadow_reg[word*WORD_W+:WORD_W], wdata, byte_mask) &
+              SCHED_MASK[word*WORD_W+:WORD_W];
+        end
+        if (write_ref[word]) begin
+          ref_shadow_reg[word*WORD_W+:WORD_W] <=
+              merge_word(ref_shadow_reg[word*WORD_W+:WORD_W], wdata, byte_mask) &
+              REF_MASK[word*WORD_W+:WORD_W];
+        end
+        if (write_pwr[word]) begin
+          pwr_shadow_reg[word*WORD_W+:WORD_W] <=
+              merge_word(pwr_shadow_reg[word*WORD_W+:WORD_W], wdata, byte_mask) &
+              PWR_MASK[word*WORD_W+:WORD_W];
+        end
       end
       if (write_ecc_ctrl) begin
         ecc_ctrl_shadow_reg <= merge_word(ecc_ctrl_shadow_reg, wdata, byte_mask) & ECC_CTRL_MASK;
