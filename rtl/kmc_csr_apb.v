@@ -240,6 +240,7 @@ module kmc_csr_apb #(
   reg reg_read_only;
   reg reg_locked;
   reg [WORD_W-1:0] read_value;
+  wire shadow_word = addr_reg[WORD_LSB];  // word of a two-word shadow
 
   always @(*) begin
     reg_listed    = 1'b1;
@@ -296,23 +297,14 @@ module kmc_csr_apb #(
         `KMC_REG_TRAIN_TIMEOUT: begin
           read_value[TIMEOUT_W-1:0] = train_timeout;
         end
-        `KMC_REG_SCHED0: begin
-          read_value = sched_shadow[0+:WORD_W];
+        `KMC_REG_SCHED0, `KMC_REG_SCHED1: begin
+          read_value = sched_shadow[shadow_word*WORD_W+:WORD_W];
         end
-        `KMC_REG_SCHED1: begin
-          read_value = sched_shadow[WORD_W+:WORD_W];
+        `KMC_REG_REF0, `KMC_REG_REF1: begin
+          read_value = ref_shadow[shadow_word*WORD_W+:WORD_W];
         end
-        `KMC_REG_REF0: begin
-          read_value = ref_shadow[0+:WORD_W];
-        end
-        `KMC_REG_REF1: begin
-          read_value = ref_shadow[WORD_W+:WORD_W];
-        end
-        `KMC_REG_PWR0: begin
-          read_value = pwr_shadow[0+:WORD_W];
-        end
-        `KMC_REG_PWR1: begin
-          read_value = pwr_shadow[WORD_W+:WORD_W];
+        `KMC_REG_PWR0, `KMC_REG_PWR1: begin
+          read_value = pwr_shadow[shadow_word*WORD_W+:WORD_W];
         end
         `KMC_REG_COMMIT, `KMC_REG_SWITCH_CTRL: begin
           read_value = {WORD_W{1'b0}};
