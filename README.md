@@ -315,12 +315,14 @@ no finished layout (see Known issues).
 top_gls_single and replays the inputs on the synthesized netlist in Icarus
 with the ASAP7 cell models, once from unknown flops and with seeds 1, 2
 and 3 for the start values of the flops that have no reset. The outputs are
-compared in every cycle. On the netlist of the tree before the switch's
-close step waited for urgent refresh and the scheduler's two queues became
-one generate loop (not rerun since), all four replays match the RTL recording in all 3,105
-cycles and end in `GLS PASSED` (`make gls`). Every one of the 16,671 flops
-with a reset is known at reset release in every replay. The flop classes
-and the unknowns traced are in `doc/verification.rst`.
+compared in every cycle. On the netlist of the present tree (46,581 flops
+in the netlist), all four replays match the RTL recording in all 3,105
+cycles and end in `GLS PASSED` (`make gls`). At reset release in cycle 10,
+none of the 19,667 flops with a reset is unknown in any replay. Of the
+26,899 flops without a reset, 25,123 are unknown when every flop starts
+unknown and 1,024, 1,024 and 768 with seeds 1, 2 and 3.
+The flop classes and the unknowns traced are in
+`doc/verification.rst`.
 
 ### Coverage
 
@@ -358,10 +360,9 @@ and 5,120 s of CPU time in all.
 
 ## Known issues
 
-Every test of `make test` passes on the present tree. Of `make perf`, only the six `_ab` and `_ecc` utilization tests were run on it.
+Every test of `make test` passed in the last `make ci` and all 13 tests of `make perf` passed on the same tree. The present RTL differs from it only in text that Yosys proves equivalent (`equiv_induct`, no unproven cell), and the power-down and self-refresh reach count of the protocol checker now restarts when an enable changes, which has run only in `top_gls_single` since.
 
-- `make gls` has not been run on the present tree, only on the netlist before the REFab payment, the capped order, the valid masks of the scheduler picks and the queue and datapath rework, because a re-synthesis and the four replays take about three hours here. The valid masks that keep empty queue entries from making `row_cmd_valid` unknown are therefore not yet shown on gates.
-- 21 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
+- 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset (3 of them are unknown at reset release when every flop starts unknown, none with seeds 1 to 3).
 - kmc_sched misses setup at its own boundary after three attempts. The pick pipeline left -299.1 ps with the old 30% port delays. Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps but placed a REFpb within tpbR2pbR of the rank's last one in top_irq, so it was taken out again. With the port budgets the present tree misses by 164.7 ps, on paths that end at the row pick register (`row_cmd_type`, `row_cmd_bank`, `make synth UNIT=kmc_sched`).
 - `make synth` of the full build (1,037,431 cells) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered, so its slack (-11,159.9 ps) is no timing figure. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
 - The single build's -2.3 ps of BC hold is a figure before clock tree synthesis, which only a layout repairs.
@@ -379,6 +380,9 @@ Every test of `make test` passes on the present tree. Of `make perf`, only the s
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof. bank_unit does not catch mutant row 73 (tRRD before REFpb one tick short); only the proof does.
 - `.ci/run` was not measured on two cores with nothing else running. At 5,120 s of CPU time it needs at least 43 minutes there.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
+- Coverage is not yet a stage of `make ci`, as the requirements ask, because the instrumented tests run six to seven times slower than the normal ones and `make coverage` takes about two hours at `JOBS=3`. It has not been rerun on the present tree.
+- The surviving mutants are proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name.
+- No layout has been made with an insertion delay per unit, and only kmc_arb has a finished layout with the port budgets, so the layout table of the release is incomplete.
 - `make coverage` was last run on an earlier tree and takes about two hours at `JOBS=3`, because instrumented tests run six to seven times slower than the normal ones. The exclusions of `dv/cover/exclusions.tsv` that point into kmc_cmdq by line number predate its split.
 - kmc_cmdq.v is 939 lines, of which about 250 are logic and the rest ports, declarations and instance connections.
 - Some logic is written twice and not yet shared, mostly port lists and instance connections where two wrappers or testbenches connect the same module (found by the duplicates scan).
