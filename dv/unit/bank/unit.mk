@@ -13,3 +13,16 @@ $(BUILD)/bank/Vtb_kmc_bank: $(BANK_RTL) dv/checkers/kmc_bank_chk.sv \
 .PHONY: bank_unit
 bank_unit: $(BUILD)/bank/Vtb_kmc_bank
 	$(call run_test,bank_unit,$(BUILD)/bank/Vtb_kmc_bank +verilator+rand+reset+2 +seed=7)
+
+UNIT_TESTS += bank_rrd_unit
+
+$(BUILD)/bank_rrd/Vtb_kmc_bank_rrd: $(BANK_RTL) dv/checkers/kmc_bank_chk.sv dv/formal/kmc_bank_prop.sv \
+  dv/unit/bank/tb_kmc_bank_rrd.sv dv/unit/bank/kmc_proto_ref.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIMFLAGS) -CFLAGS -O1 -Idv/unit/bank --Mdir $(@D) --top-module tb_kmc_bank_rrd \
+	  -o Vtb_kmc_bank_rrd $(BANK_RTL) dv/checkers/kmc_bank_chk.sv dv/formal/kmc_bank_prop.sv \
+	  dv/unit/bank/tb_kmc_bank_rrd.sv > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; false)
+
+.PHONY: bank_rrd_unit
+bank_rrd_unit: $(BUILD)/bank_rrd/Vtb_kmc_bank_rrd
+	$(call run_test,bank_rrd_unit,$< +verilator+rand+reset+2 +seed=11)
