@@ -151,7 +151,8 @@ were written by hand against the kmc_bank proofs: each loosens one arc of
 the timed Petri net by a tick or removes it (the activate window, tRPpb,
 tRPab and tRRD before a refresh, the open bank of PRE, RD and WR, and the
 power-down and self-refresh states), and each is killed by `formal-kmc_bank`
-or `formal-kmc_bank_col`. The table has 58 rows, 39 in control and 19 in
+or `formal-kmc_bank_col`, except row 73 (tRRD before REFpb), which the unit
+case `bank_rrd_unit` kills. The table has 58 rows, 39 in control and 19 in
 data logic. Rows 62 to 64 (channel and top-level wiring) are killed by
 top_bursts_single, each on a single-build testbench of its own, in 175 to
 217 s of the 900 s limit.
@@ -377,7 +378,7 @@ Every test of `make test` passed in the last `make ci` and all 13 tests of `make
 - The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L; nothing compares the model's debt with the design's beyond the accept of the switch in top_switch_debt.
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
 - `formal-kmc_sched` takes 106 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
-- The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof. bank_unit does not catch mutant row 73 (tRRD before REFpb one tick short); only the proof does.
+- The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof.
 - `.ci/run` was not measured on two cores with nothing else running. At 5,120 s of CPU time it needs at least 43 minutes there.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - Coverage is not yet a stage of `make ci`, as the requirements ask, because the instrumented tests run six to seven times slower than the normal ones and `make coverage` takes about two hours at `JOBS=3`. It has not been rerun on the present tree.
