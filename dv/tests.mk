@@ -440,3 +440,9 @@ top_forward_poison: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=forward_poison +seed=341 +verilator+seed+341 $(TB_RUN))
 top_forward_poison_2: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=forward_poison +seed=342 +verilator+seed+342 $(TB_RUN))
+
+# Seed of the live-change sweep that fails, listed in the README's known issues
+TOP_TESTS += top_live_changes_1009
+.PHONY: top_live_changes_1009
+top_live_changes_1009: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=1009 +verilator+seed+1009 +switch_cost_limit=600 $(TB_RUN))

@@ -363,6 +363,7 @@ and 5,120 s of CPU time in all.
 
 Every test of `make test` passed in the last `make ci` and all 13 tests of `make perf` passed on the same tree. The present RTL differs from it only in text that Yosys proves equivalent (`equiv_induct`, no unproven cell), and the power-down and self-refresh reach count of the protocol checker now restarts when an enable changes, which has run only in `top_gls_single` since.
 
+- `top_live_changes_1009` fails its own reach check, because at this seed the testbench loads timing set 1 with the refresh granularity that set 0 already has, so no switch changes the granularity that the test waits to see. The design is not at fault, and the test stays in until its stimulus is fixed.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset (3 of them are unknown at reset release when every flop starts unknown, none with seeds 1 to 3).
 - kmc_sched misses setup at its own boundary after three attempts. The pick pipeline left -299.1 ps with the old 30% port delays. Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps but placed a REFpb within tpbR2pbR of the rank's last one in top_irq, so it was taken out again. With the port budgets the present tree misses by 164.7 ps, on paths that end at the row pick register (`row_cmd_type`, `row_cmd_bank`, `make synth UNIT=kmc_sched`).
 - `make synth` of the full build (1,037,431 cells) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered, so its slack (-11,159.9 ps) is no timing figure. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
