@@ -349,19 +349,20 @@ kmc_cmdq_age at 55.4% (single).
 
 ### CI time
 
-A clean-clone `.ci/run` of this tree (`make ci JOBS=8`) took 13 min 22 s
-and 5,120 s of CPU time in all.
+A clean-clone `.ci/run` (`make ci JOBS=8`) of the present tree before the
+`bank_rrd_unit` case and seed 1009 of `top_live_changes` were added took
+12 min 59 s and 4,964 s of CPU time in all.
 
 | stage | wall | CPU |
 |---|---|---|
-| static (`lint`, `elab`) | 73 s | 152 s |
-| `test` (142 passed) | 404 s | 3,130 s |
-| `formal` | 106 s | 374 s |
-| `mutants` | 219 s | 1,464 s |
+| static (`lint`, `elab`) | 64 s | 128 s |
+| `test` (142 passed) | 380 s | 2,949 s |
+| `formal` | 101 s | 356 s |
+| `mutants` (49 killed, 7 proved equivalent, 2 waived) | 234 s | 1,531 s |
 
 ## Known issues
 
-Every test of `make test` passed in the last `make ci` and all 13 tests of `make perf` passed on the same tree. The present RTL differs from it only in text that Yosys proves equivalent (`equiv_induct`, no unproven cell), and the power-down and self-refresh reach count of the protocol checker now restarts when an enable changes, which has run only in `top_gls_single` since.
+Every test of `make test` passes on the present tree except `top_live_changes_1009` (listed below), and all 13 tests of `make perf` passed on the tree of the previous release candidate, whose RTL Yosys proves equivalent to the present RTL (`equiv_induct`, no unproven cell).
 
 - `top_live_changes_1009` fails its own reach check, because at this seed the testbench loads timing set 1 with the refresh granularity that set 0 already has, so no switch changes the granularity that the test waits to see. The design is not at fault, and the test stays in until its stimulus is fixed.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset (3 of them are unknown at reset release when every flop starts unknown, none with seeds 1 to 3).
@@ -380,7 +381,7 @@ Every test of `make test` passed in the last `make ci` and all 13 tests of `make
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
 - `formal-kmc_sched` takes 106 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof.
-- `.ci/run` was not measured on two cores with nothing else running. At 5,120 s of CPU time it needs at least 43 minutes there.
+- `.ci/run` was not measured on two cores with nothing else running. At 4,964 s of CPU time it needs at least 42 minutes there.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - Coverage is not yet a stage of `make ci`, as the requirements ask, because the instrumented tests run six to seven times slower than the normal ones and `make coverage` takes about two hours at `JOBS=3`. It has not been rerun on the present tree.
 - The surviving mutants are proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name.
