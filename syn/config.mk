@@ -36,6 +36,19 @@ export PLACE_DENSITY       = 0.60
 # placed one track apart.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
+# CLOCK TREE INSERTION
+# Port delays are taken against a virtual clock whose source latency is the
+# insertion delay of the unit's own clock tree (syn/constraint.sdc). This
+# assumes that the clock tree of the whole build balances every sink, so the
+# flops of a neighbouring unit see the same latency as our own. The figures
+# are the middle of the WC range that the unit's last layout measured. A
+# unit without a layout keeps 130 ps.
+KMC_CLOCK_INSERTION_kmc_pwr  = 111
+KMC_CLOCK_INSERTION_kmc_arb  = 149
+KMC_CLOCK_INSERTION_kmc_init = 216
+KMC_CLOCK_INSERTION_kmc_bank = 283
+export KMC_CLOCK_INSERTION ?= $(or $(KMC_CLOCK_INSERTION_$(DESIGN_NAME)),130)
+
 # PER-UNIT FLOORPLANS
 # kmc_bank has 2,513 pins. Packed one track apart they crowded one stretch
 # of the edge and global routing overflowed beside them at 50%. Three tracks

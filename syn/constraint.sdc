@@ -9,9 +9,12 @@ set min_share 0.05
 # latency, because the flops of the neighbouring units sit on the same clock
 # tree as our own. Source latency is kept after clock tree synthesis, while
 # the ideal latency of clk below is replaced by the propagated tree, so the
-# figure holds before and after it. The kmc_pwr layout measured 102 to
-# 120 ps at WC and 50 to 60 ps at BC, and larger units have deeper trees.
+# figure holds before and after it. syn/config.mk sets it per unit from the
+# tree of the unit's last layout.
 set clock_insertion 130
+if {[info exists ::env(KMC_CLOCK_INSERTION)]} {
+  set clock_insertion $::env(KMC_CLOCK_INSERTION)
+}
 
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_latency $clock_insertion [get_clocks clk]
