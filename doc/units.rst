@@ -633,9 +633,83 @@ beside its job controller.
 
 The build parameters ``NUM_PORTS``, ``NUM_CHANNELS`` and ``ECC_PRESENT``
 are passed down by name to the modules that declare them. kmc_channel and
-the modules under it serve one channel and take no ``NUM_CHANNELS``, and
-kmc_bank and kmc_ref take no parameter at all. The cache index width
-``CIDX_W`` is 5 (32 entries) in every module that declares it.
+the modules under it serve one channel and take no ``NUM_CHANNELS``. The
+table lists every module of ``rtl/`` with the file lists that name it
+(``rtl/kmc_full.f``, ``rtl/kmc_single.f`` or both) and the defaults of its
+parameters. The build parameters default to the full build, and a parent
+that overrides a parameter does so by name. Port names, widths and
+directions are the ones declared in each module header.
+
+===================  ======  =========================================================================
+module               build   parameters and defaults
+===================  ======  =========================================================================
+fakeregfile_128x64   full    (none)
+fakeregfile_32x46    both    (none)
+fakeregfile_64x64    both    (none)
+kmc_arb              both    ``NUM_PORTS`` = 4, ``NUM_CHANNELS`` = 2
+kmc_axi_port         both    ``NUM_CHANNELS`` = 2, ``ECC_PRESENT`` = 1
+kmc_axi_port_fifo    both    ``WIDTH`` = 8, ``BODY_ADDR_W`` = 2
+kmc_axi_port_rob     both    ``NUM_CHANNELS`` = 2
+kmc_axi_port_split   both    ``USER_W`` = 1
+kmc_axi_port_wbuf    both    ``NUM_CHANNELS`` = 2
+kmc_bank             both    (none)
+kmc_bank_rank        both    (none)
+kmc_bank_slots       both    (none)
+kmc_bank_state       both    (none)
+kmc_bank_timer       both    ``WIDTH`` = 8
+kmc_bank_tset        both    (none)
+kmc_channel          both    ``NUM_PORTS`` = 4, ``ECC_PRESENT`` = 1
+kmc_channel_queues   both    ``NUM_PORTS`` = 4, ``ECC_PRESENT`` = 1
+kmc_cmdq             both    ``NUM_PORTS`` = 4, ``ECC_PRESENT`` = 1, ``CIDX_W`` = 5
+kmc_cmdq_age         both    ``DEPTH`` = 64, ``CAP_CNT_W`` = 13
+kmc_cmdq_count       both    ``ECC_PRESENT`` = 1
+kmc_cmdq_hazard      both    ``CIDX_W`` = 5
+kmc_cmdq_hit         both    ``DEPTH`` = 64
+kmc_cmdq_issue       both    ``CIDX_W`` = 5
+kmc_cmdq_rd_cam      both    ``CIDX_W`` = 5
+kmc_cmdq_wr_cam      both    ``CIDX_W`` = 5
+kmc_csr              both    ``NUM_PORTS`` = 4, ``NUM_CHANNELS`` = 2, ``ECC_PRESENT`` = 1
+kmc_csr_apb          both    ``NUM_PORTS`` = 4
+kmc_csr_counters     both    ``NUM_PORTS`` = 4, ``NUM_CHANNELS`` = 2
+kmc_csr_irq          both    ``NUM_CHANNELS`` = 2
+kmc_csr_log          both    ``SOURCES`` = 2, ``ENTRY_W`` = 8
+kmc_csr_shadow       both    ``NUM_PORTS`` = 4
+kmc_dp               both    ``NUM_PORTS`` = 4, ``ECC_PRESENT`` = 1, ``CIDX_W`` = 5, ``LAT_W`` = 8
+kmc_dp_ecc           full    ``CIDX_W`` = 5
+kmc_dp_read          both    ``NUM_PORTS`` = 4
+kmc_dp_rmw           full    (none)
+kmc_dp_write         both    ``LAT_W`` = 8
+kmc_ecc              full    ``NUM_PORTS`` = 4, ``CIDX_W`` = 5
+kmc_ecc_dec          full    ``WORDS`` = 4
+kmc_ecc_enc          full    (none)
+kmc_ecc_intq         full    ``CIDX_W`` = 5, ``INTQ_PTR_W`` = 3, ``RMWQ_PTR_W`` = 2, ``WBQ_PTR_W`` = 2
+kmc_ecc_scrub        full    ``CIDX_W`` = 5, ``LINE_W`` = ``KMC_LINE_W`` (28)
+kmc_ecc_store        full    ``CIDX_W`` = 5, ``WBQ_PTR_W`` = 2
+kmc_fifo_ptr         both    ``ADDR_W`` = 2
+kmc_full             full    (none)
+kmc_init             both    ``NUM_CHANNELS`` = 2
+kmc_map              both    ``NUM_CHANNELS`` = 2, ``ECC_PRESENT`` = 1
+kmc_pwr              both    ``NUM_CHANNELS`` = 2
+kmc_pwr_channel      both    (none)
+kmc_ram_1r1w         both    ``DEPTH`` = 32, ``WIDTH`` = 256, ``ADDR_W`` = 5
+kmc_ref              both    (none)
+kmc_sched            both    (none)
+kmc_sched_bypass     both    (none)
+kmc_sched_close      both    (none)
+kmc_sched_direction  both    (none)
+kmc_sched_entry      both    ``DEPTH`` = 64
+kmc_sched_order      both    ``STAMP_W`` = 16
+kmc_sched_pick       both    ``DEPTH`` = 64
+kmc_sched_queue      both    ``DEPTH`` = 64, ``INDEX_W`` = 6
+kmc_sched_refresh    both    (none)
+kmc_sched_row        both    (none)
+kmc_sched_select     both    ``DEPTH`` = 64, ``WIDTH`` = 8
+kmc_sched_summary    both    (none)
+kmc_single           single  (none)
+kmc_top              both    ``NUM_PORTS`` = 4, ``NUM_CHANNELS`` = 2, ``ECC_PRESENT`` = 1
+kmc_top_channels     both    ``NUM_PORTS`` = 4, ``NUM_CHANNELS`` = 2, ``ECC_PRESENT`` = 1
+kmc_top_ports        both    ``NUM_PORTS`` = 4, ``NUM_CHANNELS`` = 2, ``ECC_PRESENT`` = 1
+===================  ======  =========================================================================
 
 FIFO pointers (kmc_fifo_ptr):
 
