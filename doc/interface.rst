@@ -744,12 +744,12 @@ Microcode
 ---------
 
 The engine runs 32-bit instructions from the 64-word store, starting at an
-entry of UC_ENTRY. Initialization starts when CTRL.init_start is written.
-Commands go to every channel of the routine and to the ranks of the rank
-mask (bits 25:24), one rank after the other. Initialization and the switch
-routines run on every channel, and the periodic training routine only on
-the channels being trained. The engine waits until each command has been
-issued before it goes on.
+entry of UC_ENTRY. The opcode is in bits 31:28. Initialization starts when
+CTRL.init_start is written. Commands go to every channel of the routine and
+to the ranks of the rank mask (bits 25:24), one rank after the other.
+Initialization and the switch routines run on every channel, and the
+periodic training routine only on the channels being trained. The engine
+waits until each command has been issued before it goes on.
 
 ======  =======  ===============================================
 opcode  name     fields
