@@ -33,8 +33,8 @@ does not pass yet, and the row says so.
        the placement cycle. The scheduler masks the previous pick's bank,
        rank-wide picks, ACT after ACT and column after column. ACT fills its
        cycle. kmc_bank asserts every pick is legal.
-     - sched_unit, bank_unit, formal-kmc_sched, top_dr1, top_pick_hazards;
-       make model (OLD_PICK)
+     - sched_unit, bank_unit, formal-kmc_sched, top_dr1, top_pick_hazards,
+       top_trace_faw; make model (OLD_PICK)
    * - DR-2
      - A forwarded read has no entry and no return slot, and the write's
        slot is reused before the forward reads it.
@@ -217,8 +217,9 @@ does not pass yet, and the row says so.
        an entry of the same bank keeps flags that are exact for that bank.
      - sched_unit (a held read of open bank 3 leaves its slot, and in the
        same cycle a row hit to bank 7 within tRCD of its ACT takes it),
-       top_pick_hazards (a row miss sent as a row hit to another bank
-       frees its entry)
+       top_pick_hazards, top_pick_hazards_2, top_pick_hazards_single and
+       top_pick_hazards_single_2 (a row miss sent as a row hit to another
+       bank frees its entry)
    * - ER-5
      - kmc_ref moves a rank between its rotation and REFab payment while
        a refresh request is shown. A REFpb request of bank 9 is up when
