@@ -303,10 +303,11 @@ RTL must follow them:
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each older rule is kept in ``model/cam_pipeline.m`` as a constant, and each
-counterexample is a top-level test. Line A and line B are two lines of one
-channel. Where requests must queue before anything issues, the test holds the
-channel with a frequency switch.
+Each older rule is kept in ``model/cam_pipeline.m`` as a constant. Line A
+and line B are two lines of one channel. The last column names the tests
+that bring about the same meeting on one line and the outcome that the
+present rules give there. The tests reach the meeting with aimed or random
+traffic and do not replay the trace cycle by cycle.
 
 .. list-table::
    :header-rows: 1
@@ -314,65 +315,64 @@ channel with a frequency switch.
 
    * - older rule
      - trace
-     - test and expected outcome
+     - tests and expected outcome
    * - Pick leaves the pick set only when placed (``OLD_PICK``)
      - Port 0 writes beat 0 of A on an idle channel. Next cycle a read of A
        arrives and the write is picked. The cycle after, a write of beat 1 of
        A arrives and the same entry is picked again.
-     - Same order on an idle channel at minimum timings. One WR per write on
-       the PHY. The read returns beat 0 of the first write and the old beat 1.
+     - top_dr1 (minimum timings), top_same_line. One WR per write on the
+       PHY. The read returns beat 0 of the first write and the old beat 1.
        A ends with both writes.
    * - No merge-pending, and a merge into an entry picked in the same cycle
        (``OLD_MERGE``)
      - Port 0 writes beat 0 of A. Next cycle port 1 writes beat 1 of A while
        the first write is picked. The merge lands after the slot was sent.
-     - Same order at the smallest write latency. Two WRs to A, both B OKAY,
-       and a read of A returns both beats.
+     - top_dr3 (narrow writes at the smallest write latency). Two WRs to A,
+       both B OKAY, and a read of A returns both beats.
    * - Merge adds a wait on older queued reads (``NAIVE_MERGE_WAIT``)
      - During a switch hold port 0 writes beat 0 of A, port 1 reads A (waits
        on that write), port 2 writes beat 1 of A (merges). The entry waits
        for the read and the read waits for the entry.
-     - Same order during a hold, then resume. No hang. One WR with both
-       beats. The read returns beat 0 of the first write, and beat 1 either
-       old or from the second write.
+     - cmdq_full, at unit level only. No hang. One WR with both beats. The
+       read returns beat 0 of the first write, and beat 1 either old or from
+       the second write.
    * - Forwarded read does not hold its write entry (``OLD_FORWARD``)
      - Port 0 writes A and reads it back while the write is picked (read goes
        to DRAM). It writes B and reads B (forwarded). The write to B is
        picked and freed while the read of A's PHY data has the return path.
-     - Port 0 streams reads and re-reads lines it has just written, with the
-       write CAM above its high watermark. Every forwarded read returns its
-       own line's data, OKAY. No WR issues before its forwarded beats are out.
+     - top_dr2 (re-reads of lines just written, with the write CAM above its
+       high watermark). Every forwarded read returns its own line's data,
+       OKAY. No WR issues before its forwarded beats are out.
    * - Data read may overtake its ECC-line read (``OLD_FILL_ORDER``)
      - ECC on, cache cold. Port 0 writes a partial word 0 and a full word 1
        of A (word 0 of A has a double-bit error). The read-modify-write read
        is picked before the ECC-line read and its data returns first.
-     - Same case. The ECC-line read issues first. Word 0 is poisoned, B is
-       SLVERR and logged. A later read of A returns SLVERR on beat 0 and the
-       written data on beat 1, both forwarded and from DRAM.
+     - top_ecc_rmw_double. The ECC-line read issues first. Word 0 is
+       poisoned, B is SLVERR and logged. A later read of A returns SLVERR on
+       beat 0 and the written data on beat 1, forwarded or from DRAM.
    * - Check bytes enter the cache when the write is placed
        (``OLD_CHECK_UPDATE``)
      - ECC on. A write of A is issued, a read of A issues after it, then a
        partial write of A finishes its read-modify-write and issues while the
        read's data is still in flight. The read decodes with the new check
        bytes.
-     - Same order with the second write's WR placed inside the first read's
-       latency. The read returns the first write's data with OKAY and no
-       error is logged.
+     - top_sr2 (a full write of a line issued while an older read of it
+       waits for its fill). The read returns the data before the write with
+       OKAY and no error is logged.
    * - Scrub drop window opens when the scrub read issues
        (``OLD_SCRUB_DROP``)
      - Scrub of A queues its read. A full write of A is inserted, and the
        scrub read is picked in the same cycle. A read of A forwards from the
        write. The scrub write-back is kept and merges over the write.
-     - Scrubber at its highest rate on A, with a full write to A timed
-       between the scrub read's insert and issue, then a read of A. The
-       write-back is dropped, the read returns the write's data and A ends
-       with it.
+     - top_dr10, top_sr1, top_sr1_aimed (full writes to lines while their
+       scrub read is queued). The write-back is dropped, a read returns the
+       write's data and the line ends with it.
    * - Reserved entries shared by every internal request
        (``SHARED_RESERVE``)
      - ECC on, cache holds a dirty line of another row. Scrubs of A and B and
        partial writes to A and B. The scrub read of B (waiting on the write
        to B) and the read-modify-write read of B (waiting for its fill) hold
        both reserved read entries, so the fill of B is never inserted.
-     - Cache full of dirty lines of other rows, scrubber at its highest rate,
-       and partial writes to as many distinct lines as there are reserved
-       entries. No hang, all B responses OKAY, data matches.
+     - top_sr4 (cache full of dirty lines of other rows, scrubber at its
+       highest rate, partial writes to as many distinct lines as there are
+       reserved entries). No hang, all B responses OKAY, data matches.
