@@ -135,12 +135,15 @@ Units
        a directed case places capped reads beside a capped write stream to
        one bank
    * - kmc_bank: every timing counter, two timing sets that swap atomically
-     - bank_unit, formal-kmc_bank, formal-kmc_bank_col,
+     - bank_unit, bank_rrd_unit, formal-kmc_bank, formal-kmc_bank_col,
        formal-kmc_bank_ranks, top_switch_live, top_dr15, every top-level
        test
      - net and protocol checker on every command. The switch task fails when
        STATUS.timing_sel shows the new set before ``freq_ack`` or the old one
-       after the first SRX
+       after the first SRX. bank_rrd_unit fails when an ACT after an ACT, or
+       a REFPB or REFP2B after the last ACT of its rank, is not placed at
+       exactly the earliest tick that tRRD and the pick masks allow, for
+       tRRD 0 to 16, 31, 40, 63 and 255
    * - kmc_ref: three granularities, postponement and pull-in limits,
        MR4 rate changes
      - unit_ref, formal-kmc_ref, top_refresh_ab, top_refresh_pb,
@@ -537,8 +540,9 @@ on kmc_bank and fail on the copies of rows 71, 73, 77 and 79, each on the
 assertion of its arc. Row 77 reaches ``f_col_to_open`` only with
 ``open_consistent`` left out, because that check fails one cycle earlier
 on the RD flag. bank_unit at seed 7 fails on rows 71, 77 and 79 through its
-flag reference or ``open_consistent``, but passes with row 73, so a tRRD
-one tick short before REFPB is caught only by the proof.
+flag reference or ``open_consistent``, but passes with row 73. bank_rrd_unit
+fails on row 73 through ``p_refresh_rrd_met`` of the bound property module,
+and the mutant table names it as the test of that row.
 
 The specification has no tRRD before REFAB, which needs every bank of the
 rank closed anyway. The proofs leave out every timing longer than the
@@ -705,10 +709,10 @@ Flow
      - state
    * - lint of each shipped build
      - ``make lint``
-     - stage of ``make ci``
+     - static stage of ``make ci``, run together with ``make elab``
    * - elaboration with no latch, loop, undriven or multiply driven net
      - ``make elab``
-     - stage of ``make ci``
+     - static stage of ``make ci``
    * - self-checking unit and top-level tests
      - ``make test``
      - stage of ``make ci``, all but the long tests below
@@ -745,8 +749,8 @@ Flow
        port budgets on the present tree. kmc_pwr, kmc_axi_port_split,
        kmc_ref, kmc_init and kmc_csr were laid out on earlier trees with
        the old port delays, and the other units have no finished layout.
-       ``make gls`` passes with all four replays on a netlist of an
-       earlier tree (see below)
+       ``make gls`` passes with all four replays on the netlist of the
+       present tree (see below)
 
 Gate-level simulation
 ---------------------
@@ -802,8 +806,8 @@ A flop that is still unmatched is counted apart and is never taken as
 having a reset. When reset is released every flop with a reset must be
 known, and the testbench names the register of any that is not.
 
-The netlist of the RTL with the scheduler pick pipeline, before the switch's
-close step waited for urgent refresh, has these flops:
+The netlist of the present tree has 46,581 flops. Reset is released in
+cycle 10.
 
 .. list-table::
    :header-rows: 1
@@ -811,158 +815,49 @@ close step waited for urgent refresh, has these flops:
 
    * - class
      - flops
-     - what they hold and how the replays treat them
+     - at reset release
    * - with a reset
-     - 16,671
-     - Control state. Every one must be known at reset release in the
-       first replay, and every one is.
+     - 19,667
+     - Control state. None is unknown in any replay.
    * - without a reset
-     - 28,152
-     - Payload, queue entry fields and register arrays. In the first
-       replay 26,428 of them are still unknown at reset release, and in
-       the seeded replays 768 (seeds 1 and 3) and 512 (seed 2). On an
-       earlier netlist those of seed 1 were data registers that load in
-       every cycle from sources unknown during reset (``ret_data`` of
-       kmc_dp_read, ``phy_wr_data`` of kmc_dp_write and the head of the R
-       FIFO of kmc_axi_port_rob).
+     - 26,899
+     - Payload, queue entry fields and register arrays. 25,123 are unknown
+       in the first replay, and 1,024, 1,024 and 768 in the replays with
+       seeds 1, 2 and 3.
    * - unmatched
-     - 21
-     - Flops named by number (4 in kmc_top, 6 in kmc_dp_read, 6 in
-       kmc_axi_port_wbuf, 4 in kmc_axi_port and 1 in its read FIFO). Ten
-       more such flops of kmc_dp_write take the class of
-       ``wo_wait_slot_reg``, which has no reset.
+     - 15
+     - Flops named only by number that match no RTL register, so reset is
+       not checked for them. 3 are unknown in the first replay and none in
+       the seeded ones.
 
-The netlist before the pick pipeline had 15,681 flops with a reset and
-28,147 without, and the one before the ``fwd_done`` fix below 15,674 and
-27,646, each with the same 21 unmatched.
+Four-state pessimism
+~~~~~~~~~~~~~~~~~~~~
 
-Unknown values and their causes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Earlier netlists showed flops with a reset going unknown after reset
+although their real value was known. Each case is now avoided in the RTL:
 
-We traced the unknown values of the first replay back through the netlist
-to the first flop that went unknown after reset and to the unknown flops in
-the cone of its D input at that edge. The dump held the nets of every
-module over the first 45 cycles. On the earlier netlist, after reset is
-released at cycle 10, three groups of flops with a reset go unknown at the
-edge of cycle 11. The bank state, the arbiter, the queues, the power
-control and the event counters follow from them between cycles 12 and
-20. A few flops of kmc_axi_port_wbuf, kmc_dp_write and the age-cap
-counters that go unknown from cycle 21 on read payload without a reset.
-We did not trace those further, because by then the replay had long
-diverged.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 8 62
-
-   * - class
-     - flops
-     - cause and action
-   * - refresh ages of kmc_ref (``g_rank[*].age_reg``)
-     - 11
-     - The ages were an array, which synthesis laid out as a memory with the
-       reset merged into the write data and the clear on refresh. In reset
-       the next value of these bits reduces to ``Q & ~Q``, which is 0 in
-       silicon but unknown in a four-state simulation while Q is unknown.
-       Fixed in the RTL: the ages of a rank are one vector, and reset has a
-       branch of its own ahead of the conversion and the refresh clear.
-   * - age-cap counters of the read queue (``u_rd_age`` ``wait_reg``)
-     - 2
-     - The same case, with the reset under the write enable of the memory.
-       Fixed in the RTL: the counters are one vector.
-   * - flops without an RTL register
-     - 172
-     - The RTL reading removed the 141 register bits whose outputs the
-       single build leaves unused, among them ``rd_issue_*`` of kmc_cmdq,
-       ``ecc_*_active_reg`` of kmc_csr_shadow and the IDs of
-       kmc_axi_port_split. The other 31 flops lost their register name in
-       synthesis. Fixed in the flop list as described above.
-   * - ``fwd_done_slot`` and ``fwd_done_entry`` of kmc_dp_read
-     - 11
-     - Payload without a reset, loaded from the forward pipeline in every
-       cycle. The RTL of kmc_cmdq reads them only under
-       ``fwd_done_valid``, but synthesis merged that qualifier into the
-       slot decode of the occupancy count, so ``wr_count_reg`` and
-       ``wr_free_reg`` went unknown at cycle 11. From there the unknown
-       reached the arbiter grant at cycle 17 and the bank busy flags, the
-       read queue and the power control at cycles 18 and 19. Fixed in the
-       RTL: both registers are reset and load only when a forward is done,
-       so they are known and held while ``fwd_done_valid`` is low.
-   * - bank, rank, hit and urgent bits of empty queue entries, read by
-       kmc_sched
-     - 672
-     - ``row_cmd_valid`` and the other row pick registers of kmc_sched went
-       unknown at cycle 11, and ``phy0_cmd_valid`` followed at cycle 12.
-       The only unknown in the cone of ``row_cmd_valid`` was
-       ``wr_bank_reg[71]`` of kmc_cmdq (bank bit 3 of write entry 17),
-       which is empty. The bit reaches two NAND3 cells of opposite polarity
-       that meet again in an OAI22 whose other inputs make it 1 for either
-       value of the bit. The real value is known, and the cell models are
-       correct. The valid of the empty entry is on none of the cells of
-       this path, so the netlist decodes the bank bits ahead of the valid
-       mask that the RTL applies to the per-bank summaries and candidates.
-       The netlist of the present RTL, which also holds a change of the
-       direction logic of kmc_sched, maps the module differently, and
-       ``row_cmd_valid`` stays known there. The pessimism could come back
-       with any new mapping, so kmc_sched now masks every field of an
-       entry with its valid before the picks. No netlist with that change
-       has been replayed yet.
-   * - ``slot_ready_reg`` of kmc_axi_port_rob
-     - 32
-     - A flop with a reset that reloads in every cycle from the descriptor
-       fields of its slot (``desc_decerr_reg``, ``desc_offset_reg``), which
-       have no reset. A free slot therefore holds an unknown value from
-       cycle 11 on, in a four-state simulation of the RTL as well. It is
-       read only for the head of a queue that is not empty, and it is set
-       when the slot is allocated. We saw no output reach an unknown value
-       through it and left it as it is.
-
-On the netlist before the pick pipeline, the 32 ``slot_ready_reg`` bits are the
-only flops with a reset that go unknown in the first 42 cycles.
+* The refresh ages of a rank (kmc_ref) and the age-cap counters of a queue
+  (kmc_cmdq_age) are one vector each, with reset in a branch of its own.
+  As arrays, synthesis laid them out as memories with the reset merged
+  into the write data, and the next value reduced to ``Q & ~Q``, which is
+  unknown while Q is.
+* ``fwd_done_slot`` and ``fwd_done_entry`` of kmc_dp_read are reset and
+  load only when a forward is done. Synthesis had merged their valid
+  qualifier into the slot decode of the write occupancy count of
+  kmc_cmdq, and the unknown reached the arbiter grant.
+* kmc_sched masks every field of an entry with its valid bit before the
+  picks, because one netlist decoded the bank bits of empty entries
+  ahead of that mask, and ``row_cmd_valid`` went unknown.
+* The descriptor fields of the read reorder buffer that ``slot_ready_reg``
+  reloads from every cycle are reset, so the ready bits of free slots stay
+  known.
 
 Results
 ~~~~~~~
 
-Every replay was run by ``make gls`` on a netlist of an earlier tree, the
-latest one before the switch's close step waited for urgent refresh. Each
-covers the cycles of top_gls_single, 3,167 before the pick pipeline and
-3,105 with it. Wall times are from a loaded machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 16 54
-
-   * - netlist and replay
-     - result
-     - remarks
-   * - RTL before the ``fwd_done`` fix, every flop unknown
-     - fails
-     - Every flop with a reset is known at release. ``phy0_cmd_valid`` is
-       unknown from cycle 12, and 3,155 cycles differ. 7 min 47 s, at a
-       lighter load.
-   * - RTL before the ``fwd_done`` fix, seeds 1, 2 and 3
-     - pass
-     - All 3,167 cycles match in each. Seeds 1 and 2 took 53 min each,
-       side by side with synthesis and two testbench builds, and seed 3
-       took 18 min.
-   * - RTL after the fix, before the pick pipeline, every flop unknown
-     - pass
-     - Every flop with a reset is known at release, and all 3,167 cycles
-       match. 36 min.
-   * - RTL after the fix, before the pick pipeline, seeds 1, 2 and 3
-     - pass
-     - All 3,167 cycles match in each. 36 min each.
-   * - pick pipeline, every flop unknown
-     - pass
-     - Every flop with a reset is known at release, and all 3,105 cycles
-       match.
-   * - pick pipeline, seeds 1, 2 and 3
-     - pass
-     - All 3,105 cycles match in each.
-
-The recording of the RTL after the fix is the same, bit for bit, as that
-of the RTL before it. Synthesis of kmc_single for the replay took 85 min
-before the pick pipeline and 55 min with it, on a loaded machine.
+On the netlist of the present tree all four replays match the RTL
+recording in all 3,105 cycles of top_gls_single and end in ``GLS PASSED``
+(``make gls``).
 
 Testbench build
 ---------------
@@ -1042,7 +937,8 @@ Continuous integration time
 
 ``make ci`` prints the wall time of each stage and the CPU time of the
 processes it ran. The README gives the stage times of the last clean-clone
-``.ci/run`` (``make ci JOBS=8``) of the present tree. Mutant rows 62 to 64
+``.ci/run`` (``make ci JOBS=8``), made before bank_rrd_unit and
+top_live_changes_1009 were added. Mutant rows 62 to 64
 each build a whole single-build testbench at ``-O0`` (about 320 s of CPU),
 so on a loaded machine they come closest to the 900 s limit of a mutant.
 
@@ -1111,11 +1007,14 @@ them also carry the checks of every top-level test.
        port
      - an access without PSLVERR, a refused read with nonzero PRDATA, a
        register changed by a refused write
-   * - top_live_changes, top_live_changes_2, top_live_changes_single
+   * - top_live_changes, top_live_changes_2, top_live_changes_single,
+       top_live_changes_1009
      - random traffic while switches, MR4 rate changes, COMMITs of QoS and
        scheduler settings and a new granularity for the next switch come
        at random points, some settings committed while a switch runs
-     - transaction model, the net's deadline, open transactions at the end
+     - transaction model, the net's deadline, open transactions at the end,
+       no switch that changes the granularity (top_live_changes_1009 fails
+       this check, see Without a passing test)
    * - top_ref_overrun
      - a timing set that breaks the refresh rule, overload, then a clear
        of REF_ERR and a cool-down
@@ -1361,11 +1260,15 @@ Design review rows
 Without a passing test
 ----------------------
 
+* top_live_changes_1009 fails its own reach check. At seed 1009 the
+  testbench loads timing set 1 with the granularity that set 0 already
+  has, so no switch changes the granularity that the test waits for.
+
 * ``make coverage`` was last run on an earlier tree, where it failed its
   own check (two aborted tests and one cover point per build not hit).
 * Timing of the whole full build has no floorplan figure, kmc_sched misses
   setup at its own boundary, and only kmc_arb has a finished layout with
-  the port budgets. ``make gls`` has not been run on the present tree.
+  the port budgets.
 * A switch that starts at per-2-bank debt +31 with P = 1 (review row ER-6)
   has no test. Worked by hand, it costs about 644 cycles against the
   600-cycle target.
