@@ -26,6 +26,12 @@ foreach corner {WC BC} {
   }
 }
 
+# CLOCK TREE INSERTION
+foreach corner {WC BC} {
+  puts "== clock latency $corner"
+  report_clock_latency -clock clk -scene $corner -digits 1
+}
+
 # WORST SETUP PATHS
 puts "== worst setup endpoints"
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -format end -digits 1

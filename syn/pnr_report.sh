@@ -48,6 +48,12 @@ area_section && /^Design area / {
   total[name] = number($8)
   next
 }
+/^== clock latency / { latency_corner = $4; next }
+latency_corner != "" && /^ *-?[0-9.]+ +-?[0-9.]+ latency$/ {
+  insertion[latency_corner] = sprintf("%.1f to %.1f ps", number($1), number($2))
+  latency_corner = ""
+  next
+}
 /^== worst setup endpoints/ { endpoints = 1; next }
 endpoints && /\((MET|VIOLATED)\)$/ { path[++paths] = $0; value[paths] = $(NF - 1) + 0; next }
 END {
@@ -60,6 +66,10 @@ END {
     if (!(wanted[n] in worst)) fail("no section " wanted[n])
     printf "%s worst %.1f ps total %.1f ps\n", wanted[n], worst[wanted[n]], total[wanted[n]]
   }
+  for (n = split("WC BC", corners, " "); n > 0; n--) {
+    if (!(corners[n] in insertion)) fail("no clock latency at " corners[n])
+  }
+  printf "clock insertion WC %s, BC %s\n", insertion["WC"], insertion["BC"]
   if (!endpoints || paths == 0) fail("no worst setup endpoints")
 
   # The paths to outputs form a group of their own, so the worst of both
