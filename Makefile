@@ -216,7 +216,7 @@ mutants:
 # Equivalence proofs of the surviving mutants that the table marks as proved
 equiv:
 	@for id in $$(awk -F'\t' '$$9 ~ /^equivalent: proved by make equiv/ {print $$1}' dv/mutants/mutants.tsv); do \
-	  dv/mutants/equiv/run_equiv.sh $$id || exit 1; done
+	  MAKEFLAGS= BUILD=$(BUILD) dv/mutants/equiv/run_equiv.sh $$id || exit 1; done
 
 # SYNTHESIS AND FLOORPLAN TIMING, OUTSIDE CONTINUOUS INTEGRATION
 # The whole full build by default, or one module with UNIT=<module>.

@@ -1,5 +1,5 @@
 #!/bin/bash
-# Prove one row of the mutant table equivalent to the RTL with its miter.
+# Prove one row of the mutant table equivalent to the RTL, with eqy or with its miter.
 # Exit 0 only when the proof passes; a failed, undecided or broken run exits 1.
 set -uo pipefail
 [ $# -eq 1 ] || { echo "usage: $0 ID" >&2; exit 2; }
@@ -13,21 +13,15 @@ work=$root/${BUILD:-build}/equiv/mutant$id
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "mutant $id: no such row" >&2; exit 1; }
 IFS=$'\t' read -r _ _ file line _ old new _ _ <<< "$row"
-[ -f "$here/mutant$id.sv" ] && [ -f "$here/mutant$id.sby" ] || { echo "mutant $id: no miter" >&2; exit 1; }
-module=$(basename "$file" .v)
 
-# STAGED SOURCES
+# GOLD AND GATE SOURCES
+# The gate is a copy of the RTL with the row applied. Both are read from
+# the work folder, under the names that the configuration uses.
 rm -rf "$work"
-mkdir -p "$work/src"
-cp "$root"/rtl/*.v "$root"/rtl/*.vh "$here/mutant$id.sv" "$work/src/"
-
-# REDUCED SIZES
-# A miter may set queue sizes on "size: NAME VALUE" lines, which replace the
-# shared definitions in its staged copy only.
-sed -n 's|^\s*// size: ||p' "$here/mutant$id.sv" | while read -r name value; do
-    grep -q "^\`define $name " "$work/src/kmc_defs.vh" || { echo "mutant $id: no definition $name" >&2; exit 1; }
-    sed -i "s|^\`define $name .*|\`define $name $value|" "$work/src/kmc_defs.vh"
-done || exit 1
+mkdir -p "$work/gate"
+cp "$root"/rtl/*.v "$root"/rtl/*.vh "$work/gate/"
+ln -s "$root/rtl" "$work/gold"
+ln -s "$here" "$work/equiv"
 
 current=$(sed -n "${line}p" "$root/$file" | sed 's/^\s*//')
 if [ "$current" != "$old" ]; then
@@ -39,12 +33,39 @@ if [ "$current" != "$old" ]; then
     line=$matches
 fi
 indent=$(sed -n "${line}p" "$root/$file" | sed 's/\S.*//')
-awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$root/$file" |
-    sed "s/^module $module\b/module ${module}_mutant/" > "$work/src/${module}_mutant.v"
-if cmp -s "$root/$file" "$work/src/${module}_mutant.v"; then
+gate=$work/gate/$(basename "$file")
+awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' "$root/$file" > "$gate"
+if cmp -s "$root/$file" "$gate"; then
     echo "mutant $id: the mutated copy did not change" >&2
     exit 1
 fi
+
+# EQY PROOF
+if [ -f "$here/mutant$id.eqy" ]; then
+    cd "$work" || exit 1
+    start=$(date +%s)
+    timeout "${EQUIV_TIMEOUT:-600}" eqy -j "${EQUIV_JOBS:-2}" -d proof "$here/mutant$id.eqy" > eqy.log 2>&1
+    code=$?
+    failed=$(grep -c 'Failed to prove equivalence of partition' eqy.log)
+    if [ "$code" -eq 0 ] && [ "$failed" -eq 0 ] && [ -f proof/PASS ] &&
+        grep -q 'Successfully proved designs equivalent' eqy.log; then
+        echo "mutant $id: PASS, $(grep -c 'Successfully proved equivalence of partition' eqy.log) partitions in $(($(date +%s) - start)) s"
+        exit 0
+    fi
+    [ "$code" -eq 124 ] && echo "mutant $id: time-out after ${EQUIV_TIMEOUT:-600} s"
+    grep 'Failed to prove\|Could not prove\|ERROR' eqy.log | tail -n 20
+    echo "mutant $id: FAIL (eqy exit $code, $failed partitions not proved, log in $work/eqy.log)"
+    exit 1
+fi
+
+# MITER
+# A row without an eqy configuration keeps its SymbiYosys miter, which reads
+# the mutated copy as a module of its own beside the RTL.
+[ -f "$here/mutant$id.sv" ] && [ -f "$here/mutant$id.sby" ] || { echo "mutant $id: no eqy configuration or miter" >&2; exit 1; }
+module=$(basename "$file" .v)
+mkdir -p "$work/src"
+cp "$root"/rtl/*.v "$root"/rtl/*.vh "$here/mutant$id.sv" "$work/src/"
+sed "s/^module $module\b/module ${module}_mutant/" "$gate" > "$work/src/${module}_mutant.v"
 
 # REGISTER LISTS
 # Every flop of the unit is listed once from the unmodified RTL. Both copies
