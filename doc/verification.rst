@@ -722,7 +722,8 @@ Flow
      - ``make mutants``
      - stage of ``make ci``. The table has 58 rows (39 in control and 19
        in data logic). In the last ``make ci`` 49 were killed, 7 survived
-       and were proved equivalent, and 2 are waived
+       and were proved equivalent (four by eqy, three by SymbiYosys
+       miters), and 2 are waived
    * - 90% line and branch coverage and the cover points
      - ``make coverage``
      - not a stage of ``make ci``. Last run on an earlier tree, where it

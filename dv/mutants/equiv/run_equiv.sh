@@ -47,6 +47,14 @@ if [ -f "$here/mutant$id.eqy" ]; then
     timeout "${EQUIV_TIMEOUT:-600}" eqy -j "${EQUIV_JOBS:-2}" -d proof "$here/mutant$id.eqy" > eqy.log 2>&1
     code=$?
     failed=$(grep -c 'Failed to prove equivalence of partition' eqy.log)
+    # eqy turns an undriven net into an unknown value, which its miter then
+    # ignores in gold, so a problem reported by check fails the row.
+    for side in gold gate; do
+        if ! grep -q 'Found and reported' "proof/$side.log" || grep -q 'Found and reported [1-9]' "proof/$side.log"; then
+            echo "mutant $id: check reports a problem or did not run in the $side design" >&2
+            failed=$((failed + 1))
+        fi
+    done
     if [ "$code" -eq 0 ] && [ "$failed" -eq 0 ] && [ -f proof/PASS ] &&
         grep -q 'Successfully proved designs equivalent' eqy.log; then
         echo "mutant $id: PASS, $(grep -c 'Successfully proved equivalence of partition' eqy.log) partitions in $(($(date +%s) - start)) s"

@@ -160,7 +160,8 @@ top_bursts_single, each on a single-build testbench of its own, in 175 to
 | result in the last `make ci` | rows |
 |---|---|
 | killed | 49 |
-| survived, proved equivalent by a SymbiYosys miter (`make equiv`, rerun by `make mutants`) | 7 |
+| survived, proved equivalent by eqy (`make equiv`, rerun by `make mutants`) | 4 |
+| survived, proved equivalent by a SymbiYosys miter (`make equiv`, rerun by `make mutants`) | 3 |
 | waived, with the reason in the table | 2 |
 
 ### Synthesis
@@ -384,7 +385,8 @@ Every test of `make test` passes on the present tree except `top_live_changes_10
 - `.ci/run` was not measured on two cores with nothing else running. At 4,964 s of CPU time it needs at least 42 minutes there.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - Coverage is not yet a stage of `make ci`, as the requirements ask, because the instrumented tests run six to seven times slower than the normal ones and `make coverage` takes about two hours at `JOBS=3`. It has not been rerun on the present tree.
-- The surviving mutants are proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name.
+- Mutant rows 10, 15 and 20 are still proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name. Row 15 holds only under the APB protocol, which eqy cannot assume, and at a load of about 30 eqy proved row 20 in 460 s and did not finish row 10 in 600 s, against 10 s and 64 s for their miters.
+- Rows 6, 10, 14 and 38 are equivalent only where the consumer reads the mutated field, with its valid (row 6 also with an MRW or MRR in the slot, row 10 with an MRW). In the cycle after a reset the raw port differs, so eqy proves rows 6, 14 and 38 with that port replaced by the field as a bound observer passes it on.
 - No layout has been made with an insertion delay per unit, and only kmc_arb has a finished layout with the port budgets, so the layout table of the release is incomplete.
 - `make coverage` was last run on an earlier tree and takes about two hours at `JOBS=3`, because instrumented tests run six to seven times slower than the normal ones. The exclusions of `dv/cover/exclusions.tsv` that point into kmc_cmdq by line number predate its split.
 - kmc_cmdq.v is 939 lines, of which about 250 are logic and the rest ports, declarations and instance connections.
