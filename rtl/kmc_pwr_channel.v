@@ -86,8 +86,8 @@ module kmc_pwr_channel (
       wire counted = count != {IDLE_W{1'b0}};
       wire pd_reached = pd_enable & counted & (count >= pd_idle);
       wire sr_reached = sr_enable & counted & (count >= sr_idle);
-      wire want_sr = init_done & ~ref_owed[r] & ~rank_pending[r] &
-                (sw_sr_request | (sr_reached & ~wake));
+      wire want_sr = init_done & (~ref_owed[r] | rank_sr[r]) & ~rank_pending[r] &
+                (sw_sr_request | (sr_reached & ~wake));  // owed refresh holds off entry only
       wire want_pd = init_done & ~ref_owed[r] & ~poll_waiting[r] & ~active & pd_reached;
 
       always @(posedge clk) begin

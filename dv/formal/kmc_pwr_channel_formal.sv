@@ -141,6 +141,7 @@ module kmc_pwr_channel_formal (
       .sr_idle      (sr_idle),
       .pd_enable    (pd_enable),
       .sr_enable    (sr_enable),
+      .sw_sr_request(sw_sr_request),
       .init_done    (init_done),
       .wake         (wake),
       .job_wake     (job_wake),

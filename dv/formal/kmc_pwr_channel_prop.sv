@@ -9,6 +9,7 @@ module kmc_pwr_channel_prop #(
     input logic [                     15:0] sr_idle,
     input logic                             pd_enable,
     input logic                             sr_enable,
+    input logic                             sw_sr_request,
     input logic                             init_done,
     input logic                             wake,
     input logic                             job_wake,
@@ -71,6 +72,38 @@ module kmc_pwr_channel_prop #(
   end
 
   wire pay_behind_close = (ref_pay & ~({NR{job_close}} & closed_seen & (ref_owed | ref_due))) == '0;
+
+  // SELF-REFRESH EXIT FOR A LISTED REASON
+  // Our own SRX goes only to a rank for which one of the exit reasons has
+  // held since its SRE. Owed refresh is not one of them, because debt stands
+  // still in self-refresh. The list applies once initialization has ended.
+  logic [NR-1:0] exit_reason_seen;
+  logic [NR-1:0] sr_owed_held;
+
+  for (genvar r = 0; r < NR; r++) begin : g_exit
+    logic [15:0] idle_count_reg;  // idle cycles in a row before this one
+    wire idle = !rank_pending[r] && !wake;
+    wire [15:0] sr_threshold = sr_idle == 16'd0 ? 16'd1 : sr_idle;
+    wire exit_reason = !init_done || rank_pending[r] || job_wake || job_exit ||
+        (!sw_sr_request && (wake || !sr_enable || idle_count_reg < sr_threshold));
+    wire entered = maint_valid && maint_ready && maint_type == `KMC_CMD_SRE && maint_rank == r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !idle) idle_count_reg <= '0;
+      else if (idle_count_reg != '1) idle_count_reg <= idle_count_reg + 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) exit_reason_seen[r] <= 1'b0;
+      else if (exit_reason) exit_reason_seen[r] <= 1'b1;
+      else if (entered) exit_reason_seen[r] <= 1'b0;
+    end
+
+    assign sr_owed_held[r] = rank_sr[r] && ref_owed[r] && !exit_reason_seen[r];
+  end
+
+  wire own_srx = own && maint_type == `KMC_CMD_SRX;
+  wire srx_listed = !own_srx || exit_reason_seen[maint_rank];
 
   // REACHABILITY AFTER TRAFFIC STOPS
   // The count runs while the channel is quiet and restarts on any traffic
@@ -155,11 +188,14 @@ module kmc_pwr_channel_prop #(
   p_pay_behind_close: assert property (@(posedge clk) disable iff (!rst_n) pay_behind_close);
   p_pd_reachable: assert property (@(posedge clk) disable iff (!rst_n) pd_reachable);
   p_sr_reachable: assert property (@(posedge clk) disable iff (!rst_n) sr_reachable);
+  p_srx_listed: assert property (@(posedge clk) disable iff (!rst_n) srx_listed);
 
   p_seen_entry: cover property (@(posedge clk) disable iff (!rst_n) own_entry && behind_prea);
   p_seen_pay: cover property (@(posedge clk) disable iff (!rst_n) |ref_pay);
   p_seen_pd: cover property (@(posedge clk) disable iff (!rst_n) |pd_seen);
   p_seen_sr: cover property (@(posedge clk) disable iff (!rst_n) |sr_seen);
+  p_seen_sr_owed: cover property (@(posedge clk) disable iff (!rst_n) |sr_owed_held);
+  p_seen_srx_owed: cover property (@(posedge clk) disable iff (!rst_n) own_srx && ref_owed[maint_rank]);
 `endif
 
   // Immediate form for formal
@@ -169,11 +205,14 @@ module kmc_pwr_channel_prop #(
       f_pay_behind_close: assert (pay_behind_close);
       f_pd_reachable: assert (pd_reachable);
       f_sr_reachable: assert (sr_reachable);
+      f_srx_listed: assert (srx_listed);
 `ifdef FORMAL
       f_seen_entry: cover (own_entry && behind_prea);
       f_seen_pay: cover (|ref_pay);
       f_seen_pd: cover (|pd_seen);
       f_seen_sr: cover (|sr_seen);
+      f_seen_sr_owed: cover (|sr_owed_held);
+      f_seen_srx_owed: cover (own_srx && ref_owed[maint_rank]);
 `endif
     end
   end

@@ -688,7 +688,8 @@ module tb_kmc_pwr #(
         bit pd_reached = cfg_pd && count != 0 && count >= cfg_pd_idle;
         bit sr_reached = cfg_sr && count != 0 && count >= cfg_sr_idle;
         bit owed = ref_owed[c*NR+r];
-        bit want_sr = init_done && !owed && !rank_pending[c*NR+r] && (cfg_sw || (sr_reached && !wake));
+        bit want_sr = init_done && (!owed || rank_sr[c*NR+r]) && !rank_pending[c*NR+r] &&
+            (cfg_sw || (sr_reached && !wake));
         bit want_pd = init_done && !owed && !poll_waiting[c*NR+r] && !active && pd_reached;
         bit free = !(job != NO_JOB && job_channels[c]) && !traffic_hold[c];
 
@@ -890,7 +891,7 @@ module tb_kmc_pwr #(
     engine();
     requests();
 
-    if (!next_wake && $urandom_range(40) == 0) next_wake = 1;
+    if (!wake_quiet && !next_wake && $urandom_range(40) == 0) next_wake = 1;
     wake <= next_wake;
     rank_pending <= next_pending;
     ref_owed <= next_owed;
@@ -1034,6 +1035,111 @@ module tb_kmc_pwr #(
   int start_burst = 0;
 
   // =====================================================================
+  // OWED REFRESH IN SELF-REFRESH
+  // =====================================================================
+
+  bit wake_quiet = 0;  // no wake hint of our own
+
+  localparam int SR_OWED_HOLD = 400;
+  localparam int SR_OWED_REFRESH = 20;  // refresh cycles owed, paid once awake
+
+  // A rank that comes to owe refresh in self-refresh stays there while none
+  // of the exit reasons holds. A queued request then takes it out, and it
+  // enters again only once the refresh is paid.
+  task automatic sr_owed_case(int c, int r, bit software, bit at_entry);
+    int i = NR * c + r;
+    int waited;
+    bit owed_last;
+    string path = software ? "sw_sr_request" : "idle";
+    string when = at_entry ? "at SRE" : "later";
+
+    $display("self-refresh with refresh owed: channel %0d rank %0d, %s path, owed %s", c, r, path, when);
+
+    // Quiet environment
+    switch_percent = 0;
+    train_percent = 0;
+    arrival_percent = 0;
+    owed_percent = 0;
+    exit_refresh_percent = 0;
+    wake_quiet = !software;
+    pd_enable = 0;
+    sr_enable = 0;
+    sw_sr = 0;
+    waited = 0;
+    do begin
+      bit busy;
+      @(negedge clk);
+      busy = job != NO_JOB || m_busy || traffic_hold != '0;
+      for (int cc = 0; cc < NC; cc++)
+        for (int rr = 0; rr < NR; rr++)
+          busy |= pending[cc][rr] > 0 || arrival_in[cc][rr] > 0 || owed_left[cc][rr] > 0 || poll_left[cc][rr] > 0;
+      if (!busy) break;
+    end while (++waited < 5000);
+    check(waited < 5000, "environment does not settle before the owed refresh case");
+
+    // Entry
+    sr_idle = 30;
+    sr_enable = !software;
+    sw_sr = software;
+    waited = 0;
+    while (!sr[c][r] && waited < 500) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(sr[c][r], $sformatf("channel %0d rank %0d does not enter self-refresh", c, r));
+    if (!at_entry) wait_cycles(50);
+    owed_left[c][r] = SR_OWED_REFRESH;
+    $display("%0d: refresh owed from the next cycle", cycle);
+
+    // Hold with no exit reason
+    for (int n = 0; n < SR_OWED_HOLD; n++) begin
+      @(negedge clk);
+      if (n > 0) check(ref_owed[i], "ref_owed not held in self-refresh");
+      check(!rank_pending[i] && traffic_hold == '0 && job == NO_JOB && (software || !wake),
+            "an exit reason holds in the owed refresh case");
+      if (maint_valid[c] && !init_maint_valid[c] && maint_type[c*CMD_W+:CMD_W] == `KMC_CMD_SRX &&
+          maint_rank[c] == r) begin
+        fail($sformatf("SRX to channel %0d rank %0d in self-refresh with refresh owed and no exit reason", c, r));
+        break;
+      end
+      if (!sr[c][r]) begin
+        fail($sformatf("channel %0d rank %0d left self-refresh with no exit reason", c, r));
+        break;
+      end
+    end
+
+    // A queued request takes the rank out
+    pending[c][r] = 1;
+    waited = 0;
+    while (sr[c][r] && waited < EXIT_BOUND) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!sr[c][r], $sformatf("channel %0d rank %0d stays in self-refresh with a request queued", c, r));
+    $display("%0d: SRX for the request", cycle);
+
+    // The refresh is paid before the rank enters again
+    owed_last = 1;
+    waited = 0;
+    while ((owed_last || !sr[c][r]) && waited < 2000) begin
+      @(negedge clk);
+      if (owed_last && maint_valid[c] && !init_maint_valid[c] && maint_rank[c] == r &&
+          maint_type[c*CMD_W+:CMD_W] inside {`KMC_CMD_PREA, `KMC_CMD_SRE})
+        fail($sformatf("entry to channel %0d rank %0d while refresh is owed", c, r));
+      owed_last = ref_owed[i];
+      waited++;
+    end
+    check(!ref_owed[i] && sr[c][r], $sformatf("channel %0d rank %0d does not pay and enter again", c, r));
+    $display("%0d: self-refresh again after the refresh was paid", cycle);
+
+    // Wake every rank
+    sr_enable = 0;
+    sw_sr = 0;
+    wake_quiet = 0;
+    wait_cycles(200);
+  endtask
+
+  // =====================================================================
   // TEST SEQUENCE
   // =====================================================================
 
@@ -1148,6 +1254,11 @@ module tb_kmc_pwr #(
     phase("after reset", 20000);
     switch_percent = 0;
     phase("end", 5000);
+
+    sr_owed_case(0, 0, 0, 1);
+    sr_owed_case(NC - 1, 1, 1, 0);
+    sr_owed_case(0, 1, 0, 0);
+    sr_owed_case(NC - 1, 0, 1, 1);
 
     $display("switches %0d (cost mean %0d, max %0d), refused %0d, trainings %0d, urgent refresh after tXSR %0d",
              switches_done, switches_done == 0 ? 0 : cost_sum / switches_done, cost_max, switches_refused, trainings,
