@@ -291,6 +291,16 @@ Protocol model, properties and invariants
      - PDR proof of the unit's own 11 cycles, ``power_down_reachable`` and
        ``self_refresh_reachable`` of the protocol checker while the test
        enables the bound
+   * - a rank leaves self-refresh only for one of the exit reasons of the
+       interface specification (section Power-down and self-refresh), and
+       refresh owed in self-refresh is not one of them
+     - pwr_unit, pwr_unit_single, formal-kmc_pwr_channel, every top-level
+       test
+     - ``srx_listed`` of ``kmc_pwr_channel_prop`` (PDR proof and bound SVA).
+       The unit testbench also holds a rank in self-refresh with refresh
+       owed for 400 cycles, entered from the idle count and from
+       ``sw_sr_request``, then fails unless a queued request takes it out
+       and it enters again only after the refresh is paid
    * - no more than four ACTs in one window
      - formal-kmc_bank, top_trace_faw, top_trace_faw_single
      - tFAW arc of the net and checker. The proof allows tFAW up to 24
