@@ -152,17 +152,26 @@ module kmc_pwr #(
 
   reg [STATE_W-1:0] state_next;
 
+  // Successor of a state that waits for the channel job
+  function automatic [STATE_W-1:0] after_job;
+    input [STATE_W-1:0] state;
+    begin
+      case (state)
+        JOB_WAKE:  after_job = JOB_CLOSE;
+        JOB_SLEEP: after_job = JOB_FREQ;
+        default:   after_job = JOB_RUN;
+      endcase
+    end
+  endfunction
+
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
       JOB_IDLE: begin
         if (start_switch | start_train) state_next = JOB_WAKE;
       end
-      JOB_WAKE: begin
-        if (job_done) state_next = JOB_CLOSE;
-      end
-      JOB_CLOSE: begin
-        if (job_done) state_next = JOB_RUN;
+      JOB_WAKE, JOB_CLOSE, JOB_SLEEP, JOB_EXIT: begin
+        if (job_done) state_next = after_job(state_reg);
       end
       JOB_RUN: begin
         if (init_busy) state_next = JOB_ROUTINE;
@@ -178,17 +187,11 @@ module kmc_pwr #(
           end
         end
       end
-      JOB_SLEEP: begin
-        if (job_done) state_next = JOB_FREQ;
-      end
       JOB_FREQ: begin
         if (all_acked) state_next = JOB_SWAP;
       end
       JOB_SWAP: begin
         if (all_swapped & all_step_ready) state_next = JOB_EXIT;
-      end
-      JOB_EXIT: begin
-        if (job_done) state_next = JOB_RUN;
       end
       JOB_RESUME: begin
         state_next = JOB_IDLE;
@@ -198,6 +201,22 @@ module kmc_pwr #(
       end
     endcase
   end
+
+  // Every channel's request drops after its own answer, which is remembered
+  // until the next start.
+  function automatic [2*NC-1:0] channel_request;
+    input start;
+    input [NC-1:0] request;
+    input [NC-1:0] answered;
+    input [NC-1:0] answer;
+    begin
+      if (start) begin
+        channel_request = {{NC{1'b1}}, {NC{1'b0}}};
+      end else begin
+        channel_request = {request & ~answer, answered | (request & answer)};
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -242,23 +261,13 @@ module kmc_pwr #(
       // Routine handshake, held until the engine shows busy
       run_req_reg <= (state_next == JOB_RUN) & ~init_busy;
 
-      // Frequency change, each channel's request drops after its own ack
-      if (state_reg == JOB_SLEEP && job_done) begin
-        freq_req_reg   <= {NC{1'b1}};
-        freq_acked_reg <= {NC{1'b0}};
-      end else begin
-        freq_req_reg   <= freq_req_reg & ~phy_freq_ack;
-        freq_acked_reg <= freq_acked_reg | (freq_req_reg & phy_freq_ack);
-      end
-
-      // Timing set swap, each channel's request drops after its own done
-      if (state_reg == JOB_FREQ && all_acked) begin
-        swap_req_reg <= {NC{1'b1}};
-        swapped_reg  <= {NC{1'b0}};
-      end else begin
-        swap_req_reg <= swap_req_reg & ~swap_done;
-        swapped_reg  <= swapped_reg | (swap_req_reg & swap_done);
-      end
+      // Frequency change and timing set swap
+      {freq_req_reg, freq_acked_reg} <= channel_request(
+          state_reg == JOB_SLEEP && job_done, freq_req_reg, freq_acked_reg, phy_freq_ack
+      );
+      {swap_req_reg, swapped_reg} <= channel_request(
+          state_reg == JOB_FREQ && all_acked, swap_req_reg, swapped_reg, swap_done
+      );
     end
   end
 
