@@ -11,22 +11,9 @@ module fakeregfile_128x64 (
     input  wire [63:0] wmask_in
 );
 
-  reg [63:0] mem[0:127];
+  localparam DEPTH = 128;
+  localparam WIDTH = 64;
 
-  // WRITE PORT
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // READ PORT
-  // A read of the word being written returns the old word, and the output
-  // holds while no read is enabled.
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  `include "fakeregfile_model.vh"
 
 endmodule

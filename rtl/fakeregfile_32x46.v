@@ -11,22 +11,9 @@ module fakeregfile_32x46 (
     input  wire [45:0] wmask_in
 );
 
-  reg [45:0] mem[0:31];
+  localparam DEPTH = 32;
+  localparam WIDTH = 46;
 
-  // WRITE PORT
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // READ PORT
-  // A read of the word being written returns the old word, and the output
-  // holds while no read is enabled.
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  `include "fakeregfile_model.vh"
 
 endmodule
