@@ -114,145 +114,129 @@ module kmc_sched_row (
     end
   end
 
+  // ROW SOURCES
+  // Every source is packed as valid, type, rank, bank, MR address, tag, MR4
+  // poll take and refresh take, so that one select serves them all.
+  localparam SOURCE_W = 1 + CMD_W + RANK_W + BANK_W + MRA_W + CTAG_W + 1 + NR;
+  localparam [SOURCE_W-1:0] NO_SOURCE = {1'b0, `KMC_CMD_NOP, {(SOURCE_W - 1 - CMD_W) {1'b0}}};
+
+  function automatic [SOURCE_W-1:0] command_source;
+    input [CMD_W-1:0] kind;
+    input [RANK_W-1:0] rank;
+    input [BANK_W-1:0] bank;
+    begin
+      command_source = {1'b1, kind, rank, bank, {MRA_W{1'b0}}, {CTAG_W{1'b0}}, 1'b0, {NR{1'b0}}};
+    end
+  endfunction
+
+  function automatic [SOURCE_W-1:0] refresh_source;
+    input [STEP_W-1:0] step;
+    input [RANK_W-1:0] rank;
+    reg [NR-1:0] take;
+    begin
+      take = {NR{1'b0}};
+      take[rank] = step[STEP_W-1];
+      refresh_source = {
+        1'b1,
+        step[STEP_W-2:BANK_W],
+        rank,
+        step[BANK_W-1:0],
+        {MRA_W{1'b0}},
+        {CTAG_W{1'b0}},
+        1'b0,
+        take
+      };
+    end
+  endfunction
+
+  function automatic [SOURCE_W-1:0] poll_source;
+    input [RANK_W-1:0] rank;
+    begin
+      poll_source = {
+        1'b1,
+        `KMC_CMD_MRR,
+        rank,
+        {BANK_W{1'b0}},
+        MR4_ADDR,
+        {{(CTAG_W - RANK_W - 1) {1'b0}}, rank, OWNER_REF},
+        1'b1,
+        {NR{1'b0}}
+      };
+    end
+  endfunction
+
   // SOURCES AHEAD OF THE ENTRIES
   // Resolved apart from the entry pick, which arrives last, so that the
   // entry and bypass selects sit at the end of the row pick.
-  reg              high_valid;
-  reg [ CMD_W-1:0] high_type;
-  reg [RANK_W-1:0] high_rank;
-  reg [BANK_W-1:0] high_bank;
-  reg [ MRA_W-1:0] high_mra;
-  reg [ MRD_W-1:0] high_mrd;
-  reg [CTAG_W-1:0] high_ctag;
-  reg              high_maint;
-  reg              high_mrr;
-  reg [    NR-1:0] high_ref;
+  reg [SOURCE_W-1:0] high_source;
+  reg [   MRD_W-1:0] high_mrd;
+  reg                high_maint;
 
   always @* begin
-    high_valid = 1'b0;
-    high_type  = `KMC_CMD_NOP;
-    high_rank  = {RANK_W{1'b0}};
-    high_bank  = {BANK_W{1'b0}};
-    high_mra   = {MRA_W{1'b0}};
-    high_mrd   = {MRD_W{1'b0}};
-    high_ctag  = {CTAG_W{1'b0}};
-    high_maint = 1'b0;
-    high_mrr   = 1'b0;
-    high_ref   = {NR{1'b0}};
+    high_source = NO_SOURCE;
+    high_mrd    = {MRD_W{1'b0}};
+    high_maint  = 1'b0;
     if (maint_go) begin
-      high_valid = 1'b1;
-      high_type  = maint_type;
-      high_rank  = maint_rank;
-      high_bank  = maint_bank;
-      high_mra   = maint_mra;
-      high_mrd   = maint_mrd;
       // A microcode MRR of MR4 is marked so that refresh takes its rate code
-      high_ctag  = {{(CTAG_W - RANK_W - 2) {1'b0}}, maint_mra == MR4_ADDR, maint_rank, OWNER_MAINT};
+      high_source = {
+        1'b1,
+        maint_type,
+        maint_rank,
+        maint_bank,
+        maint_mra,
+        {{(CTAG_W - RANK_W - 2) {1'b0}}, maint_mra == MR4_ADDR, maint_rank, OWNER_MAINT},
+        1'b0,
+        {NR{1'b0}}
+      };
+      high_mrd = maint_mrd;
       high_maint = 1'b1;
     end else if (mrr_urgent & mrr_go) begin
-      high_valid = 1'b1;
-      high_type  = `KMC_CMD_MRR;
-      high_rank  = ref_mrr_rank;
-      high_mra   = MR4_ADDR;
-      high_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
-      high_mrr   = 1'b1;
+      high_source = poll_source(ref_mrr_rank);
     end else if (|urgent_any) begin
-      high_valid = 1'b1;
-      {high_type, high_bank} = urgent_step[STEP_W-2:0];
-      high_rank = urgent_rank;
-      high_ref[urgent_rank] = urgent_step[STEP_W-1];
+      high_source = refresh_source(urgent_step, urgent_rank);
     end
   end
 
   // SOURCES BEHIND THE ENTRIES
-  reg              low_valid;
-  reg [ CMD_W-1:0] low_type;
-  reg [RANK_W-1:0] low_rank;
-  reg [BANK_W-1:0] low_bank;
-  reg [ MRA_W-1:0] low_mra;
-  reg [CTAG_W-1:0] low_ctag;
-  reg              low_mrr;
-  reg [    NR-1:0] low_ref;
+  reg [SOURCE_W-1:0] low_source;
 
   always @* begin
-    low_valid = 1'b0;
-    low_type  = `KMC_CMD_NOP;
-    low_rank  = {RANK_W{1'b0}};
-    low_bank  = {BANK_W{1'b0}};
-    low_mra   = {MRA_W{1'b0}};
-    low_ctag  = {CTAG_W{1'b0}};
-    low_mrr   = 1'b0;
-    low_ref   = {NR{1'b0}};
+    low_source = NO_SOURCE;
     if (miss_any) begin
-      low_valid = 1'b1;
-      low_type = `KMC_CMD_PRE;
-      {low_rank, low_bank} = miss_index;
+      low_source = command_source(`KMC_CMD_PRE, miss_index[BANK_W+:RANK_W], miss_index[BANK_W-1:0]);
     end else if (|normal_any) begin
-      low_valid = 1'b1;
-      {low_type, low_bank} = normal_step[STEP_W-2:0];
-      low_rank = normal_rank;
-      low_ref[normal_rank] = normal_step[STEP_W-1];
+      low_source = refresh_source(normal_step, normal_rank);
     end else if (mrr_go) begin
-      low_valid = 1'b1;
-      low_type  = `KMC_CMD_MRR;
-      low_rank  = ref_mrr_rank;
-      low_mra   = MR4_ADDR;
-      low_ctag  = {{(CTAG_W - RANK_W - 1) {1'b0}}, ref_mrr_rank, OWNER_REF};
-      low_mrr   = 1'b1;
+      low_source = poll_source(ref_mrr_rank);
     end else if (idle_any) begin
-      low_valid = 1'b1;
-      low_type = `KMC_CMD_PRE;
-      {low_rank, low_bank} = idle_index;
+      low_source = command_source(`KMC_CMD_PRE, idle_index[BANK_W+:RANK_W], idle_index[BANK_W-1:0]);
     end
   end
 
   // FINAL SELECT
+  reg [SOURCE_W-1:0] row_source;
+
   always @* begin
-    row_next_valid = low_valid;
-    row_next_type  = low_type;
-    row_next_rank  = low_rank;
-    row_next_bank  = low_bank;
-    row_next_row   = {ROW_W{1'b0}};
-    row_next_mra   = low_mra;
-    row_next_mrd   = {MRD_W{1'b0}};
-    row_next_ctag  = low_ctag;
-    maint_take     = 1'b0;
-    ref_take       = low_ref;
-    mrr_take       = low_mrr;
-    bypass_take    = 1'b0;
-    if (high_valid) begin
-      row_next_valid = 1'b1;
-      row_next_type  = high_type;
-      row_next_rank  = high_rank;
-      row_next_bank  = high_bank;
-      row_next_mra   = high_mra;
-      row_next_mrd   = high_mrd;
-      row_next_ctag  = high_ctag;
-      maint_take     = high_maint;
-      ref_take       = high_ref;
-      mrr_take       = high_mrr;
+    row_source   = low_source;
+    row_next_row = {ROW_W{1'b0}};
+    row_next_mrd = {MRD_W{1'b0}};
+    maint_take   = 1'b0;
+    bypass_take  = 1'b0;
+    if (high_source[SOURCE_W-1]) begin
+      row_source   = high_source;
+      row_next_mrd = high_mrd;
+      maint_take   = high_maint;
     end else if (entry_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = entry_is_act ? `KMC_CMD_ACT : `KMC_CMD_PRE;
-      row_next_rank  = entry_rank;
-      row_next_bank  = entry_bank;
-      row_next_row   = entry_is_act ? entry_row : {ROW_W{1'b0}};
-      row_next_mra   = {MRA_W{1'b0}};
-      row_next_ctag  = {CTAG_W{1'b0}};
-      ref_take       = {NR{1'b0}};
-      mrr_take       = 1'b0;
+      row_source =
+          command_source(entry_is_act ? `KMC_CMD_ACT : `KMC_CMD_PRE, entry_rank, entry_bank);
+      row_next_row = entry_is_act ? entry_row : {ROW_W{1'b0}};
     end else if (bypass_go) begin
-      row_next_valid = 1'b1;
-      row_next_type  = `KMC_CMD_ACT;
-      row_next_rank  = bypass_rank;
-      row_next_bank  = bypass_bank;
-      row_next_row   = bypass_row;
-      row_next_mra   = {MRA_W{1'b0}};
-      row_next_ctag  = {CTAG_W{1'b0}};
-      ref_take       = {NR{1'b0}};
-      mrr_take       = 1'b0;
-      bypass_take    = 1'b1;
+      row_source   = command_source(`KMC_CMD_ACT, bypass_rank, bypass_bank);
+      row_next_row = bypass_row;
+      bypass_take  = 1'b1;
     end
+    {row_next_valid, row_next_type, row_next_rank, row_next_bank, row_next_mra, row_next_ctag, mrr_take,
+     ref_take} = row_source;
   end
 
 endmodule
