@@ -111,19 +111,25 @@ module kmc_axi_port_wbuf #(
   integer c;
   integer n;
 
+  // LOWEST FREE SLOT
+  // The burst table is as deep as the entry table, so this search serves both.
+  function automatic [ENTRY_W:0] first_free;
+    input [ENTRIES-1:0] used;
+    integer slot;
+    begin
+      first_free = {(ENTRY_W + 1) {1'b0}};
+      for (slot = ENTRIES - 1; slot >= 0; slot = slot - 1) begin
+        if (!used[slot]) first_free = {1'b1, slot[ENTRY_W-1:0]};
+      end
+    end
+  endfunction
+
   // ENTRY PICK
   reg [ENTRY_W-1:0] entry_pick;
   reg entry_available;
 
   always @(*) begin
-    entry_available = 1'b0;
-    entry_pick = {ENTRY_W{1'b0}};
-    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (!entry_alloc_reg[e]) begin
-        entry_available = 1'b1;
-        entry_pick = e[ENTRY_W-1:0];
-      end
-    end
+    {entry_available, entry_pick} = first_free(entry_alloc_reg);
   end
 
   // FILL
@@ -347,14 +353,7 @@ module kmc_axi_port_wbuf #(
 
   // BURST PICK
   always @(*) begin
-    burst_available = 1'b0;
-    burst_pick = {BURST_W{1'b0}};
-    for (b = BURSTS - 1; b >= 0; b = b - 1) begin
-      if (!burst_valid_reg[b]) begin
-        burst_available = 1'b1;
-        burst_pick = b[BURST_W-1:0];
-      end
-    end
+    {burst_available, burst_pick} = first_free(burst_valid_reg);
   end
 
   // RESPONSE PICK
