@@ -3,7 +3,9 @@ JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
 BUILDS     := full single
 VFLAGS     := -Wall -Irtl --timescale 1ns/1ps
-COVERAGE   ?=
+# Tests count lines, branches and cover points by default. make coverage
+# adds toggle counts, which slow a test down several times.
+COVERAGE   ?= --coverage-line --coverage-user dv/cover/kmc_cover.vlt
 COVER_FLAGS := --coverage-line --coverage-toggle --coverage-user dv/cover/kmc_cover.vlt
 # The code that runs once at start-up (Verilator's Slow files) is compiled
 # without optimization, and the model at -Og. Over the large generated
@@ -23,15 +25,14 @@ export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 10G
 
-.PHONY: all ci lint lint-format elab test perf coverage coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal port-shares synth pnr gls gls-synth clean
+.PHONY: all ci lint lint-format elab test perf coverage coverage-check coverage-build coverage-report coverage-merge cover-merge-only model mutants equiv formal port-shares synth pnr gls gls-synth clean
 all: lint test elab
 
 # The test command of the README, run by continuous integration. The stages
 # run one after the other, each with JOBS parallel jobs and each to its end,
 # so that one failure does not hide another. Each stage prints its wall time
 # and the CPU time of its processes, because the machines are shared.
-# Coverage builds its own instrumented testbenches and is not a stage yet.
-CI_STAGES   := test formal mutants
+CI_STAGES   := test coverage-check formal mutants
 MUTANT_JOBS ?= $(JOBS)
 
 # CPU seconds of the finished children of the recipe shell. times must run
@@ -117,41 +118,42 @@ perf: $(filter $(PERF_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(PERF_TEST
 	@dv/summary.sh $(BUILD)/results $(PERF_TESTS)
 
 # COVERAGE
-# Every test of make test runs, then the counts of each build are merged. A
-# top-level test belongs to the build of its testbench. A unit test counts
-# for the single build only when its name ends in _single, because the others
-# are built with the parameters of the full build. Only the RTL is counted.
-# The report fails on a module below target, a cover point not hit, an
-# exclusion that excludes nothing, or missing data. coverage-merge reports
-# again from the data already in build/cover/coverage.
+# The counts of each build are merged. A top-level test belongs to the build
+# of its testbench. A unit test counts for the single build only when its
+# name ends in _single, because the others are built with the parameters of
+# the full build. Only the RTL is counted. The report fails on a module below
+# target, a cover point not hit, an exclusion that excludes nothing, a test
+# that failed and is not a known issue, or missing data.
+# coverage-check reports on the tests of make test, as continuous integration
+# runs them. make coverage runs every test of make test and make perf again
+# on testbenches with toggle counts, and coverage-merge reports again from the
+# data already in build/cover/coverage.
 COVER_DIR      := $(BUILD)/coverage
 COVER_EXCLUDE  := dv/cover/exclusions.tsv
 COVER_NO_RTL   := model_secded petri-selftest phy-model-test regs_header
-TOP_SINGLE     := $(filter %_single,$(TOP_TESTS))
-TOP_FULL       := $(filter-out $(TOP_SINGLE),$(TOP_TESTS))
-UNIT_SINGLE    := $(filter %_single,$(UNIT_TESTS))
-UNIT_FULL      := $(filter-out %_single $(COVER_NO_RTL),$(UNIT_TESTS))
-
-cover_data = $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(1)))
 
 # The instrumented top-level models are compiled at -Og like the normal
 # ones. At -O0 they build faster, but the tests run about ten times slower.
 COVER_MAKE     := BUILD=$(BUILD)/cover COVERAGE="$(COVER_FLAGS)" TB_OPT=-Og
 
+# Merge of the top-level tests $(1) and the unit tests $(2)
 define cover_merge
-	@status=0; \
+	@mkdir -p $(COVER_DIR)
+	@status=0; known="$$(dv/summary.sh --known)"; \
 	  for build in full single; do \
-	    if [ $$build = full ]; then tops="$(call cover_data,$(TOP_FULL))"; units="$(call cover_data,$(UNIT_FULL))"; \
-	      covers="$(COVER_FULL)"; \
-	    else tops="$(call cover_data,$(TOP_SINGLE))"; units="$(call cover_data,$(UNIT_SINGLE))"; \
-	      covers="$(COVER_SINGLE)"; fi; \
-	    for file in $$tops $$units; do [ -f $$file ] || { echo "missing coverage data $$file"; status=1; }; done; \
-	    dv/coverage.py --build $$build --top $$(ls $$tops 2>/dev/null) --units $$(ls $$units 2>/dev/null) \
-	      --filelist rtl/kmc_$$build.f --covers $$covers \
+	    if [ $$build = full ]; then tops="$(filter-out %_single,$(1))"; \
+	      units="$(filter-out %_single $(COVER_NO_RTL),$(2))"; covers="$(COVER_FULL)"; \
+	    else tops="$(filter %_single,$(1))"; units="$(filter %_single,$(2))"; covers="$(COVER_SINGLE)"; fi; \
+	    dv/coverage.py --build $$build --data $(COVER_DIR) --results $(BUILD)/results \
+	      --top $$tops --units $$units --known $$known --filelist rtl/kmc_$$build.f --covers $$covers \
 	      --exclusions $(COVER_EXCLUDE) --out $(COVER_DIR)/$$build.txt || status=1; \
 	  done; \
 	  echo $$status > $(COVER_DIR)/merge.rc
 endef
+
+coverage-check:
+	$(call cover_merge,$(CI_TOP_TESTS),$(UNIT_TESTS))
+	@[ "$$(cat $(COVER_DIR)/merge.rc)" -eq 0 ]
 
 coverage:
 	@start=$$(date +%s); \
@@ -164,7 +166,7 @@ COVER_ORDER    := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),
 coverage-report: $(COVER_ORDER)
 	@mkdir -p $(COVER_DIR)
 	@dv/summary.sh $(BUILD)/results $(UNIT_TESTS) $(TOP_TESTS); echo $$? > $(COVER_DIR)/test.rc
-	$(cover_merge)
+	$(call cover_merge,$(TOP_TESTS),$(UNIT_TESTS))
 	@test=$$(cat $(COVER_DIR)/test.rc); status=$$(cat $(COVER_DIR)/merge.rc); \
 	  echo "tests exit $$test, coverage exit $$status"; [ "$$test" -eq 0 ] && [ "$$status" -eq 0 ]
 
@@ -178,7 +180,7 @@ coverage-merge:
 	$(MAKE) --no-print-directory BUILD=$(BUILD)/cover cover-merge-only
 
 cover-merge-only:
-	$(cover_merge)
+	$(call cover_merge,$(TOP_TESTS),$(UNIT_TESTS))
 	@[ "$$(cat $(COVER_DIR)/merge.rc)" -eq 0 ]
 
 # FORMAL PROOFS

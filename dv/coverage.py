@@ -11,12 +11,16 @@ KINDS = ("line", "branch", "toggle")
 
 
 def read_points(path):
-    """Yield (fields, count) for every point of a coverage data file."""
+    """Yield (fields, count) for every point of a coverage data file. Any
+    line other than the format header and a point stops the report."""
     with open(path, encoding="latin-1") as data:
-        for text in data:
-            match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
-            if not match:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if number == 1 and text.startswith("# SystemC::Coverage-"):
                 continue
+            match = re.match(r"C '(.*)' (\d+)$", text)
+            if not match:
+                sys.exit(f"{path}:{number}: not a coverage point")
             fields = {}
             for item in match.group(1).split("\x01")[1:]:
                 key, _, value = item.partition("\x02")
@@ -38,11 +42,13 @@ def point_key(fields):
 
 def load_exclusions(path, build):
     """Rows of build, kind, module, place and reason. A place is a source
-    line (rtl/file.v:123), a line range (rtl/file.v:10-20) or a cover point
-    name. Every row must give its reason."""
+    line (rtl/file.v:123), a line range (rtl/file.v:10-20), the lines of a
+    file that contain a piece of code (rtl/file.v:"wr_res_avail &"), a cover
+    point name, or the file of a module that has no point at all (kind
+    module). Every row must give its reason."""
     rows = []
     with open(path, encoding="utf-8") as table:
-        for number, row in enumerate(csv.reader(table, delimiter="\t"), 1):
+        for number, row in enumerate(csv.reader(table, delimiter="\t", quoting=csv.QUOTE_NONE), 1):
             if not row or row[0].startswith("#") or row[0] == "build":
                 continue
             if len(row) != 5 or not row[4].strip():
@@ -52,13 +58,33 @@ def load_exclusions(path, build):
     return rows
 
 
-def excluded(rows, kind, module, source, line, name=None):
+def code_lines(rows, errors):
+    """Line numbers of every exclusion that names a piece of code"""
+    found = {}
+    for index, row in enumerate(rows):
+        where, _, code = row[3].partition(":")
+        if not (len(code) > 2 and code[0] == code[-1] == '"'):
+            continue
+        found[index] = set()
+        if os.path.isfile(where):
+            with open(where, encoding="utf-8") as source:
+                found[index] = {number for number, text in enumerate(source, 1) if code[1:-1] in text}
+        if not found[index]:
+            errors.append(f"exclusion {row[1]} {row[2]} {row[3]} matches no source line")
+    return found
+
+
+def excluded(rows, code, kind, module, source, line, name=None):
     """Index of the first row that excludes the point, or None."""
     for index, (_, row_kind, row_module, place, _) in enumerate(rows):
         if row_kind != kind or row_module != module:
             continue
         if name is not None:
             if place == name:
+                return index
+            continue
+        if index in code:
+            if place.partition(":")[0] == source and int(line) in code[index]:
                 return index
             continue
         where, _, span = place.rpartition(":")
@@ -71,13 +97,14 @@ def excluded(rows, kind, module, source, line, name=None):
 
 
 def expected_modules(path):
-    """One module per RTL file, named as the file."""
+    """(module, file) of every RTL file, each holding one module named as
+    the file"""
     names = []
     with open(path, encoding="utf-8") as listing:
         for text in listing:
             text = text.strip()
             if text.endswith(".v"):
-                names.append(os.path.basename(text)[:-2])
+                names.append((os.path.basename(text)[:-2], text))
     return names
 
 
@@ -105,42 +132,78 @@ def show(value):
     return "-" if value is None else f"{value:.1f}"
 
 
+def data_files(tests, args, errors, notes):
+    """Data files of the tests that passed. A failed test must be a known
+    issue, and its counts are left out."""
+    paths = []
+    for test in tests:
+        status = "MISSING"
+        result = os.path.join(args.results, test + ".result")
+        if os.path.isfile(result):
+            with open(result, encoding="utf-8") as text:
+                status = text.readline().strip() or "EMPTY"
+        if status != "PASS":
+            if test in args.known:
+                notes.append(f"{test} is a known issue ({status}), its counts are left out")
+            else:
+                errors.append(f"{test} did not pass ({status}), its counts are left out")
+            continue
+        path = os.path.join(args.data, test + ".dat")
+        if os.path.isfile(path):
+            paths.append(path)
+        else:
+            errors.append(f"{path}: no coverage data")
+    return paths
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--top", nargs="+", required=True, help="data of the top-level tests")
-    parser.add_argument("--units", nargs="*", default=[], help="data of unit tests of this build")
+    parser.add_argument("--data", required=True, help="folder of the coverage data files")
+    parser.add_argument("--results", required=True, help="folder of the test result files")
+    parser.add_argument("--top", nargs="+", required=True, help="top-level tests of this build")
+    parser.add_argument("--units", nargs="*", default=[], help="unit tests of this build")
+    parser.add_argument("--known", nargs="*", default=[], help="tests listed as known issues")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--filelist", required=True, help="RTL file list of the build")
     parser.add_argument("--covers", nargs="*", default=[], help="cover modules of the build")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
+    errors = []
+    notes = []
     rows = load_exclusions(args.exclusions, args.build)
+    code = code_lines(rows, errors)
+    tops = data_files(args.top, args, errors, notes)
+    units = data_files(args.units, args, errors, notes)
 
     # The top-level testbench instruments every module of the build, so its
     # points are the ones counted. Unit tests add hits to those points only.
     points = {}
     covers = collections.OrderedDict()
-    for fields, count in (point for path in args.top for point in read_points(path)):
-        kind = fields.get("t", "")
-        if kind == "user":
-            # Covers of the formal property modules are not test plan points
-            if not fields.get("f", "").startswith("dv/cover/"):
+    for path in tops:
+        found = False
+        for fields, count in read_points(path):
+            kind = fields.get("t", "")
+            if kind == "user":
+                # Covers of the formal property modules are not test plan points
+                if not fields.get("f", "").startswith("dv/cover/"):
+                    continue
+                name = fields.get("h", "").split(".")[-1]
+                unit = module_of(fields)
+                key = (unit, name)
+                covers[key] = covers.get(key, 0) + count
                 continue
-            name = fields.get("h", "").split(".")[-1]
-            unit = module_of(fields)
-            key = (unit, name)
-            covers[key] = covers.get(key, 0) + count
-            continue
-        if kind not in KINDS or not fields.get("f", "").startswith("rtl/"):
-            continue
-        key = point_key(fields)
-        points[key] = points.get(key, 0) + count
+            if kind not in KINDS or not fields.get("f", "").startswith("rtl/"):
+                continue
+            found = True
+            key = point_key(fields)
+            points[key] = points.get(key, 0) + count
+        if not found:
+            errors.append(f"{path}: no RTL coverage points")
     if not points:
         sys.exit("no RTL coverage points in the top-level data")
-    errors = []
-    for path in args.units:
+    for path in units:
         found = False
         for fields, count in read_points(path):
             if fields.get("t", "") not in KINDS or not fields.get("f", "").startswith("rtl/"):
@@ -152,11 +215,21 @@ def main():
         if not found:
             errors.append(f"{path}: no RTL coverage points")
 
-    # Every module of the build and every cover point must be in the data
-    present = {key[5] for key in points}
-    for module in expected_modules(args.filelist):
-        if module not in present:
-            errors.append(f"module {module} has no coverage data")
+    # Every module of the build and every cover point must be in the data. A
+    # module of instances and continuous assignments alone has no line or
+    # branch point, and must be excluded by name.
+    used = set()
+    empty = []
+    present = {key[5] for key in points if key[3] != "toggle"}
+    for module, path in expected_modules(args.filelist):
+        if module in present:
+            continue
+        row = excluded(rows, code, "module", module, "", 0, path)
+        if row is None:
+            errors.append(f"module {module} has no line or branch point")
+        else:
+            used.add(row)
+            empty.append(module)
     for module, name in expected_covers(args.covers):
         if (module, name) not in covers:
             errors.append(f"cover point {module}.{name} has no coverage data")
@@ -164,10 +237,9 @@ def main():
     # Tally per module
     tally = collections.defaultdict(lambda: {kind: [0, 0, 0] for kind in KINDS})
     missed = []
-    used = set()
     for (source, line, _, kind, comment, module), count in sorted(points.items()):
         entry = tally[module][kind]
-        row = excluded(rows, kind, module, source, line) if count == 0 and kind != "toggle" else None
+        row = excluded(rows, code, kind, module, source, line) if count == 0 and kind != "toggle" else None
         if row is not None:
             used.add(row)
             entry[2] += 1
@@ -196,6 +268,8 @@ def main():
                       f"{entry['branch'][0]:>5}/{entry['branch'][1]:<5} "
                       f"{entry['line'][2] + entry['branch'][2]:>9}")
 
+    report += ["", "Modules without line or branch points (excluded):"]
+    report += [f"  {module}" for module in empty] or ["  none"]
     report += ["", f"Modules below {TARGET:.0f}% of lines or branches:"]
     report += [f"  {module} ({', '.join(short)})" for module, short in below] or ["  none"]
 
@@ -203,7 +277,7 @@ def main():
     unhit = []
     report += ["", "Cover points (hits):"]
     for (unit, name), count in covers.items():
-        row = excluded(rows, "cover", unit, "", 0, name) if count == 0 else None
+        row = excluded(rows, code, "cover", unit, "", 0, name) if count == 0 else None
         waived = row is not None
         if waived:
             used.add(row)
@@ -220,6 +294,8 @@ def main():
     for index, row in enumerate(rows):
         if index not in used:
             errors.append(f"exclusion {row[1]} {row[2]} {row[3]} matches no uncovered point")
+    report += ["", "Tests left out:"]
+    report += [f"  {text}" for text in notes] or ["  none"]
     report += ["", "Errors:"]
     report += [f"  {text}" for text in errors] or ["  none"]
 

@@ -1,8 +1,13 @@
 #!/bin/sh
 # Tally test results. A failing test listed in the README's known issues does not fail the run.
+# With --known, print the names of those tests.
 results=$1
 shift
 known=$(sed -n '/^## Known issues/,/^## [A-Z]/p' README.md | sed -n 's/^- `\([A-Za-z0-9_.-]*\)`.*/\1/p')
+if [ "$results" = --known ]; then
+    echo "$known"
+    exit 0
+fi
 pass=0
 fail=0
 waived=0
