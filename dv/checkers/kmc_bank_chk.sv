@@ -44,36 +44,11 @@ module kmc_bank_chk (
     localparam NB = `KMC_RANKS * `KMC_BANKS;
     localparam BANK_W = `KMC_BANK_W;
 
-    // FLAGS AND PICKS OF THE PREVIOUS CYCLE
-    logic [NB-1:0] act_q, pre_q, rd_q, wr_q, refpb_q;
-    logic [`KMC_RANKS-1:0] prea_q, refab_q, mrw_q, mrr_q, pde_q, pdx_q, sre_q, srx_q;
-    logic prev_row_valid, prev_col_valid;
-    logic [`KMC_CMD_W-1:0] prev_row_type;
-    logic [`KMC_RANK_W-1:0] prev_row_rank, prev_col_rank;
-    logic [BANK_W-1:0] prev_row_bank, prev_col_bank;
+`include "kmc_bank_pick_flags.svh"
+
     logic prev_swap_req, prev_swap_done, prev_timing_sel, prev_valid;
 
     always_ff @(posedge clk) begin
-        act_q <= act_ok;
-        pre_q <= pre_ok;
-        rd_q <= rd_ok;
-        wr_q <= wr_ok;
-        refpb_q <= refpb_ok;
-        prea_q <= prea_ok;
-        refab_q <= refab_ok;
-        mrw_q <= mrw_ok;
-        mrr_q <= mrr_ok;
-        pde_q <= pde_ok;
-        pdx_q <= pdx_ok;
-        sre_q <= sre_ok;
-        srx_q <= srx_ok;
-        prev_row_valid <= rst_n & row_cmd_valid;
-        prev_row_type <= row_cmd_type;
-        prev_row_rank <= row_cmd_rank;
-        prev_row_bank <= row_cmd_bank;
-        prev_col_valid <= rst_n & col_cmd_valid;
-        prev_col_rank <= col_cmd_rank;
-        prev_col_bank <= col_cmd_bank;
         prev_swap_req <= swap_req;
         prev_swap_done <= swap_done;
         prev_timing_sel <= timing_sel;
@@ -96,33 +71,6 @@ module kmc_bank_chk (
         if (kind == `KMC_CMD_REFP2B) return named[BANK_W-2:0] == bank[BANK_W-2:0];
         return kind inside {`KMC_CMD_ACT, `KMC_CMD_PRE, `KMC_CMD_REFPB} && named == bank;
     endfunction
-
-    // FLAG OF THE ROW PICK
-    wire [`KMC_RANK_W+BANK_W-1:0] row_index = {row_cmd_rank, row_cmd_bank};
-    wire [`KMC_RANK_W+BANK_W-1:0] pair_low = {row_cmd_rank, 1'b0, row_cmd_bank[BANK_W-2:0]};
-    wire [`KMC_RANK_W+BANK_W-1:0] pair_high = {row_cmd_rank, 1'b1, row_cmd_bank[BANK_W-2:0]};
-    logic row_flag;
-
-    always_comb begin
-        case (row_cmd_type)
-            `KMC_CMD_ACT: row_flag = act_q[row_index];
-            `KMC_CMD_PRE: row_flag = pre_q[row_index];
-            `KMC_CMD_PREA: row_flag = prea_q[row_cmd_rank];
-            `KMC_CMD_REFAB: row_flag = refab_q[row_cmd_rank];
-            `KMC_CMD_REFPB: row_flag = refpb_q[row_index];
-            `KMC_CMD_REFP2B: row_flag = !row_cmd_bank[BANK_W-1] && refpb_q[pair_low] && refpb_q[pair_high];
-            `KMC_CMD_PDE: row_flag = pde_q[row_cmd_rank];
-            `KMC_CMD_PDX: row_flag = pdx_q[row_cmd_rank];
-            `KMC_CMD_SRE: row_flag = sre_q[row_cmd_rank];
-            `KMC_CMD_SRX: row_flag = srx_q[row_cmd_rank];
-            `KMC_CMD_MRW: row_flag = mrw_q[row_cmd_rank];
-            `KMC_CMD_MRR: row_flag = mrr_q[row_cmd_rank];
-            default: row_flag = 1'b0;
-        endcase
-    end
-
-    wire [`KMC_RANK_W+BANK_W-1:0] col_index = {col_cmd_rank, col_cmd_bank};
-    wire col_flag = col_cmd_write ? wr_q[col_index] : rd_q[col_index];
 
     // MASK RULE AGAINST THE PICKS PLACED IN THE PREVIOUS CYCLE
     wire row_same_rank = prev_row_valid && prev_row_rank == row_cmd_rank;

@@ -26,4 +26,7 @@ rtl/kmc_bank_rank.v
 rtl/kmc_bank_slots.v
 rtl/kmc_bank.v
 dv/formal/kmc_bank_prop.sv
+dv/tb/kmc_bank_outputs.svh
+dv/tb/kmc_bank_pick_flags.svh
+dv/formal/kmc_timing_rules.svh
 dv/formal/kmc_bank_formal.sv

@@ -40,4 +40,7 @@ rtl/kmc_sched.v
 dv/formal/kmc_bank_prop.sv
 dv/formal/kmc_sched_prop.sv
 dv/checkers/kmc_sched_chk.sv
+dv/tb/kmc_bank_outputs.svh
+dv/tb/kmc_sched_outputs.svh
+dv/formal/kmc_timing_rules.svh
 dv/formal/kmc_sched_formal.sv

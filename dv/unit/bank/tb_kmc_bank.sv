@@ -5,127 +5,29 @@
 
 module tb_kmc_bank;
 
-    localparam int NR = `KMC_RANKS;
-    localparam int NBR = `KMC_BANKS;
-    localparam int NB = NR * NBR;
-    localparam int CMD_W = `KMC_CMD_W;
-    localparam int ROW_W = `KMC_ROW_W;
-
-    logic clk = 1'b0;
-    logic rst_n = 1'b0;
-    always #1 clk = ~clk;
+`include "kmc_bank_tb_base.svh"
 
     // DUT
     logic [`KMC_TSET_W-1:0] set0, set1;
     logic swap_req = 1'b0;
-    logic swap_done, timing_sel;
-    logic [`KMC_TSET_W-1:0] timing_active;
-    logic row_valid = 1'b0;
-    logic [CMD_W-1:0] row_type = '0;
-    logic [`KMC_RANK_W-1:0] row_rank = '0;
-    logic [`KMC_BANK_W-1:0] row_bank = '0;
-    logic [ROW_W-1:0] row_row = '0;
-    logic [`KMC_MRA_W-1:0] row_mra = '0;
-    logic [`KMC_MRD_W-1:0] row_mrd = '0;
-    logic [`KMC_CTAG_W-1:0] row_ctag = '0;
-    logic col_valid = 1'b0;
-    logic col_write = 1'b0;
-    logic [`KMC_RANK_W-1:0] col_rank = '0;
-    logic [`KMC_BANK_W-1:0] col_bank = '0;
-    logic [`KMC_LCOL_W-1:0] col_lcol = '0;
-    logic [`KMC_CTAG_W-1:0] col_ctag = '0;
-    logic [NB-1:0] act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, bank_open;
-    logic [NR-1:0] prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok, sre_ok, srx_ok;
-    logic [NB*ROW_W-1:0] bank_row;
-    logic [NR-1:0] rank_pd, rank_sr;
-    logic rd_issue_valid, rd_issue_mrr, wr_issue_valid, ev_ref;
-    logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
-    logic [`KMC_WRQ_IDX_W-1:0] wr_issue_slot;
-    logic [`KMC_SLOTS-1:0] phy_cmd_valid;
-    logic [`KMC_SLOTS*CMD_W-1:0] phy_cmd_type;
-    logic [`KMC_SLOTS*`KMC_RANK_W-1:0] phy_cmd_rank;
-    logic [`KMC_SLOTS*`KMC_BANK_W-1:0] phy_cmd_bank;
-    logic [`KMC_SLOTS*ROW_W-1:0] phy_cmd_row;
-    logic [`KMC_SLOTS*`KMC_LCOL_W-1:0] phy_cmd_col;
-    logic [`KMC_SLOTS*`KMC_MRA_W-1:0] phy_cmd_mra;
-    logic [`KMC_SLOTS*`KMC_MRD_W-1:0] phy_cmd_mrd;
+
+`include "kmc_bank_pick_inputs.svh"
+
+`include "kmc_bank_outputs.svh"
 
     kmc_bank dut (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .timing_set0   (set0),
-        .timing_set1   (set1),
-        .swap_req      (swap_req),
-        .swap_done     (swap_done),
-        .timing_sel    (timing_sel),
-        .timing_active (timing_active),
-        .row_cmd_valid (row_valid),
-        .row_cmd_type  (row_type),
-        .row_cmd_rank  (row_rank),
-        .row_cmd_bank  (row_bank),
-        .row_cmd_row   (row_row),
-        .row_cmd_mra   (row_mra),
-        .row_cmd_mrd   (row_mrd),
-        .row_cmd_ctag  (row_ctag),
-        .col_cmd_valid (col_valid),
-        .col_cmd_write (col_write),
-        .col_cmd_rank  (col_rank),
-        .col_cmd_bank  (col_bank),
-        .col_cmd_lcol  (col_lcol),
-        .col_cmd_ctag  (col_ctag),
-        .act_ok        (act_ok),
-        .pre_ok        (pre_ok),
-        .rd_ok         (rd_ok),
-        .wr_ok         (wr_ok),
-        .refpb_ok      (refpb_ok),
-        .prea_ok       (prea_ok),
-        .refab_ok      (refab_ok),
-        .mrw_ok        (mrw_ok),
-        .mrr_ok        (mrr_ok),
-        .pde_ok        (pde_ok),
-        .pdx_ok        (pdx_ok),
-        .sre_ok        (sre_ok),
-        .srx_ok        (srx_ok),
-        .bank_open     (bank_open),
-        .bank_row      (bank_row),
-        .rank_pd       (rank_pd),
-        .rank_sr       (rank_sr),
-        .rd_issue_valid(rd_issue_valid),
-        .rd_issue_mrr  (rd_issue_mrr),
-        .rd_issue_ctag (rd_issue_ctag),
-        .wr_issue_valid(wr_issue_valid),
-        .wr_issue_slot (wr_issue_slot),
-        .ev_ref        (ev_ref),
-        .phy_cmd_valid (phy_cmd_valid),
-        .phy_cmd_type  (phy_cmd_type),
-        .phy_cmd_rank  (phy_cmd_rank),
-        .phy_cmd_bank  (phy_cmd_bank),
-        .phy_cmd_row   (phy_cmd_row),
-        .phy_cmd_col   (phy_cmd_col),
-        .phy_cmd_mra   (phy_cmd_mra),
-        .phy_cmd_mrd   (phy_cmd_mrd)
+        .timing_set0(set0),
+        .timing_set1(set1),
+        .*
     );
 
     // RESULTS
     kmc_proto_ref proto = new();
     kmc_pick_rules rules = new();
-    longint cycle = 0;
-    longint checks = 0;
     longint pessimistic = 0;
     longint flag_checks = 0;
     longint swaps = 0;
     longint swap_held = 0;  // cycles a swap waited for an open bank
-    longint placed[16];
-    int errors = 0;
-
-    task automatic fail(string text);
-        errors++;
-        $display("ERROR at cycle %0d: %s", cycle, text);
-        if (errors > 10) begin
-            $display("TEST FAILED: too many errors");
-            $fatal(1);
-        end
-    endtask
 
     // TIMING SETS
     `include "kmc_timing_set.svh"
@@ -158,7 +60,7 @@ module tb_kmc_bank;
         rst_n <= !next_reset;
         rules.set_flags(act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok,
                         sre_ok, srx_ok);
-        rules.set_picks(row_valid, row_type, row_rank, row_bank, col_valid, col_rank, col_bank);
+        rules.set_picks(row_cmd_valid, row_cmd_type, row_cmd_rank, row_cmd_bank, col_cmd_valid, col_cmd_rank, col_cmd_bank);
         kinds.delete();
         targets_r.delete();
         targets_b.delete();
@@ -216,23 +118,23 @@ module tb_kmc_bank;
             end
         end
 
-        row_valid <= do_row;
-        col_valid <= do_col;
+        row_cmd_valid <= do_row;
+        col_cmd_valid <= do_col;
         if (do_row) begin
-            row_type <= row_kind;
-            row_rank <= row_r;
-            row_bank <= (row_kind == `KMC_CMD_REFP2B) ? row_b & 7 : row_b;
-            row_row <= (row_kind == `KMC_CMD_ACT) ? ROW_W'($urandom_range(0, 7) * 4099) : '0;
-            row_mra <= $urandom;
-            row_mrd <= $urandom;
-            row_ctag <= {row_r[0], 1'b0};
+            row_cmd_type <= row_kind;
+            row_cmd_rank <= row_r;
+            row_cmd_bank <= (row_kind == `KMC_CMD_REFP2B) ? row_b & 7 : row_b;
+            row_cmd_row <= (row_kind == `KMC_CMD_ACT) ? ROW_W'($urandom_range(0, 7) * 4099) : '0;
+            row_cmd_mra <= $urandom;
+            row_cmd_mrd <= $urandom;
+            row_cmd_ctag <= {row_r[0], 1'b0};
         end
         if (do_col) begin
-            col_write <= col_wr;
-            col_rank <= col_r;
-            col_bank <= col_b;
-            col_lcol <= lcol_seq[4:0];
-            col_ctag <= $urandom;
+            col_cmd_write <= col_wr;
+            col_cmd_rank <= col_r;
+            col_cmd_bank <= col_b;
+            col_cmd_lcol <= lcol_seq[4:0];
+            col_cmd_ctag <= $urandom;
             lcol_seq++;
         end
     end
@@ -353,20 +255,20 @@ module tb_kmc_bank;
             end
         end
 
-        exp_row_valid <= rst_n && row_valid;
-        exp_row_type <= row_type;
-        exp_row_rank <= row_rank;
-        exp_row_bank <= row_bank;
-        exp_row_row <= row_row;
-        exp_row_mra <= row_mra;
-        exp_row_mrd <= row_mrd;
-        exp_row_ctag <= row_ctag;
-        exp_col_valid <= rst_n && col_valid;
-        exp_col_write <= col_write;
-        exp_col_rank <= col_rank;
-        exp_col_bank <= col_bank;
-        exp_col_lcol <= col_lcol;
-        exp_col_ctag <= col_ctag;
+        exp_row_valid <= rst_n && row_cmd_valid;
+        exp_row_type <= row_cmd_type;
+        exp_row_rank <= row_cmd_rank;
+        exp_row_bank <= row_cmd_bank;
+        exp_row_row <= row_cmd_row;
+        exp_row_mra <= row_cmd_mra;
+        exp_row_mrd <= row_cmd_mrd;
+        exp_row_ctag <= row_cmd_ctag;
+        exp_col_valid <= rst_n && col_cmd_valid;
+        exp_col_write <= col_cmd_write;
+        exp_col_rank <= col_cmd_rank;
+        exp_col_bank <= col_cmd_bank;
+        exp_col_lcol <= col_cmd_lcol;
+        exp_col_ctag <= col_cmd_ctag;
         cycle <= cycle + 1;
     end
 

@@ -4,96 +4,24 @@
 
 module tb_kmc_bank_rrd;
 
-    localparam int NR = `KMC_RANKS;
-    localparam int NBR = `KMC_BANKS;
-    localparam int NB = NR * NBR;
-    localparam int CMD_W = `KMC_CMD_W;
-    localparam int ROW_W = `KMC_ROW_W;
-    localparam int WAIT_LIMIT = 2000;  // cycles for one case to reach the PHY
+`include "kmc_bank_tb_base.svh"
 
-    logic clk = 1'b0;
-    logic rst_n = 1'b0;
-    always #1 clk = ~clk;
+    localparam int WAIT_LIMIT = 2000;  // cycles for one case to reach the PHY
 
     // DUT
     logic [`KMC_TSET_W-1:0] set0 = '0;
     logic [`KMC_TSET_W-1:0] set1 = '0;
-    logic swap_done, timing_sel;
-    logic [`KMC_TSET_W-1:0] timing_active;
-    logic row_valid = 1'b0;
-    logic [CMD_W-1:0] row_type = '0;
-    logic [`KMC_RANK_W-1:0] row_rank = '0;
-    logic [`KMC_BANK_W-1:0] row_bank = '0;
-    logic [NB-1:0] act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, bank_open;
-    logic [NR-1:0] prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok, sre_ok, srx_ok;
-    logic [NB*ROW_W-1:0] bank_row;
-    logic [NR-1:0] rank_pd, rank_sr;
-    logic rd_issue_valid, rd_issue_mrr, wr_issue_valid, ev_ref;
-    logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
-    logic [`KMC_WRQ_IDX_W-1:0] wr_issue_slot;
-    logic [`KMC_SLOTS-1:0] phy_cmd_valid;
-    logic [`KMC_SLOTS*CMD_W-1:0] phy_cmd_type;
-    logic [`KMC_SLOTS*`KMC_RANK_W-1:0] phy_cmd_rank;
-    logic [`KMC_SLOTS*`KMC_BANK_W-1:0] phy_cmd_bank;
-    logic [`KMC_SLOTS*ROW_W-1:0] phy_cmd_row;
-    logic [`KMC_SLOTS*`KMC_LCOL_W-1:0] phy_cmd_col;
-    logic [`KMC_SLOTS*`KMC_MRA_W-1:0] phy_cmd_mra;
-    logic [`KMC_SLOTS*`KMC_MRD_W-1:0] phy_cmd_mrd;
 
+`include "kmc_bank_pick_inputs.svh"
+
+`include "kmc_bank_outputs.svh"
+
+    // The column pick and the row, MR and tag fields stay zero
     kmc_bank dut (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .timing_set0   (set0),
-        .timing_set1   (set1),
-        .swap_req      (1'b0),
-        .swap_done     (swap_done),
-        .timing_sel    (timing_sel),
-        .timing_active (timing_active),
-        .row_cmd_valid (row_valid),
-        .row_cmd_type  (row_type),
-        .row_cmd_rank  (row_rank),
-        .row_cmd_bank  (row_bank),
-        .row_cmd_row   ('0),
-        .row_cmd_mra   ('0),
-        .row_cmd_mrd   ('0),
-        .row_cmd_ctag  ('0),
-        .col_cmd_valid (1'b0),
-        .col_cmd_write (1'b0),
-        .col_cmd_rank  ('0),
-        .col_cmd_bank  ('0),
-        .col_cmd_lcol  ('0),
-        .col_cmd_ctag  ('0),
-        .act_ok        (act_ok),
-        .pre_ok        (pre_ok),
-        .rd_ok         (rd_ok),
-        .wr_ok         (wr_ok),
-        .refpb_ok      (refpb_ok),
-        .prea_ok       (prea_ok),
-        .refab_ok      (refab_ok),
-        .mrw_ok        (mrw_ok),
-        .mrr_ok        (mrr_ok),
-        .pde_ok        (pde_ok),
-        .pdx_ok        (pdx_ok),
-        .sre_ok        (sre_ok),
-        .srx_ok        (srx_ok),
-        .bank_open     (bank_open),
-        .bank_row      (bank_row),
-        .rank_pd       (rank_pd),
-        .rank_sr       (rank_sr),
-        .rd_issue_valid(rd_issue_valid),
-        .rd_issue_mrr  (rd_issue_mrr),
-        .rd_issue_ctag (rd_issue_ctag),
-        .wr_issue_valid(wr_issue_valid),
-        .wr_issue_slot (wr_issue_slot),
-        .ev_ref        (ev_ref),
-        .phy_cmd_valid (phy_cmd_valid),
-        .phy_cmd_type  (phy_cmd_type),
-        .phy_cmd_rank  (phy_cmd_rank),
-        .phy_cmd_bank  (phy_cmd_bank),
-        .phy_cmd_row   (phy_cmd_row),
-        .phy_cmd_col   (phy_cmd_col),
-        .phy_cmd_mra   (phy_cmd_mra),
-        .phy_cmd_mrd   (phy_cmd_mrd)
+        .timing_set0(set0),
+        .timing_set1(set1),
+        .swap_req   (1'b0),
+        .*
     );
 
     // RESULTS
@@ -105,20 +33,9 @@ module tb_kmc_bank_rrd;
     } command_t;
 
     kmc_proto_ref proto = new();
-    longint edge_count = 0;
-    int errors = 0;
     int cases = 0;
     int rrd_bound = 0;  // cases where tRRD, not the one-cycle pick mask, set the refresh gap
     int odd_bound = 0;  // of those, cases with an odd tRRD
-
-    task automatic fail(string text);
-        errors++;
-        $display("ERROR at cycle %0d: %s", edge_count, text);
-        if (errors > 10) begin
-            $display("TEST FAILED: too many errors");
-            $fatal(1);
-        end
-    endtask
 
     // TIMING SET
     // Every interval but tRRD is zero, so only tRRD and the pick mask hold a command back.
@@ -157,13 +74,13 @@ module tb_kmc_bank_rrd;
         bit go;
         go = 1'b0;
         if (rst_n && wanted.size() != 0)
-            go = ready(wanted[0]) && !(row_valid && int'(row_rank) == wanted[0].rank &&
-                                       act_like(int'(row_type)) && act_like(wanted[0].kind));
-        row_valid <= go;
+            go = ready(wanted[0]) && !(row_cmd_valid && int'(row_cmd_rank) == wanted[0].rank &&
+                                       act_like(int'(row_cmd_type)) && act_like(wanted[0].kind));
+        row_cmd_valid <= go;
         if (go) begin
-            row_type <= CMD_W'(wanted[0].kind);
-            row_rank <= `KMC_RANK_W'(wanted[0].rank);
-            row_bank <= `KMC_BANK_W'(wanted[0].bank);
+            row_cmd_type <= CMD_W'(wanted[0].kind);
+            row_cmd_rank <= `KMC_RANK_W'(wanted[0].rank);
+            row_cmd_bank <= `KMC_BANK_W'(wanted[0].bank);
             void'(wanted.pop_front());
         end
     end
@@ -184,7 +101,7 @@ module tb_kmc_bank_rrd;
                 cmd.kind = int'(phy_cmd_type[slot*CMD_W+:CMD_W]);
                 cmd.rank = int'(phy_cmd_rank[slot]);
                 cmd.bank = int'(phy_cmd_bank[slot*4+:4]);
-                cmd.tick = 2 * edge_count + slot;
+                cmd.tick = 2 * cycle + slot;
                 reason = proto.check(cmd.kind, cmd.rank, cmd.bank, cmd.tick);
                 if (reason != "")
                     fail($sformatf("illegal command %0d rank %0d bank %0d: %s", cmd.kind, cmd.rank, cmd.bank,
@@ -193,7 +110,7 @@ module tb_kmc_bank_rrd;
                 seen.push_back(cmd);
             end
         end
-        edge_count <= edge_count + 1;
+        cycle <= cycle + 1;
     end
 
     // CASES

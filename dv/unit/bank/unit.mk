@@ -2,9 +2,12 @@ UNIT_TESTS += bank_unit
 
 BANK_RTL := rtl/kmc_bank_timer.v rtl/kmc_bank_tset.v rtl/kmc_bank_state.v rtl/kmc_bank_rank.v \
             rtl/kmc_bank_slots.v rtl/kmc_bank.v
+BANK_SHARED := dv/tb/kmc_bank_outputs.svh dv/tb/kmc_bank_pick_flags.svh dv/unit/bank/kmc_bank_tb_base.svh \
+  dv/unit/bank/kmc_bank_pick_inputs.svh
 
 $(BUILD)/bank/Vtb_kmc_bank: $(BANK_RTL) dv/checkers/kmc_bank_chk.sv \
-  dv/formal/kmc_bank_prop.sv dv/unit/bank/tb_kmc_bank.sv dv/unit/bank/kmc_proto_ref.svh dv/unit/bank/kmc_timing_set.svh
+  dv/formal/kmc_bank_prop.sv dv/unit/bank/tb_kmc_bank.sv dv/unit/bank/kmc_proto_ref.svh dv/unit/bank/kmc_timing_set.svh \
+  $(BANK_SHARED)
 	@mkdir -p $(BUILD)/bank
 	$(VERILATOR) $(SIMFLAGS) -CFLAGS -O1 --output-split 20000 -Idv/unit/bank --Mdir $(BUILD)/bank --top-module tb_kmc_bank \
 	  -o Vtb_kmc_bank $(BANK_RTL) dv/checkers/kmc_bank_chk.sv \
@@ -17,7 +20,7 @@ bank_unit: $(BUILD)/bank/Vtb_kmc_bank
 UNIT_TESTS += bank_rrd_unit
 
 $(BUILD)/bank_rrd/Vtb_kmc_bank_rrd: $(BANK_RTL) dv/checkers/kmc_bank_chk.sv dv/formal/kmc_bank_prop.sv \
-  dv/unit/bank/tb_kmc_bank_rrd.sv dv/unit/bank/kmc_proto_ref.svh
+  dv/unit/bank/tb_kmc_bank_rrd.sv dv/unit/bank/kmc_proto_ref.svh $(BANK_SHARED)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIMFLAGS) -CFLAGS -O1 -Idv/unit/bank --Mdir $(@D) --top-module tb_kmc_bank_rrd \
 	  -o Vtb_kmc_bank_rrd $(BANK_RTL) dv/checkers/kmc_bank_chk.sv dv/formal/kmc_bank_prop.sv \

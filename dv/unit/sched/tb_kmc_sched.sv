@@ -6,17 +6,10 @@
 
 module tb_kmc_sched;
 
-    localparam int NR = `KMC_RANKS;
-    localparam int NBR = `KMC_BANKS;
-    localparam int NB = NR * NBR;
+`include "kmc_bank_tb_base.svh"
+
     localparam int RDQ = `KMC_RDQ_DEPTH;
     localparam int WRQ = `KMC_WRQ_DEPTH;
-    localparam int CMD_W = `KMC_CMD_W;
-    localparam int ROW_W = `KMC_ROW_W;
-
-    logic clk = 1'b0;
-    logic rst_n = 1'b0;
-    always #1 clk = ~clk;
 
     // SETTINGS AND INPUTS
     logic [5:0] wm_high = 6'd20, wm_low = 6'd6;
@@ -53,194 +46,22 @@ module tb_kmc_sched;
     logic [`KMC_MRA_W-1:0] maint_mra = '0;
     logic [`KMC_MRD_W-1:0] maint_mrd = '0;
 
-    // OUTPUTS
-    logic [NR-1:0] ref_grant;
-    logic ref_mrr_grant, maint_ready;
-    logic row_cmd_valid, col_cmd_valid, col_cmd_write;
-    logic [CMD_W-1:0] row_cmd_type;
-    logic [`KMC_RANK_W-1:0] row_cmd_rank, col_cmd_rank;
-    logic [`KMC_BANK_W-1:0] row_cmd_bank, col_cmd_bank;
-    logic [ROW_W-1:0] row_cmd_row;
-    logic [`KMC_MRA_W-1:0] row_cmd_mra;
-    logic [`KMC_MRD_W-1:0] row_cmd_mrd;
-    logic [`KMC_CTAG_W-1:0] row_cmd_ctag, col_cmd_ctag;
-    logic [`KMC_LCOL_W-1:0] col_cmd_lcol;
-    logic [`KMC_RDQ_IDX_W-1:0] col_cmd_index;
-    logic [NB-1:0] act_ok, pre_ok, rd_ok, wr_ok, refpb_ok, bank_open;
-    logic [NB-1:0] act_ok_next, pre_ok_next, rd_ok_next, wr_ok_next;
-    logic [NR-1:0] prea_ok, refab_ok, mrw_ok, mrr_ok, pde_ok, pdx_ok, sre_ok, srx_ok;
-    logic [NB*ROW_W-1:0] bank_row;
-    logic swap_done, timing_sel, rd_issue_valid, rd_issue_mrr, wr_issue_valid, ev_ref;
-    logic [`KMC_TSET_W-1:0] timing_active;
-    logic [`KMC_CTAG_W-1:0] rd_issue_ctag;
-    logic [`KMC_WRQ_IDX_W-1:0] wr_issue_slot;
-    logic [`KMC_SLOTS-1:0] phy_cmd_valid;
-    logic [`KMC_SLOTS*CMD_W-1:0] phy_cmd_type;
-    logic [`KMC_SLOTS*`KMC_RANK_W-1:0] phy_cmd_rank;
-    logic [`KMC_SLOTS*`KMC_BANK_W-1:0] phy_cmd_bank;
-    logic [`KMC_SLOTS*ROW_W-1:0] phy_cmd_row;
-    logic [`KMC_SLOTS*`KMC_LCOL_W-1:0] phy_cmd_col;
-    logic [`KMC_SLOTS*`KMC_MRA_W-1:0] phy_cmd_mra;
-    logic [`KMC_SLOTS*`KMC_MRD_W-1:0] phy_cmd_mrd;
+`include "kmc_sched_outputs.svh"
+`include "kmc_bank_outputs.svh"
 
-    kmc_sched u_sched (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .wm_high      (wm_high),
-        .wm_low       (wm_low),
-        .idle_close   (idle_close),
-        .traffic_hold (traffic_hold),
-        .rdq_valid    (rdq_valid),
-        .rdq_ready    (rdq_ready),
-        .rdq_rank     (rdq_rank),
-        .rdq_bank     (rdq_bank),
-        .rdq_row      (rdq_row),
-        .rdq_lcol     (rdq_lcol),
-        .rdq_hit      (rdq_hit),
-        .rdq_urgent   (rdq_urgent),
-        .rdq_capped   (rdq_capped),
-        .rdq_ctag     (rdq_ctag),
-        .rdq_older    (rdq_older),
-        .wrq_valid    (wrq_valid),
-        .wrq_ready    (wrq_ready),
-        .wrq_rank     (wrq_rank),
-        .wrq_bank     (wrq_bank),
-        .wrq_row      (wrq_row),
-        .wrq_lcol     (wrq_lcol),
-        .wrq_hit      (wrq_hit),
-        .wrq_urgent   (wrq_urgent),
-        .wrq_capped   (wrq_capped),
-        .wrq_older    (wrq_older),
-        .rdq_count    (rdq_count),
-        .wrq_count    (wrq_count),
-        .rd_wait_wr   (rd_wait_wr),
-        .wr_wait_rd   (wr_wait_rd),
-        .bank_busy    (bank_busy),
-        .act_ok       (act_ok),
-        .pre_ok       (pre_ok),
-        .rd_ok        (rd_ok),
-        .wr_ok        (wr_ok),
-        .refpb_ok     (refpb_ok),
-        .prea_ok      (prea_ok),
-        .refab_ok     (refab_ok),
-        .mrw_ok       (mrw_ok),
-        .mrr_ok       (mrr_ok),
-        .pde_ok       (pde_ok),
-        .pdx_ok       (pdx_ok),
-        .sre_ok       (sre_ok),
-        .srx_ok       (srx_ok),
-        .bank_open    (bank_open),
-        .act_ok_next  (act_ok_next),
-        .pre_ok_next  (pre_ok_next),
-        .rd_ok_next   (rd_ok_next),
-        .wr_ok_next   (wr_ok_next),
-        .ref_req      (ref_req),
-        .ref_urgent   (ref_urgent),
-        .ref_type     (ref_type),
-        .ref_bank     (ref_bank),
-        .ref_grant    (ref_grant),
-        .ref_mrr_req  (ref_mrr_req),
-        .ref_mrr_rank (ref_mrr_rank),
-        .ref_mrr_grant(ref_mrr_grant),
-        .maint_valid  (maint_valid),
-        .maint_type   (maint_type),
-        .maint_rank   (maint_rank),
-        .maint_bank   (maint_bank),
-        .maint_mra    (maint_mra),
-        .maint_mrd    (maint_mrd),
-        .maint_ready  (maint_ready),
-        .row_cmd_valid(row_cmd_valid),
-        .row_cmd_type (row_cmd_type),
-        .row_cmd_rank (row_cmd_rank),
-        .row_cmd_bank (row_cmd_bank),
-        .row_cmd_row  (row_cmd_row),
-        .row_cmd_mra  (row_cmd_mra),
-        .row_cmd_mrd  (row_cmd_mrd),
-        .row_cmd_ctag (row_cmd_ctag),
-        .col_cmd_valid(col_cmd_valid),
-        .col_cmd_write(col_cmd_write),
-        .col_cmd_rank (col_cmd_rank),
-        .col_cmd_bank (col_cmd_bank),
-        .col_cmd_lcol (col_cmd_lcol),
-        .col_cmd_ctag (col_cmd_ctag),
-        .col_cmd_index(col_cmd_index)
-    );
+    kmc_sched u_sched (.*);
 
     kmc_bank u_bank (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .timing_set0   (set0),
-        .timing_set1   (set1),
-        .swap_req      (1'b0),
-        .swap_done     (swap_done),
-        .timing_sel    (timing_sel),
-        .timing_active (timing_active),
-        .row_cmd_valid (row_cmd_valid),
-        .row_cmd_type  (row_cmd_type),
-        .row_cmd_rank  (row_cmd_rank),
-        .row_cmd_bank  (row_cmd_bank),
-        .row_cmd_row   (row_cmd_row),
-        .row_cmd_mra   (row_cmd_mra),
-        .row_cmd_mrd   (row_cmd_mrd),
-        .row_cmd_ctag  (row_cmd_ctag),
-        .col_cmd_valid (col_cmd_valid),
-        .col_cmd_write (col_cmd_write),
-        .col_cmd_rank  (col_cmd_rank),
-        .col_cmd_bank  (col_cmd_bank),
-        .col_cmd_lcol  (col_cmd_lcol),
-        .col_cmd_ctag  (col_cmd_ctag),
-        .act_ok        (act_ok),
-        .pre_ok        (pre_ok),
-        .rd_ok         (rd_ok),
-        .wr_ok         (wr_ok),
-        .refpb_ok      (refpb_ok),
-        .prea_ok       (prea_ok),
-        .refab_ok      (refab_ok),
-        .mrw_ok        (mrw_ok),
-        .mrr_ok        (mrr_ok),
-        .pde_ok        (pde_ok),
-        .pdx_ok        (pdx_ok),
-        .sre_ok        (sre_ok),
-        .srx_ok        (srx_ok),
-        .act_ok_next   (act_ok_next),
-        .pre_ok_next   (pre_ok_next),
-        .rd_ok_next    (rd_ok_next),
-        .wr_ok_next    (wr_ok_next),
-        .bank_open     (bank_open),
-        .bank_row      (bank_row),
-        .rd_issue_valid(rd_issue_valid),
-        .rd_issue_mrr  (rd_issue_mrr),
-        .rd_issue_ctag (rd_issue_ctag),
-        .wr_issue_valid(wr_issue_valid),
-        .wr_issue_slot (wr_issue_slot),
-        .ev_ref        (ev_ref),
-        .phy_cmd_valid (phy_cmd_valid),
-        .phy_cmd_type  (phy_cmd_type),
-        .phy_cmd_rank  (phy_cmd_rank),
-        .phy_cmd_bank  (phy_cmd_bank),
-        .phy_cmd_row   (phy_cmd_row),
-        .phy_cmd_col   (phy_cmd_col),
-        .phy_cmd_mra   (phy_cmd_mra),
-        .phy_cmd_mrd   (phy_cmd_mrd)
+        .timing_set0(set0),
+        .timing_set1(set1),
+        .swap_req   (1'b0),
+        .*
     );
 
     // MODELS AND RESULTS
     kmc_queue_model queue = new();
     kmc_proto_ref proto = new();
     kmc_pick_rules rules = new();
-    longint cycle = 0;
-    longint checks = 0;
-    longint placed[16];
-    int errors = 0;
-
-    task automatic fail(string text);
-        errors++;
-        $display("ERROR at cycle %0d: %s", cycle, text);
-        if (errors > 10) begin
-            $display("TEST FAILED: too many errors");
-            $fatal(1);
-        end
-    endtask
 
     // TRAFFIC SETTINGS
     int rd_percent = 0;  // insert chance per cycle

@@ -11,7 +11,8 @@ SCHED_UNIT_SRC := rtl/kmc_bank_timer.v rtl/kmc_bank_tset.v rtl/kmc_bank_state.v 
   dv/checkers/kmc_sched_chk.sv dv/formal/kmc_bank_prop.sv dv/formal/kmc_sched_prop.sv dv/unit/sched/tb_kmc_sched.sv
 
 $(BUILD)/sched/Vtb_kmc_sched: $(SCHED_UNIT_SRC) dv/unit/sched/kmc_queue_model.svh dv/unit/bank/kmc_proto_ref.svh \
-  dv/unit/bank/kmc_pick_rules.svh dv/unit/bank/kmc_timing_set.svh
+  dv/unit/bank/kmc_pick_rules.svh dv/unit/bank/kmc_timing_set.svh dv/tb/kmc_bank_outputs.svh dv/tb/kmc_sched_outputs.svh \
+  dv/tb/kmc_bank_pick_flags.svh dv/unit/bank/kmc_bank_tb_base.svh
 	@mkdir -p $(BUILD)/sched
 	$(VERILATOR) $(SIMFLAGS) -CFLAGS -O1 --output-split 20000 -Idv/unit/bank -Idv/unit/sched --Mdir $(BUILD)/sched --top-module tb_kmc_sched \
 	  -o Vtb_kmc_sched $(SCHED_UNIT_SRC) > $(BUILD)/sched/build.log 2>&1 || (tail -40 $(BUILD)/sched/build.log; false)

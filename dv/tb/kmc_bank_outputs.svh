@@ -1,0 +1,41 @@
+  // KMC_BANK OUTPUTS
+  wire                                        swap_done;
+  wire                                        timing_sel;
+  wire [                     `KMC_TSET_W-1:0] timing_active;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] act_ok;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] pre_ok;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] rd_ok;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] wr_ok;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] refpb_ok;
+  wire [                      `KMC_RANKS-1:0] prea_ok;
+  wire [                      `KMC_RANKS-1:0] refab_ok;
+  wire [                      `KMC_RANKS-1:0] mrw_ok;
+  wire [                      `KMC_RANKS-1:0] mrr_ok;
+  wire [                      `KMC_RANKS-1:0] pde_ok;
+  wire [                      `KMC_RANKS-1:0] pdx_ok;
+  wire [                      `KMC_RANKS-1:0] sre_ok;
+  wire [                      `KMC_RANKS-1:0] srx_ok;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] act_ok_next;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] pre_ok_next;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] rd_ok_next;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] wr_ok_next;
+  wire [           `KMC_RANKS*`KMC_BANKS-1:0] bank_open;
+  wire [`KMC_RANKS*`KMC_BANKS*`KMC_ROW_W-1:0] bank_row;
+  wire [                      `KMC_RANKS-1:0] rank_pd;
+  wire [                      `KMC_RANKS-1:0] rank_sr;
+  wire                                        rd_issue_valid;
+  wire                                        rd_issue_mrr;
+  wire [                     `KMC_CTAG_W-1:0] rd_issue_ctag;
+  wire                                        wr_issue_valid;
+  wire [                  `KMC_WRQ_IDX_W-1:0] wr_issue_slot;
+  wire                                        ev_ref;
+
+  // PHY COMMAND SLOTS
+  wire [                      `KMC_SLOTS-1:0] phy_cmd_valid;
+  wire [           `KMC_SLOTS*`KMC_CMD_W-1:0] phy_cmd_type;
+  wire [          `KMC_SLOTS*`KMC_RANK_W-1:0] phy_cmd_rank;
+  wire [          `KMC_SLOTS*`KMC_BANK_W-1:0] phy_cmd_bank;
+  wire [           `KMC_SLOTS*`KMC_ROW_W-1:0] phy_cmd_row;
+  wire [          `KMC_SLOTS*`KMC_LCOL_W-1:0] phy_cmd_col;
+  wire [           `KMC_SLOTS*`KMC_MRA_W-1:0] phy_cmd_mra;
+  wire [           `KMC_SLOTS*`KMC_MRD_W-1:0] phy_cmd_mrd;
