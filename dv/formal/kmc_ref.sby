@@ -23,4 +23,5 @@ prep -top kmc_ref_formal
 rtl/kmc_defs.vh
 rtl/kmc_ref.v
 dv/formal/kmc_ref_prop.sv
+dv/tb/kmc_ref_outputs.svh
 dv/formal/kmc_ref_formal.sv

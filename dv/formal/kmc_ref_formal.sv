@@ -24,65 +24,11 @@ module kmc_ref_formal (
   always @(posedge clk) if (reset_count != 2'd2) reset_count <= reset_count + 2'd1;
   wire rst_n = reset_count == 2'd2;
 
-  wire step_ready;
-  wire [NR-1:0] ref_owed;
-  wire [NR-1:0] ref_due;
-  wire [NR-1:0] poll_waiting;
-  wire [NR-1:0] ev_postponed;
-  wire ev_pullin;
-  wire [NR-1:0] ref_req;
-  wire [NR-1:0] ref_urgent;
-  wire [NR*`KMC_CMD_W-1:0] ref_type;
-  wire [NR*`KMC_BANK_W-1:0] ref_bank;
-  wire mrr_req;
-  wire [`KMC_RANK_W-1:0] mrr_rank;
+`include "kmc_ref_outputs.svh"
 
-  kmc_ref dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .timing_active(timing_active),
-      .ref_cfg      (ref_cfg),
-      .freeze       (freeze),
-      .bank_busy    (bank_busy),
-      .timing_target(timing_target),
-      .step_target  (step_target),
-      .swap_done    (swap_done),
-      .pay          (pay),
-      .step_ready   (step_ready),
-      .ref_owed     (ref_owed),
-      .ref_due      (ref_due),
-      .poll_waiting (poll_waiting),
-      .ev_postponed (ev_postponed),
-      .ev_pullin    (ev_pullin),
-      .ref_req      (ref_req),
-      .ref_urgent   (ref_urgent),
-      .ref_type     (ref_type),
-      .ref_bank     (ref_bank),
-      .ref_grant    (ref_grant),
-      .mrr_req      (mrr_req),
-      .mrr_rank     (mrr_rank),
-      .mrr_grant    (mrr_grant),
-      .mrr_valid    (mrr_valid),
-      .mrr_ctag     (mrr_ctag),
-      .mrr_data     (mrr_data)
-  );
+  kmc_ref dut (.*);
 
-  kmc_ref_prop prop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .timing_active(timing_active),
-      .ref_cfg      (ref_cfg),
-      .freeze       (freeze),
-      .swap_done    (swap_done),
-      .pay          (pay),
-      .ref_owed     (ref_owed),
-      .ref_due      (ref_due),
-      .ref_req      (ref_req),
-      .ref_urgent   (ref_urgent),
-      .ref_type     (ref_type),
-      .ref_bank     (ref_bank),
-      .ref_grant    (ref_grant)
-  );
+  kmc_ref_prop prop (.*);
 
   // INTERFACE RULES
   reg [`KMC_TSET_W-1:0] prev_timing;

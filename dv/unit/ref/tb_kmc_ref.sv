@@ -17,13 +17,7 @@ module tb_kmc_ref;
   logic [`KMC_REFCFG_W-1:0] ref_cfg;
   logic [RANKS-1:0] freeze;
   logic [RANKS*BANKS-1:0] bank_busy;
-  logic [RANKS-1:0] ref_req;
-  logic [RANKS-1:0] ref_urgent;
-  logic [RANKS*`KMC_CMD_W-1:0] ref_type;
-  logic [RANKS*`KMC_BANK_W-1:0] ref_bank;
   logic [RANKS-1:0] ref_grant;
-  logic mrr_req;
-  logic [`KMC_RANK_W-1:0] mrr_rank;
   logic mrr_grant;
   logic mrr_valid;
   logic [`KMC_CTAG_W-1:0] mrr_ctag;
@@ -33,13 +27,8 @@ module tb_kmc_ref;
   logic swap_done = 1'b0;
   logic [RANKS-1:0] pay = '0;
   logic [RANKS-1:0] pay_request = '0;
-  logic step_ready;
-  logic [RANKS-1:0] ref_owed;
-  logic [RANKS-1:0] ref_due;
-  logic [RANKS-1:0] poll_waiting;
-  logic [RANKS-1:0] ev_postponed;
-  logic ev_pullin;
-  logic [RANKS-1:0] ev_overrun;
+
+`include "kmc_ref_outputs.svh"
 
   always #5 clk = ~clk;
 
@@ -51,36 +40,7 @@ module tb_kmc_ref;
   assign dut_pointer[0] = dut.g_rank[0].pointer_reg;
   assign dut_pointer[1] = dut.g_rank[1].pointer_reg;
 
-  kmc_ref dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .timing_active(timing_active),
-      .ref_cfg      (ref_cfg),
-      .freeze       (freeze),
-      .bank_busy    (bank_busy),
-      .ref_req      (ref_req),
-      .ref_urgent   (ref_urgent),
-      .ref_type     (ref_type),
-      .ref_bank     (ref_bank),
-      .ref_grant    (ref_grant),
-      .mrr_req      (mrr_req),
-      .mrr_rank     (mrr_rank),
-      .mrr_grant    (mrr_grant),
-      .mrr_valid    (mrr_valid),
-      .mrr_ctag     (mrr_ctag),
-      .mrr_data     (mrr_data),
-      .timing_target(timing_target),
-      .step_target  (step_target),
-      .swap_done    (swap_done),
-      .pay          (pay),
-      .step_ready   (step_ready),
-      .ref_owed     (ref_owed),
-      .ref_due      (ref_due),
-      .poll_waiting (poll_waiting),
-      .ev_postponed (ev_postponed),
-      .ev_pullin    (ev_pullin),
-      .ev_overrun   (ev_overrun)
-  );
+  kmc_ref dut (.*);
 
   // =====================================================================
   // SETTINGS
