@@ -103,6 +103,9 @@ PERF_TESTS :=
 -include dv/unit/*/unit.mk
 -include dv/tests.mk
 
+# Declarations and port lists shared by the testbenches, checkers and harnesses
+$(TB_FULL) $(TB_SINGLE): $(wildcard dv/tb/*.svh)
+
 # Top-level tests first, longest first, so that the unit builds fill the
 # second job slot while tb_full compiles. The long top-level tests of
 # PERF_TESTS run in make perf instead.

@@ -77,61 +77,24 @@ module kmc_apb_chk #(
     broken[I_ENABLE_DROPS] = done_reg && penable;
     broken[I_READ_STROBE] = psel && !pwrite && pstrb != '0;
     broken[I_WAIT_LIMIT] = access && !pready && int'(wait_reg) >= MAX_WAIT;
+    broken[I_NO_READY_IN_RESET] = !rst_n && reset_seen_reg && pready;
   end
 
-  logic broken_in_reset;
-  assign broken_in_reset = !rst_n && reset_seen_reg && pready;
+  localparam string RULE_KIND = "APB";
+  localparam string RULE_NAMES[RULES] = '{
+      "enable_without_select",
+      "access_after_setup",
+      "access_held",
+      "payload_stable",
+      "enable_drops",
+      "read_strobe",
+      "wait_limit",
+      "no_ready_in_reset"
+  };
+  localparam bit [RULES-1:0] CHECKED_IN_RESET = RULES'(1) << I_NO_READY_IN_RESET;
 
-  // REPORTING
-  int unsigned concurrent_fails[RULES];
-  int unsigned immediate_fails [RULES];
-
-  function automatic void report(input int unsigned index, input bit immediate, input string name);
-    if (index >= RULES) return;
-    if (immediate) immediate_fails[index]++;
-    else concurrent_fails[index]++;
-    if (FATAL) $error("%m: APB rule %s broken", name);
-    else if (!immediate) $display("%m: APB rule %s broken at %0t", name, $time);
-  endfunction
-
-  `define KMC_APB_PROPERTY(name, index) \
-  name: assert property (@(posedge clk) disable iff (!rst_n) !broken[index]) \
-    else report(index, 1'b0, `"name`");
-
-  `KMC_APB_PROPERTY(enable_without_select, I_ENABLE_WITHOUT_SELECT)
-  `KMC_APB_PROPERTY(access_after_setup, I_ACCESS_AFTER_SETUP)
-  `KMC_APB_PROPERTY(access_held, I_ACCESS_HELD)
-  `KMC_APB_PROPERTY(payload_stable, I_PAYLOAD_STABLE)
-  `KMC_APB_PROPERTY(enable_drops, I_ENABLE_DROPS)
-  `KMC_APB_PROPERTY(read_strobe, I_READ_STROBE)
-  `KMC_APB_PROPERTY(wait_limit, I_WAIT_LIMIT)
-
-  `undef KMC_APB_PROPERTY
-
-  // Checked while in reset, so it has no disable
-  no_ready_in_reset :
-  assert property (@(posedge clk) !broken_in_reset)
-  else report(I_NO_READY_IN_RESET, 1'b0, "no_ready_in_reset");
-
-  // IMMEDIATE FORM FOR FORMAL
-  `define KMC_APB_ASSERT(name, index) \
-  name: assert (!broken[index]) else report(index, 1'b1, `"name`");
-
-  always @(posedge clk) begin : immediate
-    no_ready_in_reset :
-    assert (!broken_in_reset)
-    else report(I_NO_READY_IN_RESET, 1'b1, "no_ready_in_reset");
-    if (rst_n) begin
-      `KMC_APB_ASSERT(enable_without_select, I_ENABLE_WITHOUT_SELECT)
-      `KMC_APB_ASSERT(access_after_setup, I_ACCESS_AFTER_SETUP)
-      `KMC_APB_ASSERT(access_held, I_ACCESS_HELD)
-      `KMC_APB_ASSERT(payload_stable, I_PAYLOAD_STABLE)
-      `KMC_APB_ASSERT(enable_drops, I_ENABLE_DROPS)
-      `KMC_APB_ASSERT(read_strobe, I_READ_STROBE)
-      `KMC_APB_ASSERT(wait_limit, I_WAIT_LIMIT)
-    end
-  end
-
-  `undef KMC_APB_ASSERT
+`include "kmc_rule_report.svh"
 
 endmodule
+
+bind kmc_apb_driver kmc_apb_chk u_kmc_apb_chk (.*);

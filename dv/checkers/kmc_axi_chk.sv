@@ -191,77 +191,36 @@ module kmc_axi_chk #(
     broken[I_B_BEFORE_DATA] = bvalid && w_bursts_ahead <= 0;
     broken[I_TRACKER_FULL] = (aw_fire && int'(aw_count[awid]) == MAX_OUTSTANDING) ||
         (ar_fire && int'(ar_count[arid]) == MAX_OUTSTANDING);
+    broken[I_NO_READY_IN_RESET] = !rst_n && reset_seen_reg && (awready || wready || arready);
   end
 
-  logic broken_in_reset;
-  assign broken_in_reset = !rst_n && reset_seen_reg && (awready || wready || arready);
+  localparam string RULE_KIND = "AXI";
+  localparam string RULE_NAMES[RULES] = '{
+      "aw_held",
+      "aw_stable",
+      "w_held",
+      "w_stable",
+      "b_held",
+      "b_stable",
+      "ar_held",
+      "ar_stable",
+      "r_held",
+      "r_stable",
+      "r_last",
+      "r_unsolicited",
+      "b_unsolicited",
+      "b_before_data",
+      "no_ready_in_reset",
+      "tracker_full"
+  };
+  localparam bit [RULES-1:0] CHECKED_IN_RESET = RULES'(1) << I_NO_READY_IN_RESET;
 
-  // REPORTING
-  int unsigned concurrent_fails[RULES + 1];
-  int unsigned immediate_fails [RULES + 1];
-
-  function automatic void report(input int unsigned index, input bit immediate, input string name);
-    if (index > RULES) return;
-    if (immediate) immediate_fails[index]++;
-    else concurrent_fails[index]++;
-    if (FATAL) $error("%m: AXI rule %s broken", name);
-    else if (!immediate) $display("%m: AXI rule %s broken at %0t", name, $time);
-  endfunction
-
-  `define KMC_AXI_PROPERTY(name, index) \
-  name: assert property (@(posedge clk) disable iff (!rst_n) !broken[index]) \
-    else report(index, 1'b0, `"name`");
-
-  `KMC_AXI_PROPERTY(aw_held, I_AW_HELD)
-  `KMC_AXI_PROPERTY(aw_stable, I_AW_STABLE)
-  `KMC_AXI_PROPERTY(w_held, I_W_HELD)
-  `KMC_AXI_PROPERTY(w_stable, I_W_STABLE)
-  `KMC_AXI_PROPERTY(b_held, I_B_HELD)
-  `KMC_AXI_PROPERTY(b_stable, I_B_STABLE)
-  `KMC_AXI_PROPERTY(ar_held, I_AR_HELD)
-  `KMC_AXI_PROPERTY(ar_stable, I_AR_STABLE)
-  `KMC_AXI_PROPERTY(r_held, I_R_HELD)
-  `KMC_AXI_PROPERTY(r_stable, I_R_STABLE)
-  `KMC_AXI_PROPERTY(r_last, I_R_LAST)
-  `KMC_AXI_PROPERTY(r_unsolicited, I_R_UNSOLICITED)
-  `KMC_AXI_PROPERTY(b_unsolicited, I_B_UNSOLICITED)
-  `KMC_AXI_PROPERTY(b_before_data, I_B_BEFORE_DATA)
-  `KMC_AXI_PROPERTY(tracker_full, I_TRACKER_FULL)
-
-  `undef KMC_AXI_PROPERTY
-
-  // Checked while in reset, so it has no disable
-  no_ready_in_reset :
-  assert property (@(posedge clk) !broken_in_reset)
-  else report(I_NO_READY_IN_RESET, 1'b0, "no_ready_in_reset");
-
-  // IMMEDIATE FORM FOR FORMAL
-  `define KMC_AXI_ASSERT(name, index) \
-  name: assert (!broken[index]) else report(index, 1'b1, `"name`");
-
-  always @(posedge clk) begin : immediate
-    no_ready_in_reset :
-    assert (!broken_in_reset)
-    else report(I_NO_READY_IN_RESET, 1'b1, "no_ready_in_reset");
-    if (rst_n) begin
-      `KMC_AXI_ASSERT(aw_held, I_AW_HELD)
-      `KMC_AXI_ASSERT(aw_stable, I_AW_STABLE)
-      `KMC_AXI_ASSERT(w_held, I_W_HELD)
-      `KMC_AXI_ASSERT(w_stable, I_W_STABLE)
-      `KMC_AXI_ASSERT(b_held, I_B_HELD)
-      `KMC_AXI_ASSERT(b_stable, I_B_STABLE)
-      `KMC_AXI_ASSERT(ar_held, I_AR_HELD)
-      `KMC_AXI_ASSERT(ar_stable, I_AR_STABLE)
-      `KMC_AXI_ASSERT(r_held, I_R_HELD)
-      `KMC_AXI_ASSERT(r_stable, I_R_STABLE)
-      `KMC_AXI_ASSERT(r_last, I_R_LAST)
-      `KMC_AXI_ASSERT(r_unsolicited, I_R_UNSOLICITED)
-      `KMC_AXI_ASSERT(b_unsolicited, I_B_UNSOLICITED)
-      `KMC_AXI_ASSERT(b_before_data, I_B_BEFORE_DATA)
-      `KMC_AXI_ASSERT(tracker_full, I_TRACKER_FULL)
-    end
-  end
-
-  `undef KMC_AXI_ASSERT
+`include "kmc_rule_report.svh"
 
 endmodule
+
+bind kmc_axi_master kmc_axi_chk u_kmc_axi_chk (
+    .writes_pending(),
+    .reads_pending (),
+    .*
+);

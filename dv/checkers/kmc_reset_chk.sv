@@ -6,21 +6,21 @@ module kmc_reset_chk #(
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 irq,
-    input  logic [NUM_PORTS-1:0] awvalid,
-    input  logic [NUM_PORTS-1:0] awready,
-    input  logic [NUM_PORTS-1:0] wvalid,
-    input  logic [NUM_PORTS-1:0] wready,
-    input  logic [NUM_PORTS-1:0] arvalid,
-    input  logic [NUM_PORTS-1:0] arready,
-    input  logic                 psel,
-    input  logic                 penable,
-    input  logic                 pwrite,
-    input  logic [   ADDR_W-1:0] paddr,
-    input  logic [         31:0] pwdata,
-    input  logic [          3:0] pstrb,
-    input  logic [         31:0] prdata,
-    input  logic                 pready,
-    input  logic                 pslverr,
+    input  logic [NUM_PORTS-1:0] s_axi_awvalid,
+    input  logic [NUM_PORTS-1:0] s_axi_awready,
+    input  logic [NUM_PORTS-1:0] s_axi_wvalid,
+    input  logic [NUM_PORTS-1:0] s_axi_wready,
+    input  logic [NUM_PORTS-1:0] s_axi_arvalid,
+    input  logic [NUM_PORTS-1:0] s_axi_arready,
+    input  logic                 apb_psel,
+    input  logic                 apb_penable,
+    input  logic                 apb_pwrite,
+    input  logic [   ADDR_W-1:0] apb_paddr,
+    input  logic [         31:0] apb_pwdata,
+    input  logic [          3:0] apb_pstrb,
+    input  logic [         31:0] apb_prdata,
+    input  logic                 apb_pready,
+    input  logic                 apb_pslverr,
     output logic [         31:0] releases,   // resets ended
     output logic [         31:0] first_apb,  // of them, with an APB setup phase in the first cycle
     output logic [         31:0] first_ar,
@@ -37,10 +37,10 @@ module kmc_reset_chk #(
   logic axi_ready;
   logic setup, access, done;
   logic first_cycle;
-  assign axi_ready = |awready || |wready || |arready;
-  assign setup = psel && !penable;
-  assign access = psel && penable;
-  assign done = access && pready;
+  assign axi_ready = |s_axi_awready || |s_axi_wready || |s_axi_arready;
+  assign setup = apb_psel && !apb_penable;
+  assign access = apb_psel && apb_penable;
+  assign done = access && apb_pready;
 
   // These two are never reset, because they look across rst_n. The first sample of the
   // first reset is not checked, as outputs start from any value.
@@ -69,9 +69,9 @@ module kmc_reset_chk #(
 
   logic        write_done;
   logic        status_zero;
-  assign write_done = done && pwrite && !pslverr && pstrb[0];
-  assign status_zero = done && !pwrite && !pslverr && paddr[ADDR_W-1:2] == WORD_STATUS &&
-      !prdata[0];
+  assign write_done = done && apb_pwrite && !apb_pslverr && apb_pstrb[0];
+  assign status_zero = done && !apb_pwrite && !apb_pslverr && apb_paddr[ADDR_W-1:2] == WORD_STATUS &&
+      !apb_prdata[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,10 +89,10 @@ module kmc_reset_chk #(
     end else begin
       now_reg     <= now_reg + 1'b1;
       setup_reg   <= setup;
-      waiting_reg <= access && !pready;
+      waiting_reg <= access && !apb_pready;
       if (setup) setup_at_reg <= now_reg;
-      if (write_done && paddr[ADDR_W-1:2] == WORD_CTRL && pwdata[0]) init_start_reg <= 1'b1;
-      if (write_done && paddr[ADDR_W-1:2] == WORD_IRQ_ENABLE) irq_enable_reg <= pwdata[0];
+      if (write_done && apb_paddr[ADDR_W-1:2] == WORD_CTRL && apb_pwdata[0]) init_start_reg <= 1'b1;
+      if (write_done && apb_paddr[ADDR_W-1:2] == WORD_IRQ_ENABLE) irq_enable_reg <= apb_pwdata[0];
       if (axi_ready && !ready_seen_reg) begin
         ready_seen_reg      <= 1'b1;
         ready_at_reg        <= now_reg;
@@ -116,9 +116,9 @@ module kmc_reset_chk #(
     end else if (first_cycle) begin
       releases  <= releases + 1'b1;
       first_apb <= first_apb + 32'(setup);
-      first_ar  <= first_ar + 32'(|arvalid);
-      first_aw  <= first_aw + 32'(|awvalid);
-      first_w   <= first_w + 32'(|wvalid);
+      first_ar  <= first_ar + 32'(|s_axi_arvalid);
+      first_aw  <= first_aw + 32'(|s_axi_awvalid);
+      first_w   <= first_w + 32'(|s_axi_wvalid);
     end
   end
 
@@ -134,55 +134,27 @@ module kmc_reset_chk #(
   logic [RULES-1:0] broken;
   always_comb begin
     broken = '0;
-    broken[I_READY_IN_RESET] = !rst_n && reset_seen_reg && (axi_ready || pready);
+    broken[I_READY_IN_RESET] = !rst_n && reset_seen_reg && (axi_ready || apb_pready);
     broken[I_READY_BEFORE_START] = rst_n && axi_ready && !init_start_reg;
     broken[I_READY_BEFORE_STATUS] = rst_n && status_zero && ready_seen_reg &&
         ready_at_reg <= setup_at_reg;
     broken[I_READY_BEFORE_IRQ] = rst_n && ready_seen_reg && enable_at_ready_reg &&
         ready_age_reg == 2'(IRQ_MARGIN) && !irq_seen_reg && !irq;
-    broken[I_APB_FIRST_WAIT] = rst_n && setup_reg && access && pready;
-    broken[I_APB_SECOND_WAIT] = rst_n && waiting_reg && access && !pready;
+    broken[I_APB_FIRST_WAIT] = rst_n && setup_reg && access && apb_pready;
+    broken[I_APB_SECOND_WAIT] = rst_n && waiting_reg && access && !apb_pready;
   end
 
-  // REPORTING
-  int unsigned concurrent_fails[RULES];
-  int unsigned immediate_fails [RULES];
+  localparam string RULE_KIND = "reset";
+  localparam string RULE_NAMES[RULES] = '{
+      "no_ready_in_reset",
+      "no_axi_ready_before_init_start",
+      "no_axi_ready_while_status_shows_init",
+      "no_axi_ready_before_init_irq",
+      "apb_first_access_cycle_waits",
+      "apb_second_access_cycle_ends"
+  };
+  localparam bit [RULES-1:0] CHECKED_IN_RESET = '1;
 
-  function automatic void report(input int unsigned index, input bit immediate, input string name);
-    if (index >= RULES) return;
-    if (immediate) immediate_fails[index]++;
-    else concurrent_fails[index]++;
-    if (FATAL) $error("%m: reset rule %s broken", name);
-    else if (!immediate) $display("%m: reset rule %s broken at %0t", name, $time);
-  endfunction
-
-  // Checked in reset as well, so none has a disable
-  `define KMC_RESET_PROPERTY(name, index) \
-  name: assert property (@(posedge clk) !broken[index]) \
-    else report(index, 1'b0, `"name`");
-
-  `KMC_RESET_PROPERTY(no_ready_in_reset, I_READY_IN_RESET)
-  `KMC_RESET_PROPERTY(no_axi_ready_before_init_start, I_READY_BEFORE_START)
-  `KMC_RESET_PROPERTY(no_axi_ready_while_status_shows_init, I_READY_BEFORE_STATUS)
-  `KMC_RESET_PROPERTY(no_axi_ready_before_init_irq, I_READY_BEFORE_IRQ)
-  `KMC_RESET_PROPERTY(apb_first_access_cycle_waits, I_APB_FIRST_WAIT)
-  `KMC_RESET_PROPERTY(apb_second_access_cycle_ends, I_APB_SECOND_WAIT)
-
-  `undef KMC_RESET_PROPERTY
-
-  // IMMEDIATE FORM FOR FORMAL
-  `define KMC_RESET_ASSERT(name, index) \
-  name: assert (!broken[index]) else report(index, 1'b1, `"name`");
-
-  always @(posedge clk) begin : immediate
-    `KMC_RESET_ASSERT(no_ready_in_reset, I_READY_IN_RESET)
-    `KMC_RESET_ASSERT(no_axi_ready_before_init_start, I_READY_BEFORE_START)
-    `KMC_RESET_ASSERT(no_axi_ready_while_status_shows_init, I_READY_BEFORE_STATUS)
-    `KMC_RESET_ASSERT(no_axi_ready_before_init_irq, I_READY_BEFORE_IRQ)
-    `KMC_RESET_ASSERT(apb_first_access_cycle_waits, I_APB_FIRST_WAIT)
-    `KMC_RESET_ASSERT(apb_second_access_cycle_ends, I_APB_SECOND_WAIT)
-  end
-
-  `undef KMC_RESET_ASSERT
+`include "kmc_rule_report.svh"
 
 endmodule

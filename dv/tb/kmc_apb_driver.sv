@@ -1,16 +1,5 @@
 module kmc_apb_driver (
-    input  logic        clk,
-    input  logic        rst_n,
-    output logic        psel,
-    output logic        penable,
-    output logic        pwrite,
-    output logic [11:0] paddr,
-    output logic [31:0] pwdata,
-    output logic [ 3:0] pstrb,
-    output logic [ 2:0] pprot,
-    input  logic [31:0] prdata,
-    input  logic        pready,
-    input  logic        pslverr
+`include "kmc_apb_master_ports.svh"
 );
 
   localparam int MAX_WAIT = 16;

@@ -223,19 +223,17 @@ module kmc_axi_master #(
   assign arprot  = 3'b000;
 
   // PRESENTING REQUESTS
+  // Address channel fields in the order of the AR and AW ports
+  function automatic bit [66:0] address_fields(axi_cmd_t cmd);
+    return {cmd.id, cmd.addr, cmd.len, cmd.size, cmd.burst, cmd.lock, cmd.qos, cmd.urgent};
+  endfunction
+
   task automatic present_ar();
     axi_cmd_t cmd;
     cmd = ar_queue[PORT].pop_front();
     ar_handle = cmd.handle;
-    arvalid  <= 1'b1;
-    arid     <= cmd.id;
-    araddr   <= cmd.addr;
-    arlen    <= cmd.len;
-    arsize   <= cmd.size;
-    arburst  <= cmd.burst;
-    arlock   <= cmd.lock;
-    arqos    <= cmd.qos;
-    arurgent <= cmd.urgent;
+    arvalid <= 1'b1;
+    {arid, araddr, arlen, arsize, arburst, arlock, arqos, arurgent} <= address_fields(cmd);
   endtask
 
   task automatic present_aw();
@@ -244,15 +242,8 @@ module kmc_axi_master #(
     aw_handle = cmd.handle;
     aw_presented[PORT] = cmd.seq + 1;
     writes_open[PORT]++;
-    awvalid  <= 1'b1;
-    awid     <= cmd.id;
-    awaddr   <= cmd.addr;
-    awlen    <= cmd.len;
-    awsize   <= cmd.size;
-    awburst  <= cmd.burst;
-    awlock   <= cmd.lock;
-    awqos    <= cmd.qos;
-    awurgent <= cmd.urgent;
+    awvalid <= 1'b1;
+    {awid, awaddr, awlen, awsize, awburst, awlock, awqos, awurgent} <= address_fields(cmd);
   endtask
 
   task automatic present_w();

@@ -4,35 +4,11 @@ module kmc_firmware #(
     parameter int NUM_PORTS    = 4,
     parameter int NUM_CHANNELS = 2
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    output logic        psel,
-    output logic        penable,
-    output logic        pwrite,
-    output logic [11:0] paddr,
-    output logic [31:0] pwdata,
-    output logic [ 3:0] pstrb,
-    output logic [ 2:0] pprot,
-    input  logic [31:0] prdata,
-    input  logic        pready,
-    input  logic        pslverr,
-    input  logic        irq
+    input  logic        irq,
+`include "kmc_apb_master_ports.svh"
 );
 
-  kmc_apb_driver u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
+  kmc_apb_driver u_apb (.*);
 
   // REGISTER FIELDS
   localparam bit [11:0] REG_MAP = `KMC_REG_MAP0;

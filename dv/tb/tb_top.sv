@@ -151,47 +151,6 @@ module tb_top #(
         .rvalid  (s_axi_rvalid[p]),
         .rready  (s_axi_rready[p])
     );
-
-    logic [31:0] writes_pending;
-    logic [31:0] reads_pending;
-
-    kmc_axi_chk u_axi_chk (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .awid          (s_axi_awid[p*8+:8]),
-        .awaddr        (s_axi_awaddr[p*40+:40]),
-        .awlen         (s_axi_awlen[p*8+:8]),
-        .awsize        (s_axi_awsize[p*3+:3]),
-        .awburst       (s_axi_awburst[p*2+:2]),
-        .awqos         (s_axi_awqos[p*4+:4]),
-        .awvalid       (s_axi_awvalid[p]),
-        .awready       (s_axi_awready[p]),
-        .wdata         (s_axi_wdata[p*256+:256]),
-        .wstrb         (s_axi_wstrb[p*32+:32]),
-        .wlast         (s_axi_wlast[p]),
-        .wvalid        (s_axi_wvalid[p]),
-        .wready        (s_axi_wready[p]),
-        .bid           (s_axi_bid[p*8+:8]),
-        .bresp         (s_axi_bresp[p*2+:2]),
-        .bvalid        (s_axi_bvalid[p]),
-        .bready        (s_axi_bready[p]),
-        .arid          (s_axi_arid[p*8+:8]),
-        .araddr        (s_axi_araddr[p*40+:40]),
-        .arlen         (s_axi_arlen[p*8+:8]),
-        .arsize        (s_axi_arsize[p*3+:3]),
-        .arburst       (s_axi_arburst[p*2+:2]),
-        .arqos         (s_axi_arqos[p*4+:4]),
-        .arvalid       (s_axi_arvalid[p]),
-        .arready       (s_axi_arready[p]),
-        .rid           (s_axi_rid[p*8+:8]),
-        .rdata         (s_axi_rdata[p*256+:256]),
-        .rresp         (s_axi_rresp[p*2+:2]),
-        .rlast         (s_axi_rlast[p]),
-        .rvalid        (s_axi_rvalid[p]),
-        .rready        (s_axi_rready[p]),
-        .writes_pending(writes_pending),
-        .reads_pending (reads_pending)
-    );
   end
 
   // FIRMWARE AND APB
@@ -214,21 +173,6 @@ module tb_top #(
       .irq    (irq)
   );
 
-  kmc_apb_chk u_apb_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (apb_psel),
-      .penable(apb_penable),
-      .pwrite (apb_pwrite),
-      .paddr  (apb_paddr),
-      .pwdata (apb_pwdata),
-      .pstrb  (apb_pstrb),
-      .pprot  (apb_pprot),
-      .prdata (apb_prdata),
-      .pslverr(apb_pslverr),
-      .pready (apb_pready)
-  );
-
   // RESET RULES AT THE PORTS
   logic [31:0] reset_releases;
   logic [31:0] reset_first_apb;
@@ -239,29 +183,12 @@ module tb_top #(
   kmc_reset_chk #(
       .NUM_PORTS(NUM_PORTS)
   ) u_reset_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .irq      (irq),
-      .awvalid  (s_axi_awvalid),
-      .awready  (s_axi_awready),
-      .wvalid   (s_axi_wvalid),
-      .wready   (s_axi_wready),
-      .arvalid  (s_axi_arvalid),
-      .arready  (s_axi_arready),
-      .psel     (apb_psel),
-      .penable  (apb_penable),
-      .pwrite   (apb_pwrite),
-      .paddr    (apb_paddr),
-      .pwdata   (apb_pwdata),
-      .pstrb    (apb_pstrb),
-      .prdata   (apb_prdata),
-      .pready   (apb_pready),
-      .pslverr  (apb_pslverr),
       .releases (reset_releases),
       .first_apb(reset_first_apb),
       .first_ar (reset_first_ar),
       .first_aw (reset_first_aw),
-      .first_w  (reset_first_w)
+      .first_w  (reset_first_w),
+      .*
   );
 
   // PHY SETTINGS
@@ -321,6 +248,21 @@ module tb_top #(
   int       next_target[NUM_CHANNELS][2];
   int       rotation_errors;
 
+  // Command in slot s of channel c
+  function automatic phy_cmd_t slot_command(int c, int s);
+    phy_cmd_t cmd;
+    cmd.cycle = cycle;
+    cmd.slot = s;
+    cmd.kind = int'(phy_cmd_type[(c*2+s)*4+:4]);
+    cmd.rank = int'(phy_cmd_rank[c*2+s]);
+    cmd.bank = int'(phy_cmd_bank[(c*2+s)*4+:4]);
+    cmd.row = int'(phy_cmd_row[(c*2+s)*18+:18]);
+    cmd.col = int'(phy_cmd_col[(c*2+s)*5+:5]);
+    cmd.mra = int'(phy_cmd_mra[(c*2+s)*8+:8]);
+    cmd.mrd = int'(phy_cmd_mrd[(c*2+s)*8+:8]);
+    return cmd;
+  endfunction
+
   // TESTBENCH ERRORS
   int       tb_errors;
 
@@ -331,15 +273,15 @@ module tb_top #(
 
   // PHY MODELS
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    // COMMAND SLOTS OF THE CHANNEL
+    wire [            `KMC_SLOTS-1:0] cmd_valid = phy_cmd_valid[c*2+:2];
+    wire [ `KMC_SLOTS*`KMC_CMD_W-1:0] cmd_type = phy_cmd_type[c*8+:8];
+    wire [`KMC_SLOTS*`KMC_RANK_W-1:0] cmd_rank = phy_cmd_rank[c*2+:2];
+    wire [`KMC_SLOTS*`KMC_BANK_W-1:0] cmd_bank = phy_cmd_bank[c*8+:8];
+
     kmc_phy_model #(
         .CHANNEL(c)
     ) u_phy (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .cmd_valid    (phy_cmd_valid[c*2+:2]),
-        .cmd_type     (phy_cmd_type[c*8+:8]),
-        .cmd_rank     (phy_cmd_rank[c*2+:2]),
-        .cmd_bank     (phy_cmd_bank[c*8+:8]),
         .cmd_row      (phy_cmd_row[c*36+:36]),
         .cmd_col      (phy_cmd_col[c*10+:10]),
         .cmd_mra      (phy_cmd_mra[c*16+:16]),
@@ -357,23 +299,19 @@ module tb_top #(
         .freq_point   (phy_freq_point[c*2+:2]),
         .freq_ack     (phy_freq_ack[c]),
         .dram_reset_n (phy_dram_reset_n[c]),
-        .ready        (phy_ready[c])
+        .ready        (phy_ready[c]),
+        .*
     );
 
     kmc_protocol_chk u_protocol_chk (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .cmd_valid(phy_cmd_valid[c*2+:2]),
-        .cmd_type (phy_cmd_type[c*8+:8]),
-        .cmd_rank (phy_cmd_rank[c*2+:2]),
-        .cmd_bank (phy_cmd_bank[c*8+:8]),
         .timing   (phy_timing),
         .quiet    (ports_quiet),
         .pd_enable(reach_pd_enable),
         .sr_enable(reach_sr_enable),
         .pd_idle  (reach_pd_idle),
         .sr_idle  (reach_sr_idle),
-        .postpone (reach_postpone)
+        .postpone (reach_postpone),
+        .*
     );
 
     always @(phy_update) begin
@@ -407,21 +345,15 @@ module tb_top #(
       end else begin
         for (int s = 0; s < 2; s++) begin
           if (phy_cmd_valid[c*2+s]) begin
-            cmd.cycle = cycle;
-            cmd.slot = s;
-            cmd.kind = int'(phy_cmd_type[(c*2+s)*4+:4]);
-            cmd.rank = int'(phy_cmd_rank[c*2+s]);
-            cmd.bank = int'(phy_cmd_bank[(c*2+s)*4+:4]);
-            cmd.row = int'(phy_cmd_row[(c*2+s)*18+:18]);
-            cmd.col = int'(phy_cmd_col[(c*2+s)*5+:5]);
-            cmd.mra = int'(phy_cmd_mra[(c*2+s)*8+:8]);
-            cmd.mrd = int'(phy_cmd_mrd[(c*2+s)*8+:8]);
+            cmd = slot_command(c, s);
             command_count[c][cmd.kind]++;
             if (log_commands) command_log[c].push_back(cmd);
             if (cmd.kind == `KMC_CMD_RD) read_owner.push_back(-1);
             if (cmd.kind == `KMC_CMD_MRR) read_owner.push_back(cmd.mra == 4 ? cmd.rank : -1);
             if (cmd.kind inside {`KMC_CMD_REFAB, `KMC_CMD_REFPB, `KMC_CMD_REFP2B})
               note_refresh(c, cmd);
+            aim_phy_command(c, cmd);
+            ecc_phy_command(c, cmd);
           end
         end
         if (phy_rd_valid[c]) begin

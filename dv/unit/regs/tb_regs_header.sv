@@ -24,19 +24,11 @@ module tb_regs_header;
       .NUM_PORTS   (4),
       .NUM_CHANNELS(2)
   ) u_fw (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
       .prdata (32'h0),
       .pready (1'b0),
       .pslverr(1'b0),
-      .irq    (1'b0)
+      .irq    (1'b0),
+      .*
   );
 
   // The transaction model linked in for the firmware asks the PHY model for

@@ -1,0 +1,12 @@
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [11:0] paddr,
+    output logic [31:0] pwdata,
+    output logic [ 3:0] pstrb,
+    output logic [ 2:0] pprot,
+    input  logic [31:0] prdata,
+    input  logic        pready,
+    input  logic        pslverr
