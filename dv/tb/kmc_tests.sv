@@ -730,15 +730,19 @@
   // The refresh count of each rank must stay within the debt limits of the
   // time that passed, and no bank may go P + 1 rotations without a refresh.
   function automatic void check_refresh(string what);
-    int     interval;
-    int     rotation;
-    int     postpone;
-    int     pullin;
-    int     gran;
+    check_refresh_of_set(0, what, 0);
+  endfunction
+
+  // A window of fewer than least intervals fails, because it cannot show the debt limits.
+  function automatic void check_refresh_of_set(int set, string what, int least);
+    int interval;
+    int rotation;
+    int postpone;
+    int pullin;
+    int gran;
     longint expected;
-    gran = u_fw.timing[0].gran;
-    interval = gran == `KMC_REFGRAN_AB ? u_fw.timing[0].refi
-        : gran == `KMC_REFGRAN_PB ? u_fw.timing[0].refipb : u_fw.timing[0].refip2b;
+    gran = u_fw.timing[set].gran;
+    interval = u_fw.refresh_interval(set);
     rotation = gran == `KMC_REFGRAN_AB ? interval : gran == `KMC_REFGRAN_PB ? 16 * interval : 8 * interval;
     postpone = int'(u_fw.ref0[7:4]);
     pullin = int'(u_fw.ref0[11:8]);
@@ -746,8 +750,10 @@
     for (int c = 0; c < NUM_CHANNELS; c++)
       for (int r = 0; r < 2; r++) begin
         expected = refresh_time[c][r] / interval;
-        $display("[%0d] %s refresh channel %0d rank %0d: %0d commands, %0d intervals", cycle, what, c,
-                 r, refresh_commands[c][r], expected);
+        $display("[%0d] %s refresh channel %0d rank %0d: %0d commands, %0d intervals", cycle, what, c, r,
+                 refresh_commands[c][r], expected);
+        if (expected < least)
+          tb_error($sformatf("%s: window of %0d intervals is too short", what, expected));
         if (refresh_commands[c][r] > expected + postpone + pullin + 2
             || refresh_commands[c][r] + postpone + pullin + 2 < expected)
           tb_error($sformatf("%s: channel %0d rank %0d issued %0d refreshes over %0d intervals (P %0d, L %0d)",

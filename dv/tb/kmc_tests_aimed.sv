@@ -78,40 +78,25 @@
     aim_advance(c);
   endfunction
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_aim_phy
-    always @(posedge clk) begin
-      if (rst_n) begin
-        for (int s = 0; s < 2; s++) begin
-          if (phy_cmd_valid[c*2+s]) begin
-            int kind;
-            int rank;
-            int bank;
-            int col;
-            longint key;
-            kind = aim_kind(c, s);
-            rank = int'(phy_cmd_rank[c*2+s]);
-            bank = int'(phy_cmd_bank[(c*2+s)*4+:4]);
-            col  = int'(phy_cmd_col[(c*2+s)*5+:5]);
-            if (kind == int'(`KMC_CMD_ACT)) aim_open_row[c][rank][bank] = int'(phy_cmd_row[(c*2+s)*18+:18]);
-            if (aim_scrub_watch && aim_open_row[c][rank][bank] == ROW_SCRUB && col < ECC_FIRST_CHECK_COL) begin
-              key = track_key(c, rank, bank, ROW_SCRUB, col);
-              if (kind == int'(`KMC_CMD_WR)) begin
-                aim_last_wr[key] = cycle;
-                if (aim_race_rd.exists(key)) begin
-                  aim_race_writes[key]++;
-                  if (aim_race_writes[key] == 2)
-                    $display("[%0d] channel %0d rank %0d bank %0d column %0d: two WRs after the scrub RD at %0d, write accepted at %0d, scrub RD of the line before at %0d",
-                             cycle, c, rank, bank, col, aim_race_rd[key], aim_write_accept[key], aim_race_before[key]);
-                end
-              end else if (kind == int'(`KMC_CMD_RD)) begin
-                aim_scrub_read(c, rank, bank, col);
-              end
-            end
-          end
+  // Called by the PHY monitor of tb_top for every command placed
+  function automatic void aim_phy_command(int c, phy_cmd_t cmd);
+    longint key;
+    if (cmd.kind == int'(`KMC_CMD_ACT)) aim_open_row[c][cmd.rank][cmd.bank] = cmd.row;
+    if (aim_scrub_watch && aim_open_row[c][cmd.rank][cmd.bank] == ROW_SCRUB && cmd.col < ECC_FIRST_CHECK_COL) begin
+      key = track_key(c, cmd.rank, cmd.bank, ROW_SCRUB, cmd.col);
+      if (cmd.kind == int'(`KMC_CMD_WR)) begin
+        aim_last_wr[key] = cycle;
+        if (aim_race_rd.exists(key)) begin
+          aim_race_writes[key]++;
+          if (aim_race_writes[key] == 2)
+            $display("[%0d] channel %0d rank %0d bank %0d column %0d: two WRs after the scrub RD at %0d, write accepted at %0d, scrub RD of the line before at %0d",
+                     cycle, c, cmd.rank, cmd.bank, cmd.col, aim_race_rd[key], aim_write_accept[key], aim_race_before[key]);
         end
+      end else if (cmd.kind == int'(`KMC_CMD_RD)) begin
+        aim_scrub_read(c, cmd.rank, cmd.bank, cmd.col);
       end
     end
-  end
+  endfunction
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_aim_aw
     always @(posedge clk)

@@ -65,35 +65,7 @@
   // The set in force decides the refresh granularity, so after a switch to
   // set 1 only its own refresh command may issue, at its own interval.
   function automatic void cover_check_refresh(int set, string what);
-    int interval;
-    int rotation;
-    int postpone;
-    int pullin;
-    int gran;
-    longint expected;
-    gran = u_fw.timing[set].gran;
-    interval = u_fw.refresh_interval(set);
-    rotation = gran == `KMC_REFGRAN_AB ? interval : gran == `KMC_REFGRAN_PB ? 16 * interval : 8 * interval;
-    postpone = int'(u_fw.ref0[7:4]);
-    pullin = int'(u_fw.ref0[11:8]);
-    /* verilator unroll_disable */
-    for (int c = 0; c < NUM_CHANNELS; c++)
-      for (int r = 0; r < 2; r++) begin
-        expected = refresh_time[c][r] / interval;
-        $display("[%0d] %s refresh channel %0d rank %0d: %0d commands, %0d intervals", cycle, what, c, r,
-                 refresh_commands[c][r], expected);
-        if (expected < 4)
-          tb_error($sformatf("%s: window of %0d intervals is too short", what, expected));
-        if (refresh_commands[c][r] > expected + postpone + pullin + 2
-            || refresh_commands[c][r] + postpone + pullin + 2 < expected)
-          tb_error($sformatf("%s: channel %0d rank %0d issued %0d refreshes over %0d intervals (P %0d, L %0d)",
-                             what, c, r, refresh_commands[c][r], expected, postpone, pullin));
-        /* verilator unroll_disable */
-        for (int b = 0; b < 16; b++)
-          if (bank_gap_max[c][r][b] > longint'(postpone + 1) * rotation)
-            tb_error($sformatf("%s: channel %0d rank %0d bank %0d went %0d ticks without refresh, deadline %0d",
-                               what, c, r, b, bank_gap_max[c][r][b], (postpone + 1) * rotation));
-      end
+    check_refresh_of_set(set, what, 4);
   endfunction
 
   task automatic cover_set1_window(traffic_t t, string what);
@@ -189,54 +161,11 @@
   // raises its interrupt and INIT_ERROR, and initialization still ends once
   // the late acknowledge arrives.
   task automatic test_train_timeout();
-    bit [31:0] value;
-    int timeouts_seen;
     traffic_t t;
-    u_fw.defaults(1'b0);
-    u_fw.train_timeout = 300;
-    csr_train_limit = 300;
-    phy_train_latency = 2000;
-    timing_active = 0;
-    clock_period_ps = u_fw.period_ps(u_fw.timing[0].point);
-    phy_tick_ns = real'(clock_period_ps) / 2000.0;
-    foreach (phy_point_known[p]) phy_point_known[p] = 1'b0;
-    sync_points();
-    phy_timing = u_fw.image(0);
-    phy_postpone = int'(u_fw.ref0[7:4]);
-    phy_fill_zero = u_fw.ecc_enable;
-    ->phy_update;
-    rst_n <= 1'b0;
-    idle(10);
-    /* verilator unroll_disable */
-    for (int p = 0; p < NUM_PORTS; p++) flush(p);
-    txn_clear();
-    u_fw.forget();
-    rst_n <= 1'b1;
-    @(posedge clk);
-    clear_refresh_stats();
-    txn_configure(u_fw.map_image(), NUM_PORTS, NUM_CHANNELS, int'(u_fw.ecc_enable));
-    txn_set_unwritten(phy_fill_zero ? UNWRITTEN_CONSTANT : UNWRITTEN_PATTERN, 0);
-    u_fw.configure();
+    reset_with_late_training();
 
     // Time-out, then init_done
-    csr_irq_only(u_fw.IRQ_TRAIN_TIMEOUT);
-    u_fw.write_reg(`KMC_REG_CTRL, 32'(1 << u_fw.CTRL_INIT_START));
-    u_fw.init_started = 1'b1;
-    csr_expect_irq(u_fw.IRQ_TRAIN_TIMEOUT, 20000, "train_timeout");
-    u_fw.check_reg(`KMC_REG_STATUS, 32'(1 << u_fw.STATUS_INIT_ERROR), 32'(1 << u_fw.STATUS_INIT_ERROR));
-    u_fw.write_reg(`KMC_REG_IRQ_ENABLE, 32'(1 << u_fw.IRQ_INIT_DONE));
-    csr_expect_irq(u_fw.IRQ_INIT_DONE, 20000, "init_done");
-    u_fw.check_reg(`KMC_REG_STATUS, 32'(1 << u_fw.STATUS_INIT_DONE), 32'(1 << u_fw.STATUS_INIT_DONE));
-    u_fw.init_done = 1'b1;
-    timeouts_seen = csr_train_timeouts;
-    csr_train_limit = 0;
-    phy_train_latency = 20;
-    ->phy_update;
-    u_fw.write_reg(`KMC_REG_REF0, u_fw.ref0);
-    u_fw.commit();
-    u_fw.read_reg(csr_counter(u_fw.CNT_TRAIN_TIMEOUT), value);
-    if (value != 32'(timeouts_seen) || timeouts_seen == 0)
-      tb_error($sformatf("CNT_TRAIN_TIMEOUT %0d, %0d late training steps seen", value, timeouts_seen));
+    finish_late_training();
 
     // Traffic after the late bring-up
     t = line_traffic(64'h1C00_0000, 4096, 50);

@@ -384,13 +384,9 @@
                          txn_lines(CSR_STAT_SLVERR) - slverr_before, txn_lines(STAT_ECC_SLVERR_SURE) - sure_before));
   endtask
 
-  task automatic test_irq();
-    bit [31:0] value;
-    int timeouts_seen;
-    int rises;
-    switch_t result;
-
-    // Bring-up with a PHY that acknowledges training long after TRAIN_TIMEOUT
+  // Reset and set-up with a PHY that acknowledges training long after
+  // TRAIN_TIMEOUT
+  task automatic reset_with_late_training();
     u_fw.defaults(1'b0);
     u_fw.train_timeout = 300;
     csr_train_limit = 300;
@@ -416,16 +412,12 @@
     txn_configure(u_fw.map_image(), NUM_PORTS, NUM_CHANNELS, int'(u_fw.ecc_enable));
     txn_set_unwritten(phy_fill_zero ? UNWRITTEN_CONSTANT : UNWRITTEN_PATTERN, 0);
     u_fw.configure();
+  endtask
 
-    // switch_error: a start before initialization is refused
-    csr_irq_only(IRQ_SWITCH_ERROR);
-    u_fw.start_switch();
-    csr_expect_irq(IRQ_SWITCH_ERROR, 200, "switch_error");
-    u_fw.check_reg(`KMC_REG_SWITCH_STATUS, 32'h2, 32'h3);
-    u_fw.check_reg(`KMC_REG_STATUS, 32'(1 << STATUS_SWITCH_ERROR), 32'(1 << STATUS_SWITCH_ERROR));
-    switch_error_seen = 1'b1;
-
-    // train_timeout, then init_done once the late acknowledge arrives
+  // Training times out, then init_done follows the late acknowledge
+  task automatic finish_late_training();
+    bit [31:0] value;
+    int timeouts_seen;
     csr_irq_only(u_fw.IRQ_TRAIN_TIMEOUT);
     u_fw.write_reg(`KMC_REG_CTRL, 32'(1 << u_fw.CTRL_INIT_START));
     u_fw.init_started = 1'b1;
@@ -444,6 +436,25 @@
     u_fw.read_reg(csr_counter(u_fw.CNT_TRAIN_TIMEOUT), value);
     if (value != 32'(timeouts_seen) || timeouts_seen == 0)
       tb_error($sformatf("CNT_TRAIN_TIMEOUT %0d, %0d late training steps seen", value, timeouts_seen));
+  endtask
+
+  task automatic test_irq();
+    bit [31:0] value;
+    int rises;
+    switch_t result;
+
+    reset_with_late_training();
+
+    // switch_error: a start before initialization is refused
+    csr_irq_only(IRQ_SWITCH_ERROR);
+    u_fw.start_switch();
+    csr_expect_irq(IRQ_SWITCH_ERROR, 200, "switch_error");
+    u_fw.check_reg(`KMC_REG_SWITCH_STATUS, 32'h2, 32'h3);
+    u_fw.check_reg(`KMC_REG_STATUS, 32'(1 << STATUS_SWITCH_ERROR), 32'(1 << STATUS_SWITCH_ERROR));
+    switch_error_seen = 1'b1;
+
+    // train_timeout, then init_done once the late acknowledge arrives
+    finish_late_training();
 
     // switch_done from a switch under light traffic
     /* verilator unroll_disable */

@@ -150,73 +150,58 @@
     return track_key(channel, rank, bank, row, lcol);
   endfunction
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ecc_monitor
-    always @(posedge clk) begin
-      if (rst_n) begin
-        for (int s = 0; s < 2; s++) begin
-          if (phy_cmd_valid[c*2+s]) begin
-            int kind;
-            int rank;
-            int bank;
-            int col;
-            longint key;
-            kind = int'(phy_cmd_type[(c*2+s)*4+:4]);
-            rank = int'(phy_cmd_rank[c*2+s]);
-            bank = int'(phy_cmd_bank[(c*2+s)*4+:4]);
-            col  = int'(phy_cmd_col[(c*2+s)*5+:5]);
-            if (kind == int'(`KMC_CMD_ACT)) open_rows[c][rank][bank] = int'(phy_cmd_row[(c*2+s)*18+:18]);
-            if (kind == int'(`KMC_CMD_RD) || kind == int'(`KMC_CMD_WR)) begin
-              last_column_cycle = cycle;
-              if (col >= ECC_FIRST_CHECK_COL) check_columns[c]++;
-              else data_columns[c]++;
-              if (ecc_track) begin
-                key = track_key(c, rank, bank, open_rows[c][rank][bank], col);
-                if (kind == int'(`KMC_CMD_WR)) begin
-                  track_last_wr[key] = cycle;
-                  if (!track_first_wr.exists(key)) track_first_wr[key] = cycle;
-                end else begin
-                  if (track_first_wr.exists(key)) track_late_reads[key]++;
-                  // A read that finds an AXI write to its line accepted well
-                  // before and not yet issued was queued ahead of that write.
-                  if (track_aw.exists(key) && track_aw[key] + 8 < cycle &&
-                      (!track_last_wr.exists(key) || track_last_wr[key] < track_aw[key]))
-                    scrub_races++;
-                  track_last_rd[key] = cycle;
-                  if (open_rows[c][rank][bank] == watch_row && col < ECC_FIRST_CHECK_COL) watch_row_reads++;
-                end
-              end
-              if (ecc_track && watch_row >= 0 && col < ECC_FIRST_CHECK_COL) begin
-                key = track_key(c, rank, bank, open_rows[c][rank][bank], col);
-                if (open_rows[c][rank][bank] != watch_row) begin
-                  if (kind == int'(`KMC_CMD_RD)) begin
-                    rmw_reads[c]++;
-                    rmw_reads_since[c]++;
-                  end
-                end else if (kind == int'(`KMC_CMD_WR)) begin
-                  watch_row_writes++;
-                end else if (rank == scrub_next_rank[c] && bank == scrub_next_bank[c] &&
-                             col == scrub_next_col[c]) begin
-                  if (!recently_accessed(key)) begin
-                    scrub_reads[c]++;
-                    scrub_read_cycles[c].push_back(cycle);
-                    scrub_read_at[key] = cycle;
-                    scrub_read_lines.push_back(key);
-                    if (rmw_reads_since[c] > rmw_reads_most[c]) rmw_reads_most[c] = rmw_reads_since[c];
-                    rmw_reads_since[c] = 0;
-                  end
-                  scrub_next_col[c] = (scrub_next_col[c] + 1) % ECC_FIRST_CHECK_COL;
-                  if (scrub_next_col[c] == 0) begin
-                    scrub_next_bank[c] = (scrub_next_bank[c] + 1) % 16;
-                    if (scrub_next_bank[c] == 0) scrub_next_rank[c] = 1 - scrub_next_rank[c];
-                  end
-                end
-              end
-            end
+  // Called by the PHY monitor of tb_top for every command placed
+  function automatic void ecc_phy_command(int c, phy_cmd_t cmd);
+    longint key;
+    if (cmd.kind == int'(`KMC_CMD_ACT)) open_rows[c][cmd.rank][cmd.bank] = cmd.row;
+    if (cmd.kind == int'(`KMC_CMD_RD) || cmd.kind == int'(`KMC_CMD_WR)) begin
+      last_column_cycle = cycle;
+      if (cmd.col >= ECC_FIRST_CHECK_COL) check_columns[c]++;
+      else data_columns[c]++;
+      if (ecc_track) begin
+        key = track_key(c, cmd.rank, cmd.bank, open_rows[c][cmd.rank][cmd.bank], cmd.col);
+        if (cmd.kind == int'(`KMC_CMD_WR)) begin
+          track_last_wr[key] = cycle;
+          if (!track_first_wr.exists(key)) track_first_wr[key] = cycle;
+        end else begin
+          if (track_first_wr.exists(key)) track_late_reads[key]++;
+          // A read that finds an AXI write to its line accepted well
+          // before and not yet issued was queued ahead of that write.
+          if (track_aw.exists(key) && track_aw[key] + 8 < cycle &&
+              (!track_last_wr.exists(key) || track_last_wr[key] < track_aw[key]))
+            scrub_races++;
+          track_last_rd[key] = cycle;
+          if (open_rows[c][cmd.rank][cmd.bank] == watch_row && cmd.col < ECC_FIRST_CHECK_COL) watch_row_reads++;
+        end
+      end
+      if (ecc_track && watch_row >= 0 && cmd.col < ECC_FIRST_CHECK_COL) begin
+        key = track_key(c, cmd.rank, cmd.bank, open_rows[c][cmd.rank][cmd.bank], cmd.col);
+        if (open_rows[c][cmd.rank][cmd.bank] != watch_row) begin
+          if (cmd.kind == int'(`KMC_CMD_RD)) begin
+            rmw_reads[c]++;
+            rmw_reads_since[c]++;
+          end
+        end else if (cmd.kind == int'(`KMC_CMD_WR)) begin
+          watch_row_writes++;
+        end else if (cmd.rank == scrub_next_rank[c] && cmd.bank == scrub_next_bank[c] &&
+                     cmd.col == scrub_next_col[c]) begin
+          if (!recently_accessed(key)) begin
+            scrub_reads[c]++;
+            scrub_read_cycles[c].push_back(cycle);
+            scrub_read_at[key] = cycle;
+            scrub_read_lines.push_back(key);
+            if (rmw_reads_since[c] > rmw_reads_most[c]) rmw_reads_most[c] = rmw_reads_since[c];
+            rmw_reads_since[c] = 0;
+          end
+          scrub_next_col[c] = (scrub_next_col[c] + 1) % ECC_FIRST_CHECK_COL;
+          if (scrub_next_col[c] == 0) begin
+            scrub_next_bank[c] = (scrub_next_bank[c] + 1) % 16;
+            if (scrub_next_bank[c] == 0) scrub_next_rank[c] = 1 - scrub_next_rank[c];
           end
         end
       end
     end
-  end
+  endfunction
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ecc_window
     always @(posedge clk) scrub_window[c] = int'(g_channel[c].u_phy.read_latency);

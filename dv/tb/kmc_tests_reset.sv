@@ -146,23 +146,15 @@
     return round == 0 ? 1 : round == 1 ? 2 : range(3, 20);
   endfunction
 
-  // RESET AND THE FIRST ACCESSES
-  // The APB read of ID is queued at the release edge, so it is in its setup phase in cycle R.
-  // The AXI read of a lost line and the write are queued during reset, and the masters present
-  // them at the first edge that AXI allows after the release.
-  task automatic reset_now(longint base, int length, bit ecc, string what);
-    bit [31:0] value;
-    bit error;
+  // Every queued APB access has ended and the bus is idle
+  task automatic wait_apb_quiet();
     do @(posedge clk);
     while (u_fw.u_apb.requests.size() != 0 || u_fw.u_apb.completed != u_fw.u_apb.issued ||
            apb_psel);
-    $display("[%0d] %s: reset of %0d cycles", cycle, what, length);
-    rst_n <= 1'b0;
-    traffic_stop = 1'b1;
+  endtask
 
-    // Testbench state is cleared after the first reset edge, when the masters have dropped
-    // their valids and the PHY models see rst_n low.
-    @(posedge clk);
+  // Testbench, firmware and PHY model state as at power-up, set point 0
+  task automatic clear_for_reset(bit ecc);
     /* verilator unroll_disable */
     for (int p = 0; p < NUM_PORTS; p++) flush(p);
     txn_clear();
@@ -176,6 +168,24 @@
     phy_postpone = int'(u_fw.ref0[7:4]);
     phy_fill_zero = u_fw.ecc_enable;
     ->phy_update;
+  endtask
+
+  // RESET AND THE FIRST ACCESSES
+  // The APB read of ID is queued at the release edge, so it is in its setup phase in cycle R.
+  // The AXI read of a lost line and the write are queued during reset, and the masters present
+  // them at the first edge that AXI allows after the release.
+  task automatic reset_now(longint base, int length, bit ecc, string what);
+    bit [31:0] value;
+    bit error;
+    wait_apb_quiet();
+    $display("[%0d] %s: reset of %0d cycles", cycle, what, length);
+    rst_n <= 1'b0;
+    traffic_stop = 1'b1;
+
+    // Testbench state is cleared after the first reset edge, when the masters have dropped
+    // their valids and the PHY models see rst_n low.
+    @(posedge clk);
+    clear_for_reset(ecc);
     queue_read(0, 1, base, 2, 5, BURST_INCR);
     void'(queue_write(0, 2, base + 64, 2, 5, BURST_INCR, STRB_FULL));
     reset_checked = txn_checked();
@@ -455,28 +465,14 @@
     bit [31:0] value;
     bit [31:0] entry;
     bit error;
-    do @(posedge clk);
-    while (u_fw.u_apb.requests.size() != 0 || u_fw.u_apb.completed != u_fw.u_apb.issued ||
-           apb_psel);
+    wait_apb_quiet();
     $display("[%0d] %s: reset of %0d cycles, APB %s in the first cycle", cycle, what, length,
              apb_write ? "write" : "read");
     rst_n <= 1'b0;
     traffic_stop = 1'b1;
 
     @(negedge clk);
-    /* verilator unroll_disable */
-    for (int p = 0; p < NUM_PORTS; p++) flush(p);
-    txn_clear();
-    u_fw.forget();
-    u_fw.defaults(ecc && ECC_PRESENT != 0);
-    phy_train_latency = 20;
-    timing_active = 0;
-    clock_period_ps = u_fw.period_ps(u_fw.timing[0].point);
-    phy_tick_ns = real'(clock_period_ps) / 2000.0;
-    phy_timing = u_fw.image(0);
-    phy_postpone = int'(u_fw.ref0[7:4]);
-    phy_fill_zero = u_fw.ecc_enable;
-    ->phy_update;
+    clear_for_reset(ecc);
     set_knobs(100, 100, 100);
     /* verilator unroll_disable */
     for (int p = 0; p < NUM_PORTS; p++) begin
