@@ -239,6 +239,11 @@ module tb_axi_port;
     endfunction
   endclass
 
+  // Address channel fields of a burst in the order of the AR and AW ports
+  function automatic logic [66:0] address_fields(Burst b);
+    return {b.id, b.addr[39:0], 8'(b.len - 1), 3'(b.size), 2'(b.kind), b.lock, b.qos, b.urgent};
+  endfunction
+
   // REFERENCE MEMORY AND CHANNEL STORE
   bit [7:0] ref_mem[longint unsigned];
   bit [7:0] store[longint unsigned];  // key * 64 + byte
@@ -476,26 +481,12 @@ module tb_axi_port;
       arvalid <= ar_queue.size() != 0;
       if (ar_queue.size() != 0) begin
         automatic Burst b = ar_queue[0];
-        arid <= b.id;
-        araddr <= b.addr[39:0];
-        arlen <= 8'(b.len - 1);
-        arsize <= 3'(b.size);
-        arburst <= 2'(b.kind);
-        arlock <= b.lock;
-        arqos <= b.qos;
-        arurgent <= b.urgent;
+        {arid, araddr, arlen, arsize, arburst, arlock, arqos, arurgent} <= address_fields(b);
       end
       awvalid <= aw_queue.size() != 0;
       if (aw_queue.size() != 0) begin
         automatic Burst b = aw_queue[0];
-        awid <= b.id;
-        awaddr <= b.addr[39:0];
-        awlen <= 8'(b.len - 1);
-        awsize <= 3'(b.size);
-        awburst <= 2'(b.kind);
-        awlock <= b.lock;
-        awqos <= b.qos;
-        awurgent <= b.urgent;
+        {awid, awaddr, awlen, awsize, awburst, awlock, awqos, awurgent} <= address_fields(b);
       end
       wvalid <= w_data_queue.size() != 0;
       if (w_data_queue.size() != 0) begin
@@ -531,14 +522,7 @@ module tb_axi_port;
         if (ar_queue.size() != 0 && chance(p_arvalid)) begin
           automatic Burst b = ar_queue[0];
           arvalid <= 1'b1;
-          arid <= b.id;
-          araddr <= b.addr[39:0];
-          arlen <= 8'(b.len - 1);
-          arsize <= 3'(b.size);
-          arburst <= 2'(b.kind);
-          arlock <= b.lock;
-          arqos <= b.qos;
-          arurgent <= b.urgent;
+          {arid, araddr, arlen, arsize, arburst, arlock, arqos, arurgent} <= address_fields(b);
         end else begin
           arvalid <= 1'b0;
         end
@@ -550,14 +534,7 @@ module tb_axi_port;
         if (aw_queue.size() != 0 && chance(p_awvalid)) begin
           automatic Burst b = aw_queue[0];
           awvalid <= 1'b1;
-          awid <= b.id;
-          awaddr <= b.addr[39:0];
-          awlen <= 8'(b.len - 1);
-          awsize <= 3'(b.size);
-          awburst <= 2'(b.kind);
-          awlock <= b.lock;
-          awqos <= b.qos;
-          awurgent <= b.urgent;
+          {awid, awaddr, awlen, awsize, awburst, awlock, awqos, awurgent} <= address_fields(b);
         end else begin
           awvalid <= 1'b0;
         end
