@@ -77,78 +77,11 @@ module tb_kmc_csr #(
       .NUM_PORTS   (NP),
       .NUM_CHANNELS(NC),
       .ECC_PRESENT (ECC_PRESENT)
-  ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .apb_psel        (apb_psel),
-      .apb_penable     (apb_penable),
-      .apb_pwrite      (apb_pwrite),
-      .apb_paddr       (apb_paddr),
-      .apb_pwdata      (apb_pwdata),
-      .apb_pstrb       (apb_pstrb),
-      .apb_prdata      (apb_prdata),
-      .apb_pready      (apb_pready),
-      .apb_pslverr     (apb_pslverr),
-      .irq             (irq),
-      .map_cfg         (map_cfg),
-      .ecc_enable      (ecc_enable),
-      .qos_cfg         (qos_cfg),
-      .sched_cfg       (sched_cfg),
-      .ref_cfg         (ref_cfg),
-      .timing_set0     (timing_set0),
-      .timing_set1     (timing_set1),
-      .timing_sel      (timing_sel),
-      .init_start      (init_start),
-      .uc_entry        (uc_entry),
-      .train_timeout   (train_timeout),
-      .store_wr_valid  (store_wr_valid),
-      .store_wr_table  (store_wr_table),
-      .store_index     (store_index),
-      .store_wr_data   (store_wr_data),
-      .store_rd_data   (store_rd_data),
-      .init_busy       (init_busy),
-      .init_done       (init_done),
-      .init_error      (init_error),
-      .ev_train_timeout(ev_train_timeout),
-      .mrr_result      (mrr_result),
-      .ev_rd           (ev_rd),
-      .ev_wr           (ev_wr),
-      .ev_ref          (ev_ref),
-      .ev_decerr       (ev_decerr),
-      .pwr_cfg         (pwr_cfg),
-      .switch_start    (switch_start),
-      .switch_busy     (switch_busy),
-      .switch_done     (switch_done),
-      .switch_refused  (switch_refused),
-      .switch_cost     (switch_cost),
-      .ecc_cfg         (ecc_cfg),
-      .ev_ecc_corr     (ev_ecc_corr),
-      .ev_ecc_uncorr   (ev_ecc_uncorr),
-      .ev_ecc_poison   (ev_ecc_poison),
-      .ev_scrub_corr   (ev_scrub_corr),
-      .ev_scrub_drop   (ev_scrub_drop),
-      .ecc_log_valid   (ecc_log_valid),
-      .ecc_log         (ecc_log),
-      .ev_ref_postponed(ev_ref_postponed),
-      .ev_ref_pullin   (ev_ref_pullin),
-      .ev_ref_overrun  (ev_ref_overrun),
-      .slot0_valid     (slot0_valid),
-      .slot0_type      (slot0_type),
-      .grant_valid     (grant_valid),
-      .grant_port      (grant_port),
-      .grant_write     (grant_write)
-  );
+  ) dut (.*);
 
   always #1 clk = ~clk;
 
-  // CHECK BOOKKEEPING
-  int unsigned checks = 0;
-  int unsigned cycle = 0;
-
-  task automatic fail(input string message);
-    $display("TEST FAILED: %s (cycle %0d)", message, cycle);
-    $fatal(1, "%s", message);
-  endtask
+`include "kmc_unit_bookkeeping.svh"
 
   task automatic check_equal(input string what, input logic [511:0] got,
                              input logic [511:0] expected);
@@ -156,15 +89,6 @@ module tb_kmc_csr #(
     if (got !== expected) begin
       fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, expected));
     end
-  endtask
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MAX_CYCLES) fail("watchdog");
-  end
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(negedge clk);
   endtask
 
   // MICROCODE STORE STAND-IN

@@ -49,67 +49,21 @@ module tb_kmc_init #(
   kmc_init #(
       .NUM_CHANNELS(NC)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start           (start),
-      .uc_entry        (uc_entry),
-      .train_timeout   (train_timeout),
-      .point           (point),
-      .run_req         (run_req),
-      .run_entry       (run_entry),
-      .run_channels    (run_channels),
-      .store_wr_valid  (store_wr_valid),
-      .store_wr_table  (store_wr_table),
-      .store_index     (store_index),
-      .store_wr_data   (store_wr_data),
-      .store_rd_data   (store_rd_data),
-      .maint_valid     (maint_valid),
-      .maint_type      (maint_type),
-      .maint_rank      (maint_rank),
-      .maint_bank      (maint_bank),
-      .maint_mra       (maint_mra),
-      .maint_mrd       (maint_mrd),
-      .maint_ready     (maint_ready),
-      .mrr_valid       (mrr_valid),
-      .mrr_data        (mrr_data),
-      .train_req       (train_req_channel),
-      .train_step      (train_step),
-      .train_ack       (train_ack),
-      .phy_ready       (phy_ready),
-      .dram_reset_n    (dram_reset_n),
-      .busy            (busy),
-      .done            (done),
-      .error           (error),
-      .ev_train_timeout(ev_train_timeout),
-      .mrr_result      (mrr_result)
+      .train_req(train_req_channel),
+      .*
   );
 
   always #1 clk = ~clk;
 
-  // CHECK BOOKKEEPING
-  int unsigned checks = 0;
-  int unsigned cycle = 0;
+`include "kmc_unit_bookkeeping.svh"
+
   int unsigned routines = 0;
   int unsigned commands_checked = 0;
   int unsigned timeouts_seen = 0;
 
-  task automatic fail(input string message);
-    $display("TEST FAILED: %s (cycle %0d)", message, cycle);
-    $fatal(1, "%s", message);
-  endtask
-
   task automatic check(input bit condition, input string message);
     checks++;
     if (!condition) fail(message);
-  endtask
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MAX_CYCLES) fail("watchdog");
-  end
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(negedge clk);
   endtask
 
   // INSTRUCTION ENCODING
