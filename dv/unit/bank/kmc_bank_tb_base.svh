@@ -24,3 +24,13 @@
             $fatal(1);
         end
     endtask
+
+    // The test passes with no error and its own coverage condition met
+    task automatic finish_test(bit covered);
+        if (errors != 0 || !covered) begin
+            $display("TEST FAILED: %0d errors", errors);
+            $fatal(1);
+        end
+        $display("TEST PASSED");
+        $finish;
+    endtask

@@ -368,12 +368,7 @@ module tb_kmc_bank;
         for (int k = `KMC_CMD_ACT; k <= `KMC_CMD_MRR; k++)
             if (placed[k] == 0) fail($sformatf("command %0d never placed", k));
         if (pessimistic != 0) fail("flags are pessimistic");
-        if (errors != 0 || checks == 0) begin
-            $display("TEST FAILED: %0d errors", errors);
-            $fatal(1);
-        end
-        $display("TEST PASSED");
-        $finish;
+        finish_test(checks != 0);
     end
 
 endmodule

@@ -224,12 +224,7 @@ module tb_kmc_bank_rrd;
         end
 
         $display("cases %0d, refresh gap set by tRRD in %0d (odd tRRD in %0d)", cases, rrd_bound, odd_bound);
-        if (errors != 0 || cases == 0 || odd_bound == 0) begin
-            $display("TEST FAILED: %0d errors", errors);
-            $fatal(1);
-        end
-        $display("TEST PASSED");
-        $finish;
+        finish_test(cases != 0 && odd_bound != 0);
     end
 
 endmodule

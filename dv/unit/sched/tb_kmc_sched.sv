@@ -884,12 +884,7 @@ module tb_kmc_sched;
                  queue.issued, queue.oldest_wait, ref_grants, urgent_grants, mrr_grants);
         $display("longest wait after the cap %0d cycles, least margin to its bound %0d cycles", queue.capped_wait,
                  queue.capped_margin);
-        if (errors != 0 || checks == 0 || queue.issued == 0) begin
-            $display("TEST FAILED: %0d errors", errors);
-            $fatal(1);
-        end
-        $display("TEST PASSED");
-        $finish;
+        finish_test(checks != 0 && queue.issued != 0);
     end
 
 endmodule
