@@ -305,11 +305,11 @@ top_train_timeout_single: $(TB_SINGLE)
 
 # LIVE CHANGES AND REVIEW ROWS
 TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
-TOP_TESTS += top_live_changes_271 top_switch_debt top_switch_debt_single
+TOP_TESTS += top_live_changes_271 top_live_changes_1009 top_switch_debt top_switch_debt_single
 TOP_TESTS += top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 .PHONY: top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
-.PHONY: top_live_changes_271 top_switch_debt top_switch_debt_single
+.PHONY: top_live_changes_271 top_live_changes_1009 top_switch_debt top_switch_debt_single
 .PHONY: top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 $(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_live.sv dv/tb/kmc_tests_review.sv
@@ -322,6 +322,8 @@ top_live_changes_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=live_changes +seed=262 +verilator+seed+262 $(TB_RUN))
 top_live_changes_271: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=271 +verilator+seed+271 +switch_cost_limit=600 $(TB_RUN))
+top_live_changes_1009: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=1009 +verilator+seed+1009 +switch_cost_limit=600 $(TB_RUN))
 top_switch_debt: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=switch_debt +seed=291 +verilator+seed+291 $(TB_RUN))
 top_switch_debt_single: $(TB_SINGLE)
@@ -440,9 +442,3 @@ top_forward_poison: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=forward_poison +seed=341 +verilator+seed+341 $(TB_RUN))
 top_forward_poison_2: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=forward_poison +seed=342 +verilator+seed+342 $(TB_RUN))
-
-# Seed of the live-change sweep that fails, listed in the README's known issues
-TOP_TESTS += top_live_changes_1009
-.PHONY: top_live_changes_1009
-top_live_changes_1009: $(TB_FULL)
-	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=1009 +verilator+seed+1009 +switch_cost_limit=600 $(TB_RUN))

@@ -73,12 +73,14 @@
     if (apply) live_commit();
   endtask
 
-  // The granularity changes only through a switch, so the inactive set gets a new one
-  task automatic live_granularity();
+  // The granularity changes only through a switch, so the inactive set gets a new one.
+  // With change set it differs from the granularity in force, so the next switch changes it.
+  task automatic live_granularity(bit change);
     int set;
     int gran;
     set = 1 - timing_active;
-    gran = range(0, 2);
+    if (change) gran = (u_fw.timing[timing_active].gran + range(1, 2)) % 3;
+    else gran = range(0, 2);
     $display("[%0d] live granularity %0d loaded in set %0d", cycle, gran, set);
     u_fw.timing[set].gran = gran;
     u_fw.load_timing(set);
@@ -91,7 +93,7 @@
       2: live_qos(1'b0);
       3: live_settings(chance(50));
       4: if (live_pending) live_commit();
-      default: live_granularity();
+      default: live_granularity(1'b0);
     endcase
   endtask
 
@@ -216,6 +218,14 @@
         /* verilator unroll_disable */
         for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, t, -1, 6);
       end
+    end
+
+    // The random loads can leave both sets at one granularity at every switch. Such a run
+    // gets one more switch under traffic, to a granularity that differs from the one in force.
+    if (live_gran_changes == 0) begin
+      live_granularity(1'b1);
+      live_switch(LIVE_ROUNDS);
+      idle(range(200, 1500));
     end
 
     stop_traffic();
