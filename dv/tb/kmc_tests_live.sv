@@ -286,6 +286,38 @@
     set_knobs(100, 100, 100);
   endtask
 
+  // COMMAND TRACE
+  // Debug aid: +trace_from=N +trace_to=M prints every PHY command, freq_req and freq_ack edge
+  // between two cycles, with the net's debt of the rank of each refresh
+  longint trace_from = -1;
+  longint trace_to = -1;
+  string  trace_names[16] = '{"NOP", "ACT", "RD", "WR", "PRE", "PREA", "REFAB", "REFPB", "REFP2B", "PDE", "PDX",
+                              "SRE", "SRX", "MRW", "MRR", "15"};
+
+  initial begin
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_trace
+    logic freq_req_last;
+    logic freq_ack_last;
+    always @(posedge clk) begin
+      if (rst_n && trace_from >= 0 && cycle >= trace_from && cycle <= trace_to) begin
+        for (int s = 0; s < 2; s++)
+          if (phy_cmd_valid[c*2+s])
+            $display("[%0d] TRACE ch%0d slot %0d %s r%0d b%0d row %0d net debt %0d %0d", cycle, c, s,
+                     trace_names[phy_cmd_type[(c*2+s)*4+:4]], phy_cmd_rank[c*2+s],
+                     phy_cmd_bank[(c*2+s)*4+:4], phy_cmd_row[(c*2+s)*18+:18], g_channel[c].u_phy.refresh_debt(0),
+                     g_channel[c].u_phy.refresh_debt(1));
+        if (phy_freq_req[c] !== freq_req_last) $display("[%0d] TRACE ch%0d freq_req %b", cycle, c, phy_freq_req[c]);
+        if (phy_freq_ack[c] !== freq_ack_last) $display("[%0d] TRACE ch%0d freq_ack %b", cycle, c, phy_freq_ack[c]);
+      end
+      freq_req_last <= phy_freq_req[c];
+      freq_ack_last <= phy_freq_ack[c];
+    end
+  end
+
   // SWITCH COST LIMIT
   // A run given +switch_cost_limit=N counts every switch that ends against N cycles, the
   // cost reported in SWITCH_STATUS.
