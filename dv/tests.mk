@@ -306,11 +306,13 @@ top_train_timeout_single: $(TB_SINGLE)
 # LIVE CHANGES AND REVIEW ROWS
 TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
 TOP_TESTS += top_live_changes_271 top_live_changes_1009 top_switch_debt top_switch_debt_single
+TOP_TESTS += top_live_rate_limit_single
 TOP_TESTS += top_live_changes_single_1104 top_live_changes_single_1133 top_live_changes_single_1134
 TOP_TESTS += top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 .PHONY: top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
 .PHONY: top_live_changes_271 top_live_changes_1009 top_switch_debt top_switch_debt_single
+.PHONY: top_live_rate_limit_single
 .PHONY: top_live_changes_single_1104 top_live_changes_single_1133 top_live_changes_single_1134
 .PHONY: top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
@@ -338,6 +340,8 @@ top_switch_debt_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=switch_debt +seed=292 +verilator+seed+292 $(TB_RUN))
 top_live_cap_zero: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=live_cap_zero +seed=266 +verilator+seed+266 $(TB_RUN))
+top_live_rate_limit_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=live_rate_limit +seed=268 +verilator+seed+268 $(TB_RUN))
 top_er1: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=er1 +seed=263 +verilator+seed+263 $(TB_RUN))
 top_er2: $(TB_FULL)

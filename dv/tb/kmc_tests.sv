@@ -1368,7 +1368,8 @@
              "trace_faw", "trace_pbr2act", "trace_ecc_cache", "trace_switch_mrw", "gls_mix",
              "apb_errors", "set1_refresh", "train_idle", "train_timeout",
              "live_changes", "live_cap_zero", "er1", "er2", "ref_ranks_same_cycle",
-             "sr1_aimed", "sr6_interval", "pick_hazards", "forward_poison", "switch_debt"};
+             "sr1_aimed", "sr6_interval", "pick_hazards", "forward_poison", "switch_debt",
+             "live_rate_limit"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);

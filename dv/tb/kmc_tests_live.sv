@@ -505,6 +505,151 @@
     end
   endtask
 
+  // MR4 RATE STEPS WITH REFRESH POSTPONED TO ITS LIMIT
+  // Every port takes row hits on one open row in every bank of both ranks of channel 0, faster
+  // than the channel drains them, so all-bank refresh there waits until it is urgent. A rank
+  // turns urgent at debt P or when its age reaches P intervals, so its debt stays between
+  // P - 2 and P. The MR4 code then steps between 1x, 2x and 4x under that load. Each step is
+  // written only once both ranks show debt P - 2 or above in the refresh checker, and must
+  // find them there when the new code returns. At 4x the deadline lies a quarter of an
+  // interval of wall time past the urgent point. The net's debt can lag the design's by one,
+  // so it is printed beside it.
+  localparam int LIMIT_POSTPONE = 8;
+  localparam int LIMIT_PULLIN = 2;
+  localparam int LIMIT_POLL = 200;
+  localparam int LIMIT_HOLD = 8;  // intervals at each new rate
+  localparam int LIMIT_REACH = 20;  // intervals allowed for debt to reach P - 2
+  localparam int LIMIT_RATE_WAIT = 2000;
+
+  int     limit_codes[5] = '{2, 0, 3, 1, 0};
+  bit     limit_watch;
+  int     limit_rate[2];
+  int     limit_steps[2];
+  int     limit_debt_at_step[2];
+  int     limit_net_at_step[2];
+  longint limit_step_at[2];
+  int     limit_debt_most[2];
+
+  // Design debt of channel 0, as the refresh checker holds it
+  wire signed [6:0] limit_debt[2];
+  assign limit_debt[0] = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[0];
+  assign limit_debt[1] = u_dut.u_build.u_top.u_channels.g_channel[0].u_channel.u_ref.u_kmc_ref_chk.debt[1];
+
+  // Debt of both ranks when the rate read back changes
+  always @(posedge clk)
+    if (rst_n && limit_watch)
+      for (int r = 0; r < 2; r++) begin
+        if (int'(limit_debt[r]) > limit_debt_most[r]) limit_debt_most[r] = int'(limit_debt[r]);
+        if (refresh_rate[0][r] != limit_rate[r]) begin
+          limit_rate[r] = refresh_rate[0][r];
+          limit_steps[r]++;
+          limit_debt_at_step[r] = int'(limit_debt[r]);
+          limit_net_at_step[r] = g_channel[0].u_phy.refresh_debt(r);
+          limit_step_at[r] = cycle;
+        end
+      end
+
+  function automatic bit limit_reached();
+    return int'(limit_debt[0]) >= LIMIT_POSTPONE - 2 && int'(limit_debt[1]) >= LIMIT_POSTPONE - 2;
+  endfunction
+
+  function automatic int limit_rate_of(int code);
+    return code == 0 ? 1 : code == 1 ? 2 : 4;
+  endfunction
+
+  task automatic limit_phase(int gran, string what);
+    traffic_t  hits;
+    int        interval;
+    int        rate;
+    int        steps_before[2];
+    int        waited;
+    bit [31:0] overruns;
+    u_fw.defaults(1'b0);
+    u_fw.short_refresh(0);
+    u_fw.timing[0].gran = gran;
+    u_fw.ref0 = u_fw.ref_word(1'b1, LIMIT_POSTPONE, LIMIT_PULLIN, 1'b1);
+    u_fw.ref1 = LIMIT_POLL;
+    interval = u_fw.refresh_interval(0);
+    if (!u_fw.refresh_legal(0)) tb_error($sformatf("%s: the timing set breaks the refresh rule", what));
+    set_mr4(0);
+    boot();
+
+    hot_lines.delete();
+    /* verilator unroll_disable */
+    for (int r = 0; r < 2; r++)
+      for (int b = 0; b < 16; b++)
+        for (int col = 0; col < 32; col += 2) hot_lines.push_back(line_at(0, r, b, 900 + 16 * r + b, col));
+    hits = line_traffic(0, 0, 70);
+    hits.use_hot = 1'b1;
+
+    limit_rate = refresh_rate[0];
+    limit_steps = '{0, 0};
+    limit_debt_most = '{0, 0};
+    limit_watch = 1'b1;
+    clear_refresh_stats();
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) start_traffic(p, hits, -1, 8);
+
+    rate = 1;
+    foreach (limit_codes[i]) begin
+      // Debt at the limit
+      waited = 0;
+      while (!limit_reached() && waited < LIMIT_REACH * interval / (2 * rate)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!limit_reached()) begin
+        tb_error($sformatf("%s step %0d: debt %0d and %0d after %0d intervals, P - 2 = %0d or above expected",
+                           what, i, limit_debt[0], limit_debt[1], LIMIT_REACH, LIMIT_POSTPONE - 2));
+        break;
+      end
+
+      // New code, awaited on both ranks
+      steps_before = limit_steps;
+      $display("[%0d] %s step %0d: MR4 code %0d at debt %0d and %0d", cycle, what, i, limit_codes[i],
+               limit_debt[0], limit_debt[1]);
+      set_mr4(limit_codes[i]);
+      rate = limit_rate_of(limit_codes[i]);
+      waited = 0;
+      while ((limit_steps[0] == steps_before[0] || limit_steps[1] == steps_before[1]) && waited < LIMIT_RATE_WAIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      for (int r = 0; r < 2; r++) begin
+        if (limit_steps[r] == steps_before[r]) begin
+          tb_error($sformatf("%s step %0d: rank %0d still at %0dx %0d cycles after the new code", what, i, r,
+                             limit_rate[r], LIMIT_RATE_WAIT));
+          continue;
+        end
+        $display("[%0d] %s step %0d: rank %0d at %0dx from cycle %0d with debt %0d, net debt %0d", cycle, what, i,
+                 r, limit_rate[r], limit_step_at[r], limit_debt_at_step[r], limit_net_at_step[r]);
+        if (limit_rate[r] != rate)
+          tb_error($sformatf("%s step %0d: rank %0d read back %0dx, %0dx expected", what, i, r, limit_rate[r], rate));
+        if (limit_debt_at_step[r] < LIMIT_POSTPONE - 2)
+          tb_error($sformatf("%s step %0d: rank %0d changed rate at debt %0d, P - 2 = %0d or above expected", what, i,
+                             r, limit_debt_at_step[r], LIMIT_POSTPONE - 2));
+      end
+      idle(LIMIT_HOLD * interval / (2 * rate));
+    end
+
+    // Every response checked, refresh counted against the rate read back
+    stop_traffic();
+    drain();
+    limit_watch = 1'b0;
+    check_refresh(what);
+    for (int r = 0; r < 2; r++)
+      $display("[%0d] %s: rank %0d debt at most %0d, longest gap %0.3f of the deadline", cycle, what, r,
+               limit_debt_most[r], worst_gap(0, r));
+    u_fw.read_reg(REG_OVERRUN_COUNT, overruns);
+    if (overruns != 0) tb_error($sformatf("%s: CNT_REF_OVERRUN %0d under a set that meets the refresh rule", what, overruns));
+    set_mr4(0);
+  endtask
+
+  task automatic test_live_rate_limit();
+    limit_phase(int'(`KMC_REFGRAN_AB), "rate at limit all-bank");
+  endtask
+
   `KMC_TOP_TEST("switch_debt", test_switch_debt())
   `KMC_TOP_TEST("live_changes", test_live_changes())
   `KMC_TOP_TEST("live_cap_zero", test_live_cap_zero())
+  `KMC_TOP_TEST("live_rate_limit", test_live_rate_limit())
