@@ -382,7 +382,7 @@ Every test of `make test` passes on the present tree except the three seeds of `
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
 - The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L; nothing compares the model's debt with the design's beyond the accept of the switch in top_switch_debt.
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
-- `formal-kmc_sched` takes 106 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
+- The proof `formal-kmc_sched` takes 106 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof.
 - `.ci/run` was not measured on two cores with nothing else running. At 4,964 s of CPU time it needs at least 42 minutes there.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
