@@ -823,8 +823,10 @@ SRE in the same way.
 SRX is placed as soon as tSR allows once any of these holds: a request for
 the rank is queued, the wake hint is high while sw_sr_request is clear,
 sr_enable and sw_sr_request are both clear, a COMMIT raises sr_idle above
-the idle count while sw_sr_request is clear, or training or a frequency
-switch starts. Commands to the rank follow tXSR later. While sw_sr_request
+the idle count while sw_sr_request is clear, training or a frequency
+switch starts, or initialization starts again. Owed refresh does not end
+self-refresh, it only holds off entry. Commands to the rank follow tXSR
+later. While sw_sr_request
 stays set, a rank that left self-refresh for traffic enters it again as
 soon as no request for it is queued and it owes no refresh.
 

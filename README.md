@@ -75,11 +75,12 @@ side by side.
 | target | what runs | in `make ci` |
 |---|---|---|
 | `lint`, `elab` | Verilator `-Wall` and slang on both builds, every RTL file as Verible formats it, Yosys with slang (no latch, loop, undriven or multiply driven net) | yes |
-| `test` | every unit test and the top-level tests, directed and random on fixed seeds | yes |
+| `test` | every unit test and the top-level tests, directed and random on fixed seeds, on testbenches that count lines, branches and cover points | yes |
+| `coverage-check` | merges the counts of `make test` per build and checks 90% of lines and branches per module, the exclusions of `dv/cover/exclusions.tsv` and the cover points of `dv/cover` | yes |
 | `formal` | the SymbiYosys proofs of `dv/formal` | yes |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree | yes |
 | `perf` | the long top-level tests (the `_ab` and `_ecc` utilization variants and seven long corner tests) | no |
-| `coverage` | every test on instrumented testbenches, line, branch and toggle per module | no |
+| `coverage` | every test of `make test` and `make perf` again, with toggle counts as well | no |
 | `model` | the Murphi ordering models (Debian package rumur) | no |
 | `synth`, `pnr`, `gls` | ASAP7 synthesis to floorplan timing, layout of one unit, gate-level replay | no |
 
@@ -194,13 +195,14 @@ Where wrapper logic lies between the driving unit and the input, 10% is
 added to the driver's share, and the written file marks such inputs as
 glue. Every port has a minimum delay of 5% of the cycle.
 
-The flops of the neighbouring units sit on the same clock tree, so the port
-delays are taken against a virtual clock (`clk_ports`) with 130 ps of
-source latency, and `clk` has the same ideal latency until clock tree
-synthesis. The figure comes from the kmc_pwr layout, whose tree measured
-102 to 120 ps at WC and 50 to 60 ps at BC (`make pnr UNIT=kmc_pwr` with the
-old 30% port delays, present tree). Worst slack is taken over the paths to
-flops and the paths to outputs.
+The flops of the neighbouring units sit on the same clock tree. We assume
+that the tree of the whole build balances every sink, so the port delays
+are taken against a virtual clock (`clk_ports`) whose source latency is the
+unit's own insertion delay, and `clk` has the same ideal latency until
+clock tree synthesis. `syn/config.mk` sets the figure from the middle of
+the WC range of the unit's last layout (kmc_pwr 111 ps, kmc_arb 149 ps,
+kmc_init 216 ps, kmc_bank 283 ps), and every other unit keeps 130 ps.
+Worst slack is taken over the paths to flops and the paths to outputs.
 
 With the port budgets, on the present tree unless marked:
 
