@@ -739,10 +739,14 @@ Flow
        and were proved equivalent (four by eqy, three by SymbiYosys
        miters), and 2 are waived
    * - 90% line and branch coverage and the cover points
-     - ``make coverage``
-     - not a stage of ``make ci``. Last run on an earlier tree, where it
-       failed its own check (two aborted tests and one cover point per
-       build not hit), and not run since
+     - ``make coverage-check``
+     - stage of ``make ci``, over the line, branch and cover point counts
+       that the tests of ``make test`` write. A test that failed and is not
+       a listed known issue, a missing or truncated data file, a module
+       under 90%, an unhit cover point without an exclusion and an
+       exclusion that excludes nothing each fail the stage. ``make
+       coverage`` runs the tests of ``make perf`` as well and adds toggle
+       counts, outside ``make ci``
    * - Murphi ordering models
      - ``make model``
      - outside ``make ci``, as required. On the present tree the six runs
@@ -1019,13 +1023,23 @@ them also carry the checks of every top-level test.
      - an access without PSLVERR, a refused read with nonzero PRDATA, a
        register changed by a refused write
    * - top_live_changes, top_live_changes_2, top_live_changes_single,
-       top_live_changes_1009
+       top_live_changes_1009, top_live_changes_single_1104,
+       top_live_changes_single_1133, top_live_changes_single_1134
      - random traffic while switches, MR4 rate changes, COMMITs of QoS and
        scheduler settings and a new granularity for the next switch come
        at random points, some settings committed while a switch runs
      - transaction model, the net's deadline, open transactions at the end,
-       no switch that changes the granularity (top_live_changes_1009 fails
-       this check, see Without a passing test)
+       no switch that changes the granularity. A run whose random rounds
+       change no granularity adds one switch that does. The seeds 1009
+       and above also check the switch cost against 600 cycles (the three
+       single-build seeds fail it, see Without a passing test)
+   * - top_live_rate_limit_single
+     - MR4 rate steps between 1x, 2x and 4x while all-bank refresh is
+       postponed to within two of its limit under row hits, each step made
+       only with both ranks at that debt
+     - the net's deadline, the refresh count against the rate read back,
+       no overrun counted, the transaction model, and a rank that has left
+       the debt before a step is read back
    * - top_ref_overrun
      - a timing set that breaks the refresh rule, overload, then a clear
        of REF_ERR and a cool-down
@@ -1271,12 +1285,13 @@ Design review rows
 Without a passing test
 ----------------------
 
-* top_live_changes_1009 fails its own reach check. At seed 1009 the
-  testbench loads timing set 1 with the granularity that set 0 already
-  has, so no switch changes the granularity that the test waits for.
+* top_live_changes_single_1104, _1133 and _1134 miss the switch cost
+  (759, 724 and 607 cycles against 600). In each the set in force uses
+  all-bank refresh and a COMMIT lowers P while the switch closes the
+  ranks. The new P applies from the cycle after the COMMIT, as the
+  specification says, so the ranks pay two to four REFABs of tRFCab each
+  before SRE.
 
-* ``make coverage`` was last run on an earlier tree, where it failed its
-  own check (two aborted tests and one cover point per build not hit).
 * Timing of the whole full build has no floorplan figure, kmc_sched misses
   setup at its own boundary, and only kmc_arb has a finished layout with
   the port budgets.
