@@ -1030,9 +1030,10 @@ them also carry the checks of every top-level test.
        at random points, some settings committed while a switch runs
      - transaction model, the net's deadline, open transactions at the end,
        no switch that changes the granularity. A run whose random rounds
-       change no granularity adds one switch that does. The seeds 1009
-       and above also check the switch cost against 600 cycles (the three
-       single-build seeds fail it, see Without a passing test)
+       change no granularity adds one switch that does.
+       top_live_changes_271, top_live_changes_1009 and the three
+       single-build seeds also check the switch cost against 600 cycles
+       (the single-build seeds fail it, see Without a passing test)
    * - top_live_rate_limit_single
      - MR4 rate steps between 1x, 2x and 4x while all-bank refresh is
        postponed to within two of its limit under row hits, each step made
