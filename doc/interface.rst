@@ -397,9 +397,11 @@ target at its age limit.
 Settings committed while a switch runs are used from the cycle after the
 COMMIT, as at any other time. Because no MR4 poll is issued while traffic
 is held and a rank's refresh state stands still from SRE to SRX, REF0 and
-REF1 values committed during a switch act on debt and ages from the rank's
+REF1 values committed after a rank's SRE act on its debt and ages from its
 SRX on, and the MR4 rate code in force at SRE stays until the first poll
-result after traffic resumes.
+result after traffic resumes. A REF0 value committed before SRE that
+lowers P can leave a rank with urgent refresh, which is then paid by
+REFAB before SRE and adds to the switch cost.
 
 For the event counters, a refresh interval that elapses while the rank
 already owes at least one refresh counts as postponed, and a refresh issued

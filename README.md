@@ -376,7 +376,7 @@ Every test of `make test` passes on the present tree except the three seeds of `
 - The single build's -2.3 ps of BC hold is a figure before clock tree synthesis, which only a layout repairs.
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps (both with the old 30% port delays), and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
 - Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs. The early tag compare (+302.0 ps) and the free count (+296.8 ps) of kmc_ecc meet at its own boundary.
-- One clock tree insertion figure (130 ps) does not fit every unit: the trees measured 102 to 120 ps (kmc_pwr), 139 to 158 ps (kmc_arb), 203 to 229 ps (kmc_init) and 265 to 300 ps (kmc_bank), so the flop-driven outputs of kmc_bank fail setup after global routing (-61.9 ps), and BC hold at unit inputs is optimistic because BC trees are about half as long.
+- The clock tree insertion figure of each unit assumes that the tree of the whole build balances every sink. Units without a layout keep 130 ps, and BC hold at unit inputs is optimistic because BC trees are about half as long as WC trees.
 - The combinational shares of `syn/port_budget.tsv` come from reading the RTL, and the flat 10% for wrapper logic likely understates the SEC-DED decoder into kmc_dp_read and kmc_map into kmc_axi_port_rob. The rows of kmc_cmdq, kmc_ecc and kmc_sched were written before their rework and have not been revisited.
 - Only kmc_arb has a finished layout with the port budgets. kmc_init and kmc_bank were stopped in detailed routing (6.6 and 7.2 GB at 20,000 to 27,000 cells), and kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_ecc, kmc_sched and the kmc_cmdq submodules have no layout. The older layouts of kmc_pwr, kmc_ref and kmc_csr predate their present RTL.
 - kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob have no layout after two attempts each with the old port delays (global routing overflow, or stopped for time in detailed routing), and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout with the port budgets to show it is still needed.
@@ -388,13 +388,11 @@ Every test of `make test` passes on the present tree except the three seeds of `
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof.
 - `.ci/run` was not measured on two cores with nothing else running. At 4,964 s of CPU time it needs at least 42 minutes there.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
-- Coverage is not yet a stage of `make ci`, as the requirements ask, because the instrumented tests run six to seven times slower than the normal ones and `make coverage` takes about two hours at `JOBS=3`. It has not been rerun on the present tree.
 - Mutant rows 10, 15 and 20 are still proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name. Row 15 holds only under the APB protocol, which eqy cannot assume, and at a load of about 30 eqy proved row 20 in 460 s and did not finish row 10 in 600 s, against 10 s and 64 s for their miters.
 - Rows 6, 10, 14 and 38 are equivalent only where the consumer reads the mutated field, with its valid (row 6 also with an MRW or MRR in the slot, row 10 with an MRW). In the cycle after a reset the raw port differs, so eqy proves rows 6, 14 and 38 with that port replaced by the field as a bound observer passes it on.
-- No layout has been made with an insertion delay per unit, and only kmc_arb has a finished layout with the port budgets, so the layout table of the release is incomplete.
-- `make coverage` was last run on an earlier tree and takes about two hours at `JOBS=3`, because instrumented tests run six to seven times slower than the normal ones. The exclusions of `dv/cover/exclusions.tsv` that point into kmc_cmdq by line number predate its split.
+- `make coverage`, which adds the tests of `make perf` and toggle counts, was last run on an earlier tree and takes about two hours at `JOBS=3`, because toggle counts slow a test six to seven times.
 - kmc_cmdq.v is 939 lines, of which about 250 are logic and the rest ports, declarations and instance connections.
-- Some logic is written twice and not yet shared, mostly port lists and instance connections where two wrappers or testbenches connect the same module (found by the duplicates scan).
+- The duplicates scan still finds 461 pairs in rtl/ and 268 in dv/. In rtl/ they are port lists that Verilog-2005 makes every module declare, the connections of sibling instances that share nets, and per-slot register code for different state in kmc_axi_port_rob and kmc_axi_port_wbuf. In dv/ they are mostly port declarations and test steps of the same shape on other signals, plus a few exact repeats not yet shared: stimulus pulses on different signals, end-of-test lines, the PHY slot decode loop of tb_kmc_bank and tb_kmc_sched, and the kmc_dp instance of its two testbenches.
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
@@ -405,3 +403,7 @@ Every test of `make test` passes on the present tree except the three seeds of `
 - The formal proofs leave out timings beyond the proof ranges, and the column, mode-register and exit relations are proved with the second rank idle, and across ranks only tCCD_R and tRTW at bank 0 of each rank, because a proof of all of them at both ranks took about three times the CPU time.
 - The kmc_sched proof leaves the column timing fields free and proves only the row properties of kmc_bank.
 - The 16-tick margin in the refresh rule of the specification matches the slack of the refresh checker and has not been proved.
+- No top-level test drives the merge behind a waiting read of the ordering models (`NAIVE_MERGE_WAIT`, plan review row SR-5); only the unit test cmdq_full does, and the top-level counterexample tests reach their meetings with aimed or random traffic rather than replaying the model traces.
+- `top_live_rate_limit` runs on the single build only. Its full-build run at seed 267 missed its own reach check (a rank turns urgent by age before the debt step), and the per-bank form of the case has no test.
+- The shared free-slot search of kmc_axi_port_wbuf relies on the entry and burst tables having the same depth (8), which a comment states and nothing checks.
+- `make lint-format` checks `rtl/*.v` only, so the include files of rtl/ (`kmc_defs.vh`, `kmc_ecc_columns.vh`, `kmc_csr_merge.vh`, `fakeregfile_model.vh`) are not format-checked.
