@@ -404,6 +404,6 @@ Every test of `make test` passes on the present tree except the three seeds of `
 - The kmc_sched proof leaves the column timing fields free and proves only the row properties of kmc_bank.
 - The 16-tick margin in the refresh rule of the specification matches the slack of the refresh checker and has not been proved.
 - No top-level test drives the merge behind a waiting read of the ordering models (`NAIVE_MERGE_WAIT`, plan review row SR-5); only the unit test cmdq_full does, and the top-level counterexample tests reach their meetings with aimed or random traffic rather than replaying the model traces.
-- `top_live_rate_limit` runs on the single build only. Its full-build run at seed 267 missed its own reach check (a rank turns urgent by age before the debt step), and the per-bank form of the case has no test.
+- The test `top_live_rate_limit_single` runs on the single build only. Its full-build run at seed 267 missed its own reach check (a rank turns urgent by age before the debt step), and the per-bank form of the case has no test.
 - The shared free-slot search of kmc_axi_port_wbuf relies on the entry and burst tables having the same depth (8), which a comment states and nothing checks.
 - `make lint-format` checks `rtl/*.v` only, so the include files of rtl/ (`kmc_defs.vh`, `kmc_ecc_columns.vh`, `kmc_csr_merge.vh`, `fakeregfile_model.vh`) are not format-checked.
