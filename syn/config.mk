@@ -59,6 +59,25 @@ export CORE_UTILIZATION    = 35
 export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
 endif
 
+# The CAMs and the age matrix of kmc_cmdq bring their entry fields out as
+# pins, so they take the same three-track spacing. kmc_cmdq_rd_cam has 3,337
+# pins, which need about 480 um of edge, and 3,840 um2 of cells at 20% give
+# about 550 um. kmc_cmdq_wr_cam has 2,528 pins, about 365 um, and 5,770 um2
+# at 45% give about 450 um. kmc_cmdq_age has 4,434 pins, nearly all of them
+# the age matrix, about 640 um, and 3,540 um2 at 10% give about 750 um.
+ifeq ($(DESIGN_NAME),kmc_cmdq_rd_cam)
+export CORE_UTILIZATION    = 20
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),kmc_cmdq_wr_cam)
+export CORE_UTILIZATION    = 45
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),kmc_cmdq_age)
+export CORE_UTILIZATION    = 10
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
 # HOLD BUFFER LIMIT
 # These units load register-file write pins straight from their inputs, and
 # the macros sit at the far end of a clock tree of up to 260 ps, deeper than
