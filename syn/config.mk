@@ -78,6 +78,14 @@ export CORE_UTILIZATION    = 10
 export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
 endif
 
+# kmc_cmdq_hazard has 1,326 pins and only 163 um2 of cells, so its core is
+# sized by its edge. The pins need about 190 um, and a core at 5% has about
+# 230 um.
+ifeq ($(DESIGN_NAME),kmc_cmdq_hazard)
+export CORE_UTILIZATION    = 5
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
 # HOLD BUFFER LIMIT
 # These units load register-file write pins straight from their inputs, and
 # the macros sit at the far end of a clock tree of up to 260 ps, deeper than
