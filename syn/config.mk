@@ -87,6 +87,14 @@ export CORE_UTILIZATION    = 5
 export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
 endif
 
+# kmc_cmdq_hit alone is the 64-entry row compare, with 1,628 pins and
+# 336 um2 of cells. The pins need about 235 um, and a core at 7% has about
+# 275 um.
+ifeq ($(DESIGN_NAME),kmc_cmdq_hit)
+export CORE_UTILIZATION    = 7
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
 # HOLD BUFFER LIMIT
 # These units load register-file write pins straight from their inputs, and
 # the macros sit at the far end of a clock tree of up to 260 ps, deeper than
