@@ -47,6 +47,9 @@ KMC_CLOCK_INSERTION_kmc_pwr  = 111
 KMC_CLOCK_INSERTION_kmc_arb  = 149
 KMC_CLOCK_INSERTION_kmc_init = 216
 KMC_CLOCK_INSERTION_kmc_bank = 283
+KMC_CLOCK_INSERTION_kmc_cmdq_count = 70
+KMC_CLOCK_INSERTION_kmc_cmdq_hazard = 117
+KMC_CLOCK_INSERTION_kmc_cmdq_issue = 97
 export KMC_CLOCK_INSERTION ?= $(or $(KMC_CLOCK_INSERTION_$(DESIGN_NAME)),130)
 
 # PER-UNIT FLOORPLANS
@@ -56,6 +59,41 @@ export KMC_CLOCK_INSERTION ?= $(or $(KMC_CLOCK_INSERTION_$(DESIGN_NAME)),130)
 # 35% has about 410 um of edge, so the pins reach every side.
 ifeq ($(DESIGN_NAME),kmc_bank)
 export CORE_UTILIZATION    = 35
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
+# The CAMs and the age matrix of kmc_cmdq bring their entry fields out as
+# pins, so they take the same three-track spacing. kmc_cmdq_rd_cam has 3,337
+# pins, which need about 480 um of edge, and 3,840 um2 of cells at 20% give
+# about 550 um. kmc_cmdq_wr_cam has 2,528 pins, about 365 um, and 5,770 um2
+# at 45% give about 450 um. kmc_cmdq_age has 4,434 pins, nearly all of them
+# the age matrix, about 640 um, and 3,540 um2 at 10% give about 750 um.
+ifeq ($(DESIGN_NAME),kmc_cmdq_rd_cam)
+export CORE_UTILIZATION    = 20
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),kmc_cmdq_wr_cam)
+export CORE_UTILIZATION    = 45
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),kmc_cmdq_age)
+export CORE_UTILIZATION    = 10
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
+# kmc_cmdq_hazard has 1,326 pins and only 163 um2 of cells, so its core is
+# sized by its edge. The pins need about 190 um, and a core at 5% has about
+# 230 um.
+ifeq ($(DESIGN_NAME),kmc_cmdq_hazard)
+export CORE_UTILIZATION    = 5
+export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
+# kmc_cmdq_hit alone is the 64-entry row compare, with 1,628 pins and
+# 336 um2 of cells. The pins need about 235 um, and a core at 7% has about
+# 275 um.
+ifeq ($(DESIGN_NAME),kmc_cmdq_hit)
+export CORE_UTILIZATION    = 7
 export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
 endif
 
