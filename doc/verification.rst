@@ -1023,8 +1023,8 @@ them also carry the checks of every top-level test.
      - an access without PSLVERR, a refused read with nonzero PRDATA, a
        register changed by a refused write
    * - top_live_changes, top_live_changes_2, top_live_changes_single,
-       top_live_changes_1009, top_live_changes_single_1104,
-       top_live_changes_single_1133, top_live_changes_single_1134
+       top_live_changes_1009, top_live_changes_1104_single,
+       top_live_changes_1133_single, top_live_changes_1134_single
      - random traffic while switches, MR4 rate changes, COMMITs of QoS and
        scheduler settings and a new granularity for the next switch come
        at random points, some settings committed while a switch runs
@@ -1286,7 +1286,8 @@ Design review rows
 Without a passing test
 ----------------------
 
-* top_live_changes_single_1104, _1133 and _1134 miss the switch cost
+* top_live_changes_1104_single, top_live_changes_1133_single and
+  top_live_changes_1134_single miss the switch cost
   (759, 724 and 607 cycles against 600). In each the set in force uses
   all-bank refresh and a COMMIT lowers P while the switch closes the
   ranks. The new P applies from the cycle after the COMMIT, as the

@@ -307,13 +307,13 @@ top_train_timeout_single: $(TB_SINGLE)
 TOP_TESTS += top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
 TOP_TESTS += top_live_changes_271 top_live_changes_1009 top_switch_debt top_switch_debt_single
 TOP_TESTS += top_live_rate_limit_single
-TOP_TESTS += top_live_changes_single_1104 top_live_changes_single_1133 top_live_changes_single_1134
+TOP_TESTS += top_live_changes_1104_single top_live_changes_1133_single top_live_changes_1134_single
 TOP_TESTS += top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 .PHONY: top_live_changes top_live_changes_2 top_live_changes_single top_live_cap_zero
 .PHONY: top_live_changes_271 top_live_changes_1009 top_switch_debt top_switch_debt_single
 .PHONY: top_live_rate_limit_single
-.PHONY: top_live_changes_single_1104 top_live_changes_single_1133 top_live_changes_single_1134
+.PHONY: top_live_changes_1104_single top_live_changes_1133_single top_live_changes_1134_single
 .PHONY: top_er1 top_er2 top_er2_2 top_ref_ranks_same_cycle
 
 $(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_live.sv dv/tb/kmc_tests_review.sv
@@ -328,11 +328,11 @@ top_live_changes_271: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=271 +verilator+seed+271 +switch_cost_limit=600 $(TB_RUN))
 top_live_changes_1009: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=live_changes +seed=1009 +verilator+seed+1009 +switch_cost_limit=600 $(TB_RUN))
-top_live_changes_single_1104: $(TB_SINGLE)
+top_live_changes_1104_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=live_changes +seed=1104 +verilator+seed+1104 +switch_cost_limit=600 $(TB_RUN))
-top_live_changes_single_1133: $(TB_SINGLE)
+top_live_changes_1133_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=live_changes +seed=1133 +verilator+seed+1133 +switch_cost_limit=600 $(TB_RUN))
-top_live_changes_single_1134: $(TB_SINGLE)
+top_live_changes_1134_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=live_changes +seed=1134 +verilator+seed+1134 +switch_cost_limit=600 $(TB_RUN))
 top_switch_debt: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=switch_debt +seed=291 +verilator+seed+291 $(TB_RUN))

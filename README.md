@@ -367,9 +367,9 @@ A clean-clone `.ci/run` (`make ci JOBS=8`) of the present tree before the
 
 Every test of `make test` passes on the present tree except the three seeds of `top_live_changes_single` listed below, and all 13 tests of `make perf` passed on the tree of the previous release candidate, whose RTL Yosys proves equivalent to the present RTL (`equiv_induct`, no unproven cell).
 
-- `top_live_changes_single_1104` misses the switch cost (759 cycles against 600). A REF0 COMMIT that lowers P while a switch closes the ranks under all-bank refresh takes effect at once, as the specification says, so up to four REFABs of tRFCab each are paid before SRE.
-- `top_live_changes_single_1133` misses the switch cost (724 cycles) for the same reason, at a 2x refresh rate.
-- `top_live_changes_single_1134` misses the switch cost (607 cycles) for the same reason.
+- `top_live_changes_1104_single` misses the switch cost (759 cycles against 600). A REF0 COMMIT that lowers P while a switch closes the ranks under all-bank refresh takes effect at once, as the specification says, so up to four REFABs of tRFCab each are paid before SRE.
+- `top_live_changes_1133_single` misses the switch cost (724 cycles) for the same reason, at a 2x refresh rate.
+- `top_live_changes_1134_single` misses the switch cost (607 cycles) for the same reason.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset (3 of them are unknown at reset release when every flop starts unknown, none with seeds 1 to 3).
 - kmc_sched misses setup at its own boundary after three attempts. The pick pipeline left -299.1 ps with the old 30% port delays. Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps but placed a REFpb within tpbR2pbR of the rank's last one in top_irq, so it was taken out again. With the port budgets the present tree misses by 164.7 ps, on paths that end at the row pick register (`row_cmd_type`, `row_cmd_bank`, `make synth UNIT=kmc_sched`).
 - `make synth` of the full build (1,037,431 cells) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered, so its slack (-11,159.9 ps) is no timing figure. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
