@@ -262,43 +262,57 @@ extracted parasitics, over the paths to flops and to outputs. Cells include
 the buffers and clock tree that the flow adds and leave out fill and tap
 cells.
 
-kmc_bank has its own floorplan in `syn/config.mk`. Its 2,513 pins are
-placed three tracks apart on a core at 35% utilization, which spreads them
-over every side, where one track apart at 50% crowded them and global
-routing overflowed beside them.
+Units with thousands of pins have their own floorplans in `syn/config.mk`.
+Their pins are placed three tracks apart on a core whose utilization is
+lowered until the pins reach every side (kmc_bank 35%, kmc_cmdq_rd_cam 20%,
+kmc_cmdq_wr_cam 45%, kmc_cmdq_age 10%, kmc_cmdq_hit 7%, kmc_cmdq_hazard
+5%). The clock tree insertion is reported on the final database.
 
-With the port budgets, on the present tree:
+With the port budgets and the insertion delay of each unit, on the present
+tree:
 
-| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
-|---|---|---|---|---|---|---|---|---|---|
-| kmc_arb | 8,020 | 952 | 59% | +100.5 / 0 ps | +99.5 / 0 ps | +249.6 / 0 ps | +49.6 / 0 ps | 0 | 30 min |
+| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | insertion WC / BC | wall time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| kmc_pwr | 2,237 | 281 | 55% | +23.0 / 0 ps | +104.3 ps | +57.3 ps | +49.6 ps | 0 | 103 to 121 / 50 to 60 ps | 46 min |
+| kmc_cmdq_count | 303 | 39 | 61% | +7.6 / 0 ps | +105.3 ps | +106.3 ps | +51.8 ps | 0 | 65 to 76 / 31 to 36 ps | 4 min |
+| kmc_cmdq_issue (130 ps) | 549 | 77 | 81% | -68.2 / -1,259.9 ps | +68.3 ps | +40.6 ps | +35.2 ps | 0 | 88 to 107 / 41 to 49 ps | 12 min |
+| kmc_cmdq_hazard (130 ps) | 2,769 | 354 | 11% | -174.4 / -22,671.2 ps | +59.9 ps | -48.9 / -1,382.6 ps | +24.9 ps | 0 | 106 to 128 / 58 to 76 ps | 49 min |
+| kmc_cmdq_hit (no clock) | 4,119 | 515 | 11% | -114.9 / -4,356.4 ps | +245.7 ps | +75.9 ps | +209.6 ps | 0 | none | 14 min |
+| kmc_arb (130 ps) | 8,020 | 952 | 59% | +100.5 / 0 ps | +99.5 ps | +249.6 ps | +49.6 ps | 0 | 139 to 158 ps (WC) | 30 min |
 
-The worst kmc_arb setup paths end at `grant_req`, an output driven from a
-flop. Every layout with the port budgets, finished or not, is listed below.
-Setup is the WC figure after global routing with estimated parasitics, and
-the insertion delay is the WC figure after clock tree synthesis.
+kmc_arb was laid out before the insertion delay of each unit, with 130 ps.
+kmc_cmdq_issue and kmc_cmdq_hazard were laid out with 130 ps and their
+figures of 97 and 117 ps have not been run. The setup failures of the
+kmc_cmdq submodules are the paths of the read and write CAMs (the insert
+fan-out, the line compares and the hazard decisions behind them), which
+cross four unit boundaries. The sparse cores of kmc_cmdq_hazard and
+kmc_cmdq_hit, sized by their pins, add wire delay (hazard -94.0 ps and hit
++29.3 ps at floorplan).
 
-| unit (`make pnr UNIT=...`) | stage reached | clock tree insertion | hold buffers | routing overflow | WC setup (worst / total) |
-|---|---|---|---|---|---|
-| kmc_arb | finished | 139 to 158 ps | 0 | 0 | met / 0 ps |
-| kmc_init | stopped at 60% of the third detailed routing pass (1,483 violations, 6.6 GB) | 203 to 229 ps | 0 | 0 | met / 0 ps |
-| kmc_bank | stopped at 30% of the first detailed routing pass (1,374 violations, 7.2 GB) | 265 to 300 ps | 799 | 0 | -61.9 / -4,434.6 ps |
+Layouts with the port budgets that did not finish:
 
-The first kmc_bank detailed routing was killed when the machine ran out of
-memory, and a second attempt was stopped to keep memory free for other
-runs. The kmc_init detailed routing was stopped for time. The kmc_bank setup failures are outputs driven from
-flops (`timing_active`), launched at 253 ps of clock tree against the
-130 ps of the port budget. Its hold buffers sit on 465 endpoints where the
-`timing_set0` and `timing_set1` inputs load the `timing_active` flops of
-kmc_bank_tset directly, at the far end of the same tree. A single insertion
-delay therefore does not fit kmc_bank, whose tree is twice that of kmc_pwr.
+| unit | stage reached | insertion (WC) | WC setup at that stage | note |
+|---|---|---|---|---|
+| kmc_bank | third attempt, first detailed routing pass (5.7 GB) | 269 to 302 ps | -3.8 / -12.6 ps after global routing | no hold buffers, no overflow |
+| kmc_init | second attempt, second detailed routing pass (5.8 GB) | 203 to 229 ps | met after global routing | |
+| kmc_ref | second detailed routing pass | | | |
+| kmc_csr | stopped at the start of detailed routing | 192 to 221 ps | -7.8 / -32.5 ps after global routing (`store_index`) | |
+| kmc_axi_port_rob | stopped in clock tree hold repair | | -59.3 ps (`s_axi_rdata`, register-file read data to the port) | |
+| kmc_cmdq_age | stopped at the start of detailed routing | 396 to 469 ps | -205.3 / -518,615.5 ps after global routing | 1,128 hold buffers |
+| kmc_cmdq_rd_cam | global routing repair | 290 to 356 ps | -311 ps (`bank_live`) | 250 hold buffers |
+
+kmc_cmdq_wr_cam misses by 115.8 ps at floorplan (`bank_live`, through the
+hold-count decrement and the bank decode) and kmc_sched by 164.7 ps
+(`row_cmd_type`), so neither was laid out. kmc_axi_port_wbuf meets at
+floorplan (+1.2 ps) and was not laid out. kmc_dp_read, kmc_dp_write and
+kmc_ecc have no layout with the port budgets.
 
 Hold repair keeps the flow's default limit of 20% of the instances, except
 in kmc_axi_port_rob, kmc_dp_write and kmc_ecc (`syn/repair_limit.tcl`),
 whose register-file write pins sat at 170 to 260 ps of clock tree in their
-last layouts and which have not been laid out with the port budgets.
+last layouts.
 
-With the old 30% port delays, on earlier trees unless marked:
+Earlier layouts with the old 30% port delays, on earlier trees:
 
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|
@@ -309,9 +323,6 @@ With the old 30% port delays, on earlier trees unless marked:
 | kmc_init (before its store read was registered) | 20,204 | 2,970 | 51% | -10.0 / -14.5 ps | +29.5 / 0 ps | +340.6 / 0 ps | +38.1 / 0 ps | 0 | 80 min |
 | kmc_csr (before decode errors were counted two a cycle) | 20,622 | 2,717 | 53% | +387.4 / 0 ps | +37.6 / 0 ps | +538.8 / 0 ps | +45.5 / 0 ps | 0 | 236 min |
 
-kmc_bank, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob,
-kmc_axi_port_wbuf, kmc_ecc, kmc_sched and the submodules of kmc_cmdq have
-no finished layout (see Known issues).
 
 ### Gate-level simulation
 
@@ -330,25 +341,23 @@ The flop classes and the unknowns traced are in
 
 ### Coverage
 
-`make coverage` runs every test of `make test` and `make perf` on
-instrumented testbenches of both builds (C++ at `-Og`) and reports line,
-branch and toggle coverage per module with `dv/coverage.py`, together with
-the cover points of `dv/cover`. The last run was made on the tree before
-the scheduler pick pipeline, the pinned merge writes and the ECC log flag.
-It failed its own check, because top_set1_refresh and
-top_set1_refresh_single aborted and left no data, and one cover point per
-build was not hit. Both tests now run to their end, top_forward_poison
-counts 48 poisoned forwards a run, and `make coverage` has not been rerun.
+The tests of `make test` count lines, branches and the cover points of
+`dv/cover` (Verilator line and user coverage, C++ at `-Og`), and the
+`coverage-check` stage of `make ci` merges the counts per build with
+`dv/coverage.py`. A unit test counts for the single build only when its name
+ends in `_single`. Every module must reach 90% of its lines and branches,
+every exclusion of `dv/cover/exclusions.tsv` must exclude something and
+give its reason, and every cover point must be hit or excluded with its
+reason. A failed test that is not a listed known issue fails the stage, and
+the counts of a listed one are left out.
 
-| build | lines | branches | modules under 90% | cover points not hit |
+| build | lines | branches | lowest modules | cover points not hit |
 |---|---|---|---|---|
-| full | 514/516 (99.6%) | 1049/1050 (99.9%) | none | `kmc_dp_cover.read_forward_poisoned` |
-| single | 446/446 (100%) | 797/799 (99.7%) | none | `kmc_bank_cover.refp2b_set1` |
+| full | 546/548 (99.6%) | 1045/1046 (99.9%) | kmc_ecc_scrub 90.0% of lines, kmc_dp_rmw 93.8% of lines, kmc_pwr_channel 97.5% of branches | `kmc_cmdq_cover.read_cam_full`, excluded (see Known issues) |
+| single | 476/476 (100%) | 820/823 (99.6%) | kmc_pwr_channel 97.5% and kmc_axi_port_wbuf 98.1% of branches | none |
 
-The lowest modules are kmc_ecc_scrub at 90.0% of lines (full) and
-kmc_pwr_channel at 97.4% of branches (both builds). Toggle coverage has no
-target. Its lowest modules are kmc_ecc_enc at 47.9% (full) and
-kmc_cmdq_age at 55.4% (single).
+`make coverage` runs the tests of `make perf` as well and adds toggle
+counts, which have no target and slow a test six to seven times.
 
 ### CI time
 
@@ -407,3 +416,4 @@ Every test of `make test` passes on the present tree except the three seeds of `
 - The test `top_live_rate_limit_single` runs on the single build only. Its full-build run at seed 267 missed its own reach check (a rank turns urgent by age before the debt step), and the per-bank form of the case has no test.
 - The shared free-slot search of kmc_axi_port_wbuf relies on the entry and burst tables having the same depth (8), which a comment states and nothing checks.
 - `make lint-format` checks `rtl/*.v` only, so the include files of rtl/ (`kmc_defs.vh`, `kmc_ecc_columns.vh`, `kmc_csr_merge.vh`, `fakeregfile_model.vh`) are not format-checked.
+- No test of `make test` fills the 64-entry read CAM of a channel in the full build, so the cover point `kmc_cmdq_cover.read_cam_full` is excluded there with that reason. The ECC and all-bank random tests of `make perf` do not fill it either, while an earlier `make coverage` run over the full list did.
