@@ -952,8 +952,7 @@ Continuous integration time
 
 ``make ci`` prints the wall time of each stage and the CPU time of the
 processes it ran. The README gives the stage times of the last clean-clone
-``.ci/run`` (``make ci JOBS=8``), made before bank_rrd_unit and
-top_live_changes_1009 were added. Mutant rows 62 to 64
+``.ci/run`` (``make ci JOBS=8``), made on a loaded machine. Mutant rows 62 to 64
 each build a whole single-build testbench at ``-O0`` (about 320 s of CPU),
 so on a loaded machine they come closest to the 900 s limit of a mutant.
 

@@ -361,16 +361,21 @@ counts, which have no target and slow a test six to seven times.
 
 ### CI time
 
-A clean-clone `.ci/run` (`make ci JOBS=8`) of the present tree before the
-`bank_rrd_unit` case and seed 1009 of `top_live_changes` were added took
-12 min 59 s and 4,964 s of CPU time in all.
+A clean-clone `.ci/run` (`make ci JOBS=8`) with an empty HOME passed its
+static, test, formal and mutant stages in 62 min and 11,262 s of CPU time,
+while four layouts and a gate-level run shared the machine (load 16 to
+20). Its coverage stage failed on three stale exclusions and the unhit
+full-build read CAM cover point, and on the names of three failing seeds
+that lacked the single-build suffix. After those fixes `coverage-check`
+passed on the counts of that run, with the three renamed tests run again.
 
 | stage | wall | CPU |
 |---|---|---|
-| static (`lint`, `elab`) | 64 s | 128 s |
-| `test` (142 passed) | 380 s | 2,949 s |
-| `formal` | 101 s | 356 s |
-| `mutants` (49 killed, 7 proved equivalent, 2 waived) | 234 s | 1,531 s |
+| static (`lint`, `elab`) | 386 s | 269 s |
+| `test` (145 passed, 3 listed known failures) | 2,376 s | 6,974 s |
+| `coverage-check` | 4 s | 2 s |
+| `formal` | 206 s | 566 s |
+| `mutants` (49 killed, 7 proved equivalent, 2 waived) | 762 s | 3,451 s |
 
 ## Known issues
 
@@ -395,7 +400,7 @@ Every test of `make test` passes on the present tree except the three seeds of `
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
 - The proof `formal-kmc_sched` takes 106 s in `make ci` but 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof.
-- `.ci/run` was not measured on two cores with nothing else running. At 4,964 s of CPU time it needs at least 42 minutes there.
+- `.ci/run` was not measured on two cores with nothing else running. The last clean-clone run used 11,262 s of CPU time at a load of 16 to 20 (4,964 s unloaded before the tests counted coverage), so on two cores it needs between about 50 and 94 minutes.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - Mutant rows 10, 15 and 20 are still proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name. Row 15 holds only under the APB protocol, which eqy cannot assume, and at a load of about 30 eqy proved row 20 in 460 s and did not finish row 10 in 600 s, against 10 s and 64 s for their miters.
 - Rows 6, 10, 14 and 38 are equivalent only where the consumer reads the mutated field, with its valid (row 6 also with an MRW or MRR in the slot, row 10 with an MRW). In the cycle after a reset the raw port differs, so eqy proves rows 6, 14 and 38 with that port replaced by the field as a bound observer passes it on.
