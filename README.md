@@ -294,8 +294,8 @@ Layouts with the port budgets that did not finish:
 | unit | stage reached | insertion (WC) | WC setup at that stage | note |
 |---|---|---|---|---|
 | kmc_bank | third attempt, first detailed routing pass (5.7 GB) | 269 to 302 ps | -3.8 / -12.6 ps after global routing | no hold buffers, no overflow |
-| kmc_init | second attempt, second detailed routing pass (5.8 GB) | 203 to 229 ps | met after global routing | |
-| kmc_ref | second detailed routing pass | | | |
+| kmc_init | second attempt, second detailed routing pass (5.8 GB) | up to 231 ps | met after global routing | |
+| kmc_ref | second detailed routing pass (3.1 GB) | up to 160 ps | met after global routing | |
 | kmc_csr | stopped at the start of detailed routing | 192 to 221 ps | -7.8 / -32.5 ps after global routing (`store_index`) | |
 | kmc_axi_port_rob | stopped in clock tree hold repair | | -59.3 ps (`s_axi_rdata`, register-file read data to the port) | |
 | kmc_cmdq_age | stopped at the start of detailed routing | 396 to 469 ps | -205.3 / -518,615.5 ps after global routing | 1,128 hold buffers |
