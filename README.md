@@ -379,7 +379,7 @@ passed on the counts of that run, with the three renamed tests run again.
 
 ## Known issues
 
-Every test of `make test` passes on the present tree except the three seeds of `top_live_changes_single` listed below, and all 13 tests of `make perf` passed on the tree of the previous release candidate, whose RTL Yosys proves equivalent to the present RTL (`equiv_induct`, no unproven cell).
+Every test of `make test` passes on the present tree except the three seeds of `top_live_changes` on the single build listed below, and all 13 tests of `make perf` pass on the present tree.
 
 - `top_live_changes_1104_single` misses the switch cost (759 cycles against 600). A REF0 COMMIT that lowers P while a switch closes the ranks under all-bank refresh takes effect at once, as the specification says, so up to four REFABs of tRFCab each are paid before SRE.
 - `top_live_changes_1133_single` misses the switch cost (724 cycles) for the same reason, at a 2x refresh rate.
