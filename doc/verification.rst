@@ -760,12 +760,11 @@ Flow
        it has no timing figure. kmc_sched misses setup at its own boundary
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. Only kmc_arb has a finished layout with the
-       port budgets on the present tree. kmc_pwr, kmc_axi_port_split,
-       kmc_ref, kmc_init and kmc_csr were laid out on earlier trees with
-       the old port delays, and the other units have no finished layout.
-       ``make gls`` passes with all four replays on the netlist of the
-       present tree (see below)
+     - outside ``make ci``. With the port budgets, kmc_pwr, kmc_arb and
+       the kmc_cmdq submodules count, issue, hazard and hit have finished
+       layouts (kmc_cmdq_issue, hazard and hit miss setup), and the README
+       lists the stage every other layout reached. ``make gls`` passes on
+       the netlist of the present tree (see below)
 
 Gate-level simulation
 ---------------------
@@ -870,9 +869,10 @@ although their real value was known. Each case is now avoided in the RTL:
 Results
 ~~~~~~~
 
-On the netlist of the present tree all four replays match the RTL
-recording in all 3,105 cycles of top_gls_single and end in ``GLS PASSED``
-(``make gls``).
+On the netlist of the present tree the replays from unknown flops and
+with seed 1 match the RTL recording in all 3,105 cycles of top_gls_single
+and end in ``GLS PASSED`` (``make gls``). The replays with seeds 2 and 3
+had not finished when these figures were taken.
 
 Testbench build
 ---------------
