@@ -870,9 +870,9 @@ Results
 ~~~~~~~
 
 On the netlist of the present tree the replays from unknown flops and
-with seed 1 match the RTL recording in all 3,105 cycles of top_gls_single
-and end in ``GLS PASSED`` (``make gls``). The replays with seeds 2 and 3
-had not finished when these figures were taken.
+with seeds 1 and 2 match the RTL recording in all 3,105 cycles of top_gls_single
+and end in ``GLS PASSED`` (``make gls``). The replay with seed 3 had not
+finished when these figures were taken.
 
 Testbench build
 ---------------

@@ -331,11 +331,11 @@ top_gls_single and replays the inputs on the synthesized netlist in Icarus
 with the ASAP7 cell models, once from unknown flops and with seeds 1, 2
 and 3 for the start values of the flops that have no reset. The outputs are
 compared in every cycle. On the netlist of the present tree (46,581 flops),
-the replays from unknown flops and with seed 1 match the RTL recording in
-all 3,105 cycles and end in `GLS PASSED` (`make gls`). At reset release in
+the replays from unknown flops and with seeds 1 and 2 match the RTL
+recording in all 3,105 cycles and end in `GLS PASSED` (`make gls`). At reset release in
 cycle 10 none of the 19,667 flops with a reset is unknown. Of the 26,899
 flops without a reset, 25,123 are unknown when every flop starts unknown
-and 1,024 with seed 1. The replays with seeds 2 and 3 had not finished on
+and 1,024 with seeds 1 and 2. The replay with seed 3 had not finished on
 this netlist when these figures were taken.
 The flop classes and the unknowns traced are in
 `doc/verification.rst`.
