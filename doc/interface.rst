@@ -213,11 +213,10 @@ Slot rules:
   self-refresh.
 * ``train_phy_req`` stays high until the next training acknowledge.
 * ``dram_reset_n`` is low from reset until the initialization microcode
-  releases it. Refresh, MR4 polls, power-down and AXI traffic wait for
-  STATUS.init_done. The engine and the scrubber do not wait for
+  releases it. Refresh, MR4 polls, scrubbing, power-down and AXI traffic
+  wait for STATUS.init_done. The engine does not wait for
   ``dram_reset_n``, so a routine must place no command between RESET 0 and
-  RESET 1, RESET may appear only in the initialization routine, and the
-  firmware must enable scrubbing only after STATUS.init_done.
+  RESET 1, and RESET may appear only in the initialization routine.
 
 Protocol timing relations
 -------------------------
@@ -1162,7 +1161,7 @@ Scrubber
 
 With ECC enabled and ECC_CTRL.scrub_enable set, each channel reads every
 data line of the rows ECC_SCRUB0 to ECC_SCRUB1 in turn and writes corrected
-data back. All three registers are shadowed and take effect on COMMIT.
+data back, from STATUS.init_done on. All three registers are shadowed and take effect on COMMIT.
 
 We visit the lines in this order:
 

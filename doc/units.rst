@@ -974,7 +974,7 @@ kmc_top_channels   the kmc_channel array with the write beat mux, the
                    slot 0 taps for kmc_csr and the training outputs
 =================  =====================================================
 
-kmc_init, kmc_pwr and kmc_csr stay in kmc_top with the gating of refresh
-and MR4 polling by ``init_done``. The channel array instance is
+kmc_init, kmc_pwr and kmc_csr stay in kmc_top with the gating of refresh,
+MR4 polling and scrubbing by ``init_done``. The channel array instance is
 ``u_channels.g_channel[c].u_channel`` and the port array instance is
 ``u_ports.g_port[p].u_port``.

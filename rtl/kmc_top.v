@@ -102,6 +102,7 @@ module kmc_top #(
   wire [     NP*`KMC_QOSCFG_W-1:0] qos_cfg;
   wire [      `KMC_SCHEDCFG_W-1:0] sched_cfg;
   wire [        `KMC_REFCFG_W-1:0] ref_cfg;
+  wire [        `KMC_ECCCFG_W-1:0] ecc_cfg;
   wire [          `KMC_TSET_W-1:0] timing_set0;
   wire [          `KMC_TSET_W-1:0] timing_set1;
   wire                             init_start;
@@ -144,14 +145,17 @@ module kmc_top #(
   wire [        NC*`KMC_TAG_W-1:0] ch_wdone_tag;
   wire [       NC*`KMC_RESP_W-1:0] ch_wdone_resp;
 
-  // Refresh and MR4 polling start once initialization has ended, because
-  // the DRAM is held in reset or is being set up before that
+  // Refresh, MR4 polling and the scrubber start once initialization has
+  // ended, because the DRAM is held in reset or is being set up before that
   wire [        `KMC_REFCFG_W-1:0] ref_cfg_run;
+  wire [        `KMC_ECCCFG_W-1:0] ecc_cfg_run;
 
   assign ref_cfg_run[`KMC_REF_ENABLE] = ref_cfg[`KMC_REF_ENABLE] & init_done;
   assign ref_cfg_run[`KMC_REF_MR4_EN] = ref_cfg[`KMC_REF_MR4_EN] & init_done;
   assign ref_cfg_run[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1] = ref_cfg[`KMC_REF_MR4_EN-1:`KMC_REF_ENABLE+1];
   assign ref_cfg_run[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1] = ref_cfg[`KMC_REFCFG_W-1:`KMC_REF_MR4_EN+1];
+  assign ecc_cfg_run[`KMC_ECC_SCRUB_EN] = ecc_cfg[`KMC_ECC_SCRUB_EN] & init_done;
+  assign ecc_cfg_run[`KMC_ECCCFG_W-1:`KMC_ECC_SCRUB_EN+1] = ecc_cfg[`KMC_ECCCFG_W-1:`KMC_ECC_SCRUB_EN+1];
 
   // MAINTENANCE AND STATUS
   // kmc_pwr owns the channels' maintenance ports and passes the
@@ -213,7 +217,6 @@ module kmc_top #(
   // POWER, SWITCH AND ECC REGISTERS
   wire [    `KMC_PWRCFG_W-1:0] pwr_cfg;
   wire                         switch_start;
-  wire [    `KMC_ECCCFG_W-1:0] ecc_cfg;
   wire                         switch_busy;
   wire                         switch_done;
   wire                         switch_refused;
@@ -338,7 +341,7 @@ module kmc_top #(
       .sched_cfg       (sched_cfg),
       .ref_cfg         (ref_cfg_run),
       .ecc_enable      (ecc_enable),
-      .ecc_cfg         (ecc_cfg),
+      .ecc_cfg         (ecc_cfg_run),
       .maint_valid     (maint_valid),
       .maint_type      (maint_type),
       .maint_rank      (maint_rank),

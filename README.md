@@ -404,7 +404,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - The hold figures of kmc_arb, kmc_init, kmc_bank and the kmc_cmdq submodules were taken with the earlier 5% minimum port delays, which did not check hold across a unit boundary, and those units have not been run again with the present constraints.
 - kmc_sched, kmc_cmdq_wr_cam, kmc_bank, kmc_init, kmc_ecc, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_cmdq_age and kmc_cmdq_rd_cam have no finished layout of their own with the port budgets (the last two kmc_axi_port units are inside the kmc_axi_port layout). kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob also failed two attempts each with the old port delays, and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout to show it is still needed.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
-- The microcode engine and the scrubber do not hold their commands while `dram_reset_n` is low, so a routine command between RESET 0 and RESET 1, or a scrub enabled before STATUS.init_done, is placed on the PHY (scrub case found by reading, no test). The specification makes both firmware rules.
+- The microcode engine does not hold its commands while `dram_reset_n` is low, so a routine command between RESET 0 and RESET 1 is placed on the PHY. The specification makes it a firmware rule.
 - Each relation is judged by the timing set of its earlier command, while the requirements judge a command by the set in force when it issues. The two differ only for the SRX of a switch to a set whose tSR, in cycles, exceeds the old tSR plus the PHY lock wait, and the controller does not wait for the new tSR then (found by reading, no test).
 - The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L. Beyond the converted debt after the first switch of top_switch_debt, nothing compares the model's debt with the design's.
 - The unit test and the C model of kmc_ref compute the debt after a granularity conversion with the design's own formula, so only the testbench's per-bank age count checks the conversion independently.
