@@ -222,7 +222,7 @@ Protocol timing relations
 -------------------------
 
 Every command on the PHY slots must satisfy the relations below, each under
-the timing set in force when the earlier command issues. A relation
+the timing set in force when the later command issues. A relation
 ``A -> B: T`` means that command B at tick ``b`` requires ``b - a >= T`` for
 every earlier command A at tick ``a`` in the scope given. Bank state is as
 in the timed Petri net of the reference document (DRAMPyML: A Formal
@@ -274,8 +274,10 @@ SRX -> any                         tXSR          same rank
 For tCCD and tWTR an MRR counts as a read in every bank group, so tCCD_L
 and tWTR_L apply to it. tWR and tWTR count from the WR command, so the
 firmware includes the write data, 2 * WL + 4 ticks, in both. A swap of
-timing sets waits until every interval has run out, so no interval started
-under the old set ends under the new one.
+timing sets waits until every interval of the old set has run out and then,
+with no command placed, until every relation from a command before the swap
+also meets the new set's value, so the commands after the swap meet the new
+set's values from the commands before it.
 
 The firmware must program tCCD_S and tCCD_R of at least four ticks,
 because a line holds the data bus for two cycles, and tRC >= tRRD,
@@ -1016,8 +1018,8 @@ clock follows the DRAM clock. The sequence is:
    and ages stand still from SRE.
 #. ``freq_req`` with the target point on every channel, each held until
    that channel's ``freq_ack``.
-#. The timing sets swap once every timing counter has run out
-   (STATUS.timing_sel changes).
+#. The timing sets swap once every timing counter has run out and every
+   relation also meets the new set (STATUS.timing_sel changes).
 #. SRX to every rank, then tXSR of the new set.
 #. The switch post routine (UC_ENTRY bits 21:16) runs on every channel.
 #. Traffic resumes with every bank closed.

@@ -31,6 +31,23 @@ module kmc_bank_tset (
 );
 
   localparam COL_W = 9;
+  localparam FIELD_W = 12;
+  localparam QUIET_W = FIELD_W + 1;
+  localparam SHORT_FIELDS = 20;  // tRCD to tCKE, eight bits each from bit 0
+  localparam LONG_FIELDS = 4;  // tRFCab, tRFCpb, tXSR and tSR, sixteen bits apart from bit 160
+  localparam RELATION_MSB = 239;  // last bit of tpbR2act
+  localparam [QUIET_W-1:0] TICKS_PER_CYCLE = 2;
+
+  // A relation of the new set is met once the old interval and the quiet
+  // time since it ran out cover the new interval
+  function automatic covers;
+    input [QUIET_W-1:0] quiet_ticks;
+    input [FIELD_W-1:0] old_ticks;
+    input [FIELD_W-1:0] new_ticks;
+    begin
+      covers = ({2'b00, old_ticks} + {1'b0, quiet_ticks}) >= {2'b00, new_ticks};
+    end
+  endfunction
 
   // SELECT AND SWAP
   reg timing_sel_reg;
@@ -45,9 +62,56 @@ module kmc_bank_tset (
   reg [COL_W-1:0] rtw_plus_reg;
   reg [COL_W-1:0] ccdr_plus_reg;
 
+  // QUIET TIME
+  // Ticks since every interval of the set in force ran out with no command
+  // placed. Every command before that has then been apart from a later one
+  // by its old interval plus this time.
+  reg [QUIET_W-1:0] quiet_reg;
+  wire quiet_cycle = all_expired & ~row_cmd_valid & ~col_cmd_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n || !quiet_cycle) begin
+      quiet_reg <= {QUIET_W{1'b0}};
+    end else if (!quiet_reg[QUIET_W-1]) begin
+      quiet_reg <= quiet_reg + TICKS_PER_CYCLE;
+    end
+  end
+
+  // NEW SET MARGIN
+  // Commands after the swap are judged by the new set, also against those
+  // placed before it, so the swap waits until the quiet time covers every
+  // relation that the new set lengthens. The long relation fields leave
+  // four bits of their words free.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RELATION_MSB:0] timing_other = timing_sel_reg ? timing_set0[RELATION_MSB:0] : timing_set1[RELATION_MSB:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SHORT_FIELDS+LONG_FIELDS+1:0] field_met;
+
+  genvar field;
+  generate
+    for (field = 0; field < SHORT_FIELDS; field = field + 1) begin : g_short
+      assign field_met[field] = covers(
+          quiet_reg, {4'd0, timing_active_reg[field*8+:8]}, {4'd0, timing_other[field*8+:8]}
+      );
+    end
+    for (field = 0; field < LONG_FIELDS; field = field + 1) begin : g_long
+      assign field_met[SHORT_FIELDS+field] = covers(
+          quiet_reg, timing_active_reg[160+field*16+:FIELD_W], timing_other[160+field*16+:FIELD_W]
+      );
+    end
+  endgenerate
+
+  assign field_met[SHORT_FIELDS+LONG_FIELDS] = covers(
+      quiet_reg, {4'd0, timing_active_reg[`KMC_T_PBR2PBR]}, {4'd0, timing_other[`KMC_T_PBR2PBR]}
+  );
+  assign field_met[SHORT_FIELDS+LONG_FIELDS+1] = covers(
+      quiet_reg, {4'd0, timing_active_reg[`KMC_T_PBR2ACT]}, {4'd0, timing_other[`KMC_T_PBR2ACT]}
+  );
+
   // A request seen in reset would load the active set from the other input
   // while the select is held at zero, so reset masks it.
-  wire swap_fire = rst_n & swap_req & ~swap_done_reg & all_expired & all_closed & ~row_cmd_valid & ~col_cmd_valid;
+  wire swap_fire = rst_n & swap_req & ~swap_done_reg & all_expired & all_closed & ~row_cmd_valid & ~col_cmd_valid &
+      (&field_met);
   wire timing_sel_next = timing_sel_reg ^ swap_fire;
   wire [`KMC_TSET_W-1:0] timing_next = timing_sel_next ? timing_set1 : timing_set0;
 

@@ -56,8 +56,8 @@ class kmc_proto_ref;
         t_pbr2act = set[`KMC_T_PBR2ACT];
     endfunction
 
-    // Forget every interval, keeping bank and power state. Used at reset and
-    // at a timing-set swap, which waits until every interval has run out.
+    // Forget every interval, keeping bank and power state. Used at reset. A
+    // swap keeps the history, so later commands are judged by the new set.
     function void clear_history();
         for (int r = 0; r < NR; r++) begin
             for (int b = 0; b < NBR; b++) begin

@@ -218,7 +218,8 @@ module tb_kmc_bank;
                 if (rank_sr[r] !== proto.sr[r]) fail($sformatf("rank_sr %0d", r));
             end
 
-            // Swap: every bank closed and every interval of the old set run out
+            // Swap: every bank closed, every interval of the old set run out,
+            // and every relation from the commands so far met under the new set
             if (swap_req && bank_open != '0) swap_held++;
             if (swap_done) begin
                 swaps++;
@@ -227,9 +228,9 @@ module tb_kmc_bank;
                     for (b = 0; b < NBR; b++)
                         if (proto.open[r][b]) fail($sformatf("timing set swapped with bank %0d/%0d open", r, b));
                 if (timing_active !== (timing_sel ? set1 : set0)) fail("timing_active is not the selected set");
-                proto.clear_history();
                 proto.set_timing(timing_sel ? set1 : set0);
-                checks += 2;
+                if (!proto.quiet(2 * cycle)) fail("timing set swapped before the new set's intervals were met");
+                checks += 3;
             end
 
             // Flags are exact for a command placed in the cycle after next

@@ -48,8 +48,8 @@ of each run in `doc/verification.rst`. Software uses the register header
   cycle. Capped requests of both queues are served in the order they were
   capped, within a wait bound that the specification states.
 - Bank timing for every relation of the specification in ticks, with two
-  timing sets and a swap that waits for every counter to run out and every
-  bank to be closed.
+  timing sets and a swap that waits for every counter to run out, every
+  relation to meet the new set and every bank to be closed.
 - All-bank, per-bank and per-2-bank refresh with postponement, pull-in,
   per-target ages and MR4 rate changes, carried across a frequency switch.
   Once a switch or a training job has closed a rank, owed refresh is paid
@@ -405,7 +405,6 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - kmc_sched, kmc_cmdq_wr_cam, kmc_bank, kmc_init, kmc_ecc, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_cmdq_age and kmc_cmdq_rd_cam have no finished layout of their own with the port budgets (the last two kmc_axi_port units are inside the kmc_axi_port layout). kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob also failed two attempts each with the old port delays, and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout to show it is still needed.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - The microcode engine does not hold its commands while `dram_reset_n` is low, so a routine command between RESET 0 and RESET 1 is placed on the PHY. The specification makes it a firmware rule.
-- Each relation is judged by the timing set of its earlier command, while the requirements judge a command by the set in force when it issues. The two differ only for the SRX of a switch to a set whose tSR, in cycles, exceeds the old tSR plus the PHY lock wait, and the controller does not wait for the new tSR then (found by reading, no test).
 - The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L. Beyond the converted debt after the first switch of top_switch_debt, nothing compares the model's debt with the design's.
 - The unit test and the C model of kmc_ref compute the debt after a granularity conversion with the design's own formula, so only the testbench's per-bank age count checks the conversion independently.
 - At top level an SRE is checked against the age of its rank's targets only. An SRE placed while debt is at P is caught by pwr_unit alone.
