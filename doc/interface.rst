@@ -437,7 +437,9 @@ age 3, phase 0.5             8       2       56             -2 (from -63)
 
 Refresh that is urgent when the switch has closed a rank is paid by REFAB
 before SRE, so every rank enters self-refresh with debt below P and its
-rotation target below the age limit.
+rotation target below the age limit, unless a COMMIT that makes a refresh
+of the rank urgent takes effect in the last two cycles before the SRE is on
+the PHY. That refresh is paid after SRX.
 
 Settings committed while a switch runs are used from the cycle after the
 COMMIT, as at any other time. Because no MR4 poll is issued while traffic
@@ -886,7 +888,9 @@ middle of a burst.
 
 Neither PREA nor PDE is placed while a refresh of the rank could turn
 urgent before the PDE is on the PHY, so in the cycle a PDE is on the PHY
-and in the cycle before, no refresh of its rank is urgent. If the goal of
+and in the cycle before, no refresh of its rank is urgent, unless a COMMIT
+that makes a refresh of the rank urgent takes effect in the last two cycles
+before the PDE is on the PHY. That refresh is paid after PDX. If the goal of
 the rank changes, or its refresh could turn urgent, by the time the PREA
 is taken, the entry stops there and the rank stays awake with its banks
 closed.
@@ -1013,7 +1017,9 @@ clock follows the DRAM clock. The sequence is:
    An SRE is placed only while the rank can take it at once, and only if
    no refresh of the rank can turn urgent before it is on the PHY, so in
    the cycle an SRE is on the PHY and in the cycle before, no refresh of
-   its rank is urgent. A rank that the pre routine left in power-down gets
+   its rank is urgent, unless a COMMIT that makes a refresh of the rank
+   urgent takes effect in the last two cycles before the SRE is on the
+   PHY. That refresh is paid after SRX. A rank that the pre routine left in power-down gets
    PDX first, and one it left in self-refresh stays there. Refresh debt
    and ages stand still from SRE.
 #. ``freq_req`` with the target point on every channel, each held until
