@@ -59,8 +59,10 @@ them unless a test is built around one of them.
        timing table, each with the intervals taken when its stamp was
        marked), a PDE or SRE, or the PREA placed just before it, while
        read or write data of the channel is in flight (from a RD to RL + 1
-       cycles, from a WR to WL + 1 cycles), and the power-down and
-       self-refresh bounds while a test enables them
+       cycles, from a WR to WL + 1 cycles), a command of any kind while
+       ``dram_reset_n`` is low (in_dram_reset, also checked in reset from
+       its second cycle), and the power-down and self-refresh bounds while
+       a test enables them
    * - PHY model
      - ``kmc_phy_model``
      - write data missing, extra or overlapping, read data of a line sent
@@ -725,6 +727,21 @@ interface specification, so that a break shows early in the run.
        queued
      - any read with busy clear whose cost differs from the cost taken
        from the PHY trace by the definition of the Frequency switch section
+   * - top_found_scrub_init
+     - no command reaches a DRAM in reset, and scrubbing waits for
+       initialization. ECC enabled, then ECC_CTRL 0x00000001 and a scrub
+       range of rows 1200 and 1201, every other register and COMMIT before
+       CTRL.init_start. The init routine holds the DRAM in reset for 400
+       cycles after the PHY is ready. The ports stay idle for 3,000 cycles
+       after initialization, then 16 writes and reads go to the scrubbed
+       rows
+     - a command while ``dram_reset_n`` is low (test, PHY model and
+       protocol checker), any command but MRW and MRR more than two cycles
+       before ``irq`` rises with STATUS.init_done, a WR or a RD outside the
+       scrub rows while the ports are idle, no scrub RD on a channel, scrub
+       RDs out of the scrub order from rank 0, bank 0, column 0 of row
+       1200, ECC or scrub counters above zero for clean lines, then the
+       transaction model
 
 Resets
 ------

@@ -11,6 +11,7 @@ module kmc_protocol_chk #(
     input logic [ `KMC_SLOTS*`KMC_CMD_W-1:0] cmd_type,
     input logic [`KMC_SLOTS*`KMC_RANK_W-1:0] cmd_rank,
     input logic [`KMC_SLOTS*`KMC_BANK_W-1:0] cmd_bank,
+    input logic                              dram_reset_n = 1'b1,
     // Only the protocol fields of the timing set are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [           `KMC_TSET_W-1:0] timing,
@@ -100,7 +101,8 @@ module kmc_protocol_chk #(
   localparam int I_PD_REACHABLE = 38;
   localparam int I_SR_REACHABLE = 39;
   localparam int I_ENTRY_DATA_IDLE = 40;
-  localparam int RELATIONS = 41;
+  localparam int I_IN_DRAM_RESET = 41;
+  localparam int RELATIONS = 42;
 
   // Every stamp also keeps the intervals of its relations as they were when it was marked,
   // because a relation is judged under the set in force at its earlier command.
@@ -670,7 +672,22 @@ module kmc_protocol_chk #(
     end
   end
 
-  assign violation = tick[0].broken | tick[1].broken | unreachable | entry_broken;
+  // NO COMMAND WHILE THE DRAM IS IN RESET
+  // Any command counts, known or not. The rule also holds in reset from its second cycle,
+  // because the first sample of a reset still shows the slots from before it.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_held_reg = 1'b0;  // rst_n low at the previous edge, never reset
+  /* verilator lint_on PROCASSINIT */
+  relations_t reset_broken;
+
+  always_ff @(posedge clk) reset_held_reg <= !rst_n;
+
+  always_comb begin
+    reset_broken = '0;
+    reset_broken[I_IN_DRAM_RESET] = (rst_n || reset_held_reg) && |cmd_valid && !dram_reset_n;
+  end
+
+  assign violation = tick[0].broken | tick[1].broken | unreachable | entry_broken | reset_broken;
 
   // REPORTING
   int unsigned concurrent_fails[RELATIONS];
@@ -736,6 +753,9 @@ module kmc_protocol_chk #(
       sr_enable && !restart && quiet_cycles_reg == sr_bound |-> &sr_reached_reg)
   else report(I_SR_REACHABLE, 1'b0, "self_refresh_reachable");
 
+  in_dram_reset: assert property (@(posedge clk) !violation[I_IN_DRAM_RESET])
+  else report(I_IN_DRAM_RESET, 1'b0, "in_dram_reset");
+
   `undef KMC_PROTOCOL_PROPERTY
 
   // IMMEDIATE FORM FOR FORMAL
@@ -743,6 +763,7 @@ module kmc_protocol_chk #(
   name: assert (!violation[index]) else report(index, 1'b1, `"name`");
 
   always @(posedge clk) begin : immediate
+    `KMC_PROTOCOL_ASSERT(in_dram_reset, I_IN_DRAM_RESET)
     if (rst_n) begin
       `KMC_PROTOCOL_ASSERT(bus_act, I_BUS_ACT)
       `KMC_PROTOCOL_ASSERT(slot, I_SLOT)

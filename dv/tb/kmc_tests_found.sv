@@ -472,9 +472,178 @@
     drain();
   endtask
 
+  // SCRUBBER PROGRAMMED BEFORE INITIALIZATION
+  // Firmware writes every register, the scrubber's among them, before CTRL.init_start. Until
+  // STATUS.init_done only the routine's own MRWs and MRRs may reach the DRAM, and nothing at
+  // all while dram_reset_n is low. The ports then stay idle, so every RD is a scrub read of
+  // the programmed rows or a check-byte fill, and the scrub reads walk those rows in the
+  // scrubber's order from rank 0, bank 0, column 0 of the first row.
+  localparam int FOUND_SCRUB_FIRST_ROW = 1200;
+  localparam int FOUND_SCRUB_LAST_ROW = 1201;
+  localparam int FOUND_SCRUB_CYCLES = 3000;
+  localparam int FOUND_IRQ_MARGIN = 2;  // STATUS.init_done to IRQ_STATUS, then to irq
+  localparam int FOUND_RESET_HOLD = 400;  // cycles of the routine with the DRAM in reset
+
+  bit     found_scrub_watch;
+  longint found_irq_at;
+  bit     found_reset_seen[NUM_CHANNELS];
+
+  always @(posedge clk)
+    if (rst_n && found_scrub_watch) begin
+      if (irq && found_irq_at < 0) found_irq_at = cycle;
+      for (int c = 0; c < NUM_CHANNELS; c++)
+        for (int s = 0; s < 2; s++)
+          if (phy_cmd_valid[c*2+s] && phy_dram_reset_n[c] !== 1'b1 && !found_reset_seen[c]) begin
+            found_reset_seen[c] = 1'b1;
+            tb_error($sformatf("channel %0d: %s in slot %0d in cycle %0d while dram_reset_n is low, no command expected",
+                               c, trace_names[int'(phy_cmd_type[(c*2+s)*4+:4])], s, cycle));
+          end
+    end
+
+  // Checks the trace of one channel and returns its scrub reads. Commands in the last
+  // FOUND_IRQ_MARGIN cycles before irq may follow STATUS.init_done, so their kind is not judged.
+  function automatic int found_scrub_trace(int c);
+    int     open_row[2][16];
+    int     next_rank;
+    int     next_bank;
+    int     next_col;
+    int     next_row;
+    int     scrubs;
+    int     fills;
+    longint init_before;
+    bit     in_order;
+    foreach (open_row[r, b]) open_row[r][b] = -1;
+    next_rank = 0;
+    next_bank = 0;
+    next_col = 0;
+    next_row = FOUND_SCRUB_FIRST_ROW;
+    scrubs = 0;
+    fills = 0;
+    in_order = 1'b1;
+    init_before = found_irq_at - FOUND_IRQ_MARGIN;
+    foreach (command_log[c][i]) begin
+      phy_cmd_t cmd = command_log[c][i];
+      int row;
+      if (cmd.kind == `KMC_CMD_ACT) open_row[cmd.rank][cmd.bank] = cmd.row;
+      if (cmd.cycle < init_before) begin
+        if (!(cmd.kind inside {`KMC_CMD_MRW, `KMC_CMD_MRR}))
+          tb_error($sformatf("channel %0d: %s to rank %0d bank %0d in cycle %0d, before STATUS.init_done (irq in cycle %0d), only the routine's MRW and MRR expected",
+                             c, trace_names[cmd.kind], cmd.rank, cmd.bank, cmd.cycle, found_irq_at));
+        continue;
+      end
+      if (cmd.kind == `KMC_CMD_WR)
+        tb_error($sformatf("channel %0d: WR to rank %0d bank %0d column %0d in cycle %0d, with the ports idle and every line clean",
+                           c, cmd.rank, cmd.bank, cmd.col, cmd.cycle));
+      if (cmd.kind != `KMC_CMD_RD) continue;
+      row = open_row[cmd.rank][cmd.bank];
+      if (cmd.col >= ECC_FIRST_CHECK_COL) begin
+        fills++;
+        if (row < FOUND_SCRUB_FIRST_ROW || row > FOUND_SCRUB_LAST_ROW)
+          tb_error($sformatf("channel %0d: check-byte RD of rank %0d bank %0d row %0d in cycle %0d, outside the scrub rows",
+                             c, cmd.rank, cmd.bank, row, cmd.cycle));
+        continue;
+      end
+      if (in_order && (cmd.rank != next_rank || cmd.bank != next_bank || cmd.col != next_col ||
+                       row != next_row)) begin
+        in_order = 1'b0;
+        tb_error($sformatf("channel %0d: RD of rank %0d bank %0d row %0d column %0d in cycle %0d, the scrub order gives rank %0d bank %0d row %0d column %0d",
+                           c, cmd.rank, cmd.bank, row, cmd.col, cmd.cycle, next_rank, next_bank,
+                           next_row, next_col));
+      end
+      scrubs++;
+      next_col = (next_col + 1) % ECC_FIRST_CHECK_COL;
+      if (next_col == 0) next_bank = (next_bank + 1) % 16;
+      if (next_col == 0 && next_bank == 0) next_rank = (next_rank + 1) % 2;
+      if (next_col == 0 && next_bank == 0 && next_rank == 0)
+        next_row = next_row == FOUND_SCRUB_LAST_ROW ? FOUND_SCRUB_FIRST_ROW : next_row + 1;
+    end
+    $display("[%0d] channel %0d: %0d scrub RDs and %0d check-byte RDs since STATUS.init_done", cycle,
+             c, scrubs, fills);
+    return scrubs;
+  endfunction
+
+  task automatic test_found_scrub_init();
+    bit [31:0] value;
+    int        counters[$];
+    u_fw.defaults(1'b1);
+
+    // The routine holds the DRAM in reset after the PHY is ready, as a power-up sequence does
+    u_fw.ucode[u_fw.UC_INIT+0] = u_fw.uc(`KMC_UC_OP_WAITPHY, 28'h0);
+    u_fw.ucode[u_fw.UC_INIT+1] = u_fw.uc_wait(FOUND_RESET_HOLD);
+    u_fw.ucode[u_fw.UC_INIT+2] = u_fw.uc(`KMC_UC_OP_RESET, 28'h1);
+    u_fw.ucode[u_fw.UC_INIT+3] = u_fw.uc_wait(u_fw.init_wait);
+    u_fw.ucode[u_fw.UC_INIT+4] = u_fw.uc_mrwtbl(0, u_fw.MRW_ENTRIES);
+    u_fw.ucode[u_fw.UC_INIT+5] = u_fw.uc_rank_op(`KMC_UC_OP_MRR, 2'b11, 4, 0);
+    u_fw.ucode[u_fw.UC_INIT+6] = u_fw.uc(`KMC_UC_OP_TRAIN, 28'(u_fw.INIT_TRAIN_STEP));
+    u_fw.ucode[u_fw.UC_INIT+7] = u_fw.uc(`KMC_UC_OP_WAITPHY, 28'h0);
+    u_fw.ucode[u_fw.UC_INIT+8] = u_fw.uc(`KMC_UC_OP_END, 28'h0);
+
+    // Reset, as boot() does
+    @(posedge clk);
+    phy_timing = u_fw.image(0);
+    phy_postpone = int'(u_fw.ref0[7:4]);
+    phy_fill_zero = 1'b1;
+    ->phy_update;
+    rst_n <= 1'b0;
+    repeat (10) @(posedge clk);
+    /* verilator unroll_disable */
+    for (int p = 0; p < NUM_PORTS; p++) flush(p);
+    txn_clear();
+    u_fw.forget();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    clear_refresh_stats();
+    txn_configure(u_fw.map_image(), NUM_PORTS, NUM_CHANNELS, 1);
+    txn_set_unwritten(UNWRITTEN_CONSTANT, 0);
+    clear_logs();
+    log_commands = 1'b1;
+    found_irq_at = -1;
+    found_reset_seen = '{default: 1'b0};
+    found_scrub_watch = 1'b1;
+
+    // ECC and scrubber first, then every other register, then the routine
+    u_fw.write_reg(`KMC_REG_CTRL, 32'(1 << u_fw.CTRL_ECC_ENABLE));
+    u_fw.set_scrub(1'b1, 0, FOUND_SCRUB_FIRST_ROW, FOUND_SCRUB_LAST_ROW, 1'b0);
+    u_fw.configure();
+    u_fw.run_init();
+    u_fw.write_reg(`KMC_REG_REF0, u_fw.ref0);
+    u_fw.commit();
+    check_init();
+    clear_refresh_stats();
+
+    // Idle ports with the scrubber running
+    idle(FOUND_SCRUB_CYCLES);
+    log_commands = 1'b0;
+    found_scrub_watch = 1'b0;
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      if (found_scrub_trace(c) == 0)
+        tb_error($sformatf("channel %0d: no scrub RD of rows %0d to %0d within %0d cycles of STATUS.init_done",
+                           c, FOUND_SCRUB_FIRST_ROW, FOUND_SCRUB_LAST_ROW, cycle - found_irq_at));
+    clear_logs();
+
+    // Clean lines correct nothing and drop nothing
+    counters = {u_fw.CNT_ECC_CORR, u_fw.CNT_ECC_UNCORR, u_fw.CNT_SCRUB_CORR, u_fw.CNT_SCRUB_DROP};
+    foreach (counters[i]) begin
+      u_fw.read_reg(csr_counter(counters[i]), value);
+      if (value != 0) tb_error($sformatf("counter %0d reads %0d after scrubbing clean lines", counters[i], value));
+    end
+
+    // Traffic to the scrubbed rows
+    /* verilator unroll_disable */
+    for (int i = 0; i < 16; i++) begin
+      longint line = line_at(range(0, NUM_CHANNELS - 1), range(0, 1), range(0, 15),
+                             range(FOUND_SCRUB_FIRST_ROW, FOUND_SCRUB_LAST_ROW), range(0, 27));
+      void'(queue_write(i % NUM_PORTS, 1, line, 2, 5, BURST_INCR, STRB_RANDOM));
+      queue_read((i + 1) % NUM_PORTS, 2, line, 2, 5, BURST_INCR);
+    end
+    drain();
+  endtask
+
   `KMC_TOP_TEST("found_livelock", test_found_livelock())
   `KMC_TOP_TEST("found_uc_power", test_found_uc_power(1'b0))
   `KMC_TOP_TEST("found_uc_call", test_found_uc_power(1'b1))
   `KMC_TOP_TEST("found_pd_data", test_found_pd_data())
   `KMC_TOP_TEST("found_wrap", test_found_wrap())
   `KMC_TOP_TEST("found_switch_status", test_found_switch_status())
+  `KMC_TOP_TEST("found_scrub_init", test_found_scrub_init())

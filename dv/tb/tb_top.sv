@@ -304,13 +304,14 @@ module tb_top #(
     );
 
     kmc_protocol_chk u_protocol_chk (
-        .timing   (phy_timing),
-        .quiet    (ports_quiet),
-        .pd_enable(reach_pd_enable),
-        .sr_enable(reach_sr_enable),
-        .pd_idle  (reach_pd_idle),
-        .sr_idle  (reach_sr_idle),
-        .postpone (reach_postpone),
+        .dram_reset_n(phy_dram_reset_n[c]),
+        .timing      (phy_timing),
+        .quiet       (ports_quiet),
+        .pd_enable   (reach_pd_enable),
+        .sr_enable   (reach_sr_enable),
+        .pd_idle     (reach_pd_idle),
+        .sr_idle     (reach_sr_idle),
+        .postpone    (reach_postpone),
         .*
     );
 

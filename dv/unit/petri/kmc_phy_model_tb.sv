@@ -82,13 +82,14 @@ module kmc_phy_model_tb;
   kmc_protocol_chk #(
       .FATAL(1'b0)
   ) protocol (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cmd_valid(cmd_valid),
-      .cmd_type (cmd_type),
-      .cmd_rank (cmd_rank),
-      .cmd_bank (cmd_bank),
-      .timing   (timing)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (cmd_valid),
+      .cmd_type    (cmd_type),
+      .cmd_rank    (cmd_rank),
+      .cmd_bank    (cmd_bank),
+      .dram_reset_n(dram_reset_n),
+      .timing      (timing)
   );
 
   // CHECK BOOKKEEPING
@@ -374,6 +375,25 @@ module kmc_phy_model_tb;
     idle(2);
     check(phy.error_count == phy_errors_before, $sformatf("%s: net raised %0d errors", rule,
                                                          phy.error_count - phy_errors_before));
+    check(protocol.concurrent_fails[index] == concurrent_before[index] + 1, $sformatf(
+          "%s: concurrent assertion did not fire once", rule));
+    check(protocol.immediate_fails[index] == immediate_before[index] + 1, $sformatf(
+          "%s: immediate assertion did not fire once", rule));
+    others = 0;
+    for (int i = 0; i < protocol.RELATIONS; i++)
+      if (i != index)
+        others += int'(protocol.concurrent_fails[i] - concurrent_before[i]) +
+          int'(protocol.immediate_fails[i] - immediate_before[i]);
+    check(others == 0, $sformatf("%s: %0d other assertions fired", rule, others));
+  endtask
+
+  // A rule that the PHY model and the checker hold outside the net
+  task automatic expect_model_flag(input string rule, input int index, input string text);
+    int others;
+    idle(2);
+    check(phy.error_count == phy_errors_before + 1 && contains(phy.last_error, text), $sformatf(
+          "%s: PHY model raised %0d errors, the last '%s'", rule,
+          phy.error_count - phy_errors_before, phy.last_error));
     check(protocol.concurrent_fails[index] == concurrent_before[index] + 1, $sformatf(
           "%s: concurrent assertion did not fire once", rule));
     check(protocol.immediate_fails[index] == immediate_before[index] + 1, $sformatf(
@@ -711,6 +731,23 @@ module kmc_phy_model_tb;
     put(command(`KMC_CMD_PDX, 1));
     expect_quiet("PREA and PDE after the last read beat");
     close_all();
+
+    // COMMAND WHILE THE DRAM IS IN RESET
+    // The DRAM alone is put in reset and loses its contents. An MRW, legal in the net, is
+    // placed there.
+    mark();
+    @(posedge clk);
+    dram_reset_n <= 1'b0;
+    put(mode_register(`KMC_CMD_MRW, 0, 5, 8'h3c));
+    expect_model_flag("in_dram_reset", protocol.I_IN_DRAM_RESET, "while DRAM is in reset");
+    @(posedge clk);
+    dram_reset_n <= 1'b1;
+    shadow.delete();
+    idle(20);
+    mark();
+    put(mode_register(`KMC_CMD_MRW, 0, 5, 8'h3c));
+    idle(20);
+    expect_quiet("MRW after the DRAM reset");
 
     // PLANTED PHY ERRORS
     mark();
