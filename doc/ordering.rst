@@ -11,7 +11,9 @@ freely by the scheduler, and nothing below applies to them.
 We use these terms:
 
 - A line request is one 64-byte line of a burst (one per beat for FIXED
-  bursts). It carries a byte mask and becomes two 32-byte beats.
+  bursts). It carries a byte mask and becomes two 32-byte beats. A WRAP
+  burst that starts inside a line and wraps back into it at its end still
+  makes one line request for that line.
 - A write is committed when it holds a write CAM entry, either a new one or by
   merging into an unissued entry. The commits to a line are numbered in insert
   order, and the line image ``k`` is the contents after the first ``k`` commits.

@@ -783,7 +783,8 @@ AXI port (kmc_axi_port):
 module              contents
 ==================  ====================================================
 kmc_axi_port_split  address capture and the split of a burst into one run
-                    of beats per line, one instance for AW and one for AR
+                    of beats per line visit, one instance for AW and one
+                    for AR
 kmc_axi_port_wbuf   W line buffer, write beats to the channels, B order
                     per ID and the B channel
 kmc_axi_port_rob    read reorder buffer with one RAM per channel, the
@@ -796,6 +797,23 @@ kmc_axi_port itself holds the read-side and write-side kmc_map and the
 read and write request FIFOs of each channel. kmc_axi_port_fifo keeps its
 head register and body storage, and takes the body pointers from
 kmc_fifo_ptr.
+
+A WRAP burst whose window covers several lines and starts inside a line
+visits its first line twice, with its first beats and with its last. The
+splitter marks the first run of such a burst ``run_keep`` and its last run
+``run_repeat``, both from registers, and the line is still one request:
+
+* The W buffer fills both runs into one entry, so the byte mask holds both
+  parts. The line goes to the map stage when the repeat run is complete,
+  after the other lines of the burst. The repeat run takes no entry, but it
+  waits for a free one like any other run.
+* The read request goes out with the first run. The repeat run takes a slot
+  in the ordering queue and makes no request. Its beats, present bits,
+  responses and decode error are read from the slot of the first run, which
+  is freed only after the repeat run has left on R. Each queue head carries
+  the slot its data comes from, so the release pick reads no further
+  descriptor.
+* A decode error of that line is counted once, with the first run.
 
 Register file (kmc_csr):
 

@@ -113,7 +113,10 @@ Units
      - unit model of bursts and the channel store, transaction model on
        every beat of every burst type, size and alignment under backpressure.
        The unit tests fail when a WRAP burst whose window lies inside one
-       line gives more than one read or write line request
+       line gives more than one read or write line request, and when a
+       WRAP window of several lines, from any aligned start, gives other
+       than one request per line or one decode error per line in an ECC
+       hole
    * - kmc_arb: QoS classes, aging, urgency and per-port token buckets,
        reprogrammable live
      - arb_full, arb_single, top_commit_live, top_qos_live

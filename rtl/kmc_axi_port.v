@@ -116,6 +116,8 @@ module kmc_axi_port #(
   wire    [           2:0] rd_run_size;
   wire    [  OFFSET_W-1:0] rd_run_last_beat;
   wire                     rd_run_burst_end;
+  wire                     rd_run_keep;
+  wire                     rd_run_repeat;
   wire    [ `KMC_ID_W-1:0] rd_run_id;
   wire    [`KMC_QOS_W-1:0] rd_run_qos;
   wire                     rd_run_urgent;
@@ -147,6 +149,8 @@ module kmc_axi_port #(
       .run_size      (rd_run_size),
       .run_last_beat (rd_run_last_beat),
       .run_burst_end (rd_run_burst_end),
+      .run_keep      (rd_run_keep),
+      .run_repeat    (rd_run_repeat),
       .run_id        (rd_run_id),
       .run_qos       (rd_run_qos),
       .run_urgent    (rd_run_urgent),
@@ -202,6 +206,12 @@ module kmc_axi_port #(
   wire rd_push = rd_run_valid & rd_slot_ok & (rd_decerr | rd_space);
   assign rd_run_take = rd_push;
 
+  // A repeat run reads the line of its burst's first run from the reorder
+  // buffer and makes no request. It still waits for FIFO space, to keep the
+  // take path as it is.
+  wire rd_line_push = rd_push & ~rd_decerr & ~rd_run_repeat;
+  wire rd_line_decerr = rd_push & rd_decerr & ~rd_run_repeat;
+
   reg [`KMC_REQ_W-1:0] rd_request;
   always @(*) begin
     rd_request = {`KMC_REQ_W{1'b0}};
@@ -231,6 +241,8 @@ module kmc_axi_port #(
       .alloc_size     (rd_run_size),
       .alloc_last_beat(rd_run_last_beat),
       .alloc_burst_end(rd_run_burst_end),
+      .alloc_keep     (rd_run_keep),
+      .alloc_repeat   (rd_run_repeat),
       .alloc_id       (rd_run_id),
       .ret_valid      (ret_valid),
       .ret_tag        (ret_tag),
@@ -254,6 +266,8 @@ module kmc_axi_port #(
   wire [           2:0] wr_run_size;
   wire [  OFFSET_W-1:0] wr_run_last_beat;
   wire                  wr_run_burst_end;
+  wire                  wr_run_keep;
+  wire                  wr_run_repeat;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ `KMC_ID_W-1:0] wr_run_id;  // B takes the ID from the burst table
   /* verilator lint_on UNUSEDSIGNAL */
@@ -285,6 +299,8 @@ module kmc_axi_port #(
       .run_size      (wr_run_size),
       .run_last_beat (wr_run_last_beat),
       .run_burst_end (wr_run_burst_end),
+      .run_keep      (wr_run_keep),
+      .run_repeat    (wr_run_repeat),
       .run_id        (wr_run_id),
       .run_qos       (wr_run_qos),
       .run_urgent    (wr_run_urgent),
@@ -320,6 +336,8 @@ module kmc_axi_port #(
       .run_size       (wr_run_size),
       .run_last_beat  (wr_run_last_beat),
       .run_burst_end  (wr_run_burst_end),
+      .run_keep       (wr_run_keep),
+      .run_repeat     (wr_run_repeat),
       .run_qos        (wr_run_qos),
       .run_urgent     (wr_run_urgent),
       .run_burst      (wr_run_burst),
@@ -416,7 +434,7 @@ module kmc_axi_port #(
       ) u_rd_fifo (
           .clk       (clk),
           .rst_n     (rst_n),
-          .push      (rd_push & ~rd_decerr & (rd_channel == g)),
+          .push      (rd_line_push & (rd_channel == g)),
           .push_data (rd_request),
           .pop       (rdreq_valid[g] & rdreq_ready[g]),
           .head_valid(rdreq_valid[g]),
@@ -454,7 +472,7 @@ module kmc_axi_port #(
     if (!rst_n) begin
       ev_decerr_reg <= {`KMC_DECERR_EV_W{1'b0}};
     end else begin
-      ev_decerr_reg <= {1'b0, rd_push & rd_decerr} + {1'b0, line_take & wr_decerr};
+      ev_decerr_reg <= {1'b0, rd_line_decerr} + {1'b0, line_take & wr_decerr};
     end
   end
 

@@ -17,6 +17,8 @@ module kmc_axi_port_rob #(
     input  wire [                        2:0] alloc_size,
     input  wire [                        5:0] alloc_last_beat,
     input  wire                               alloc_burst_end,
+    input  wire                               alloc_keep,
+    input  wire                               alloc_repeat,
     input  wire [              `KMC_ID_W-1:0] alloc_id,
 
     // RETURNS FROM THE CHANNELS
@@ -61,14 +63,18 @@ module kmc_axi_port_rob #(
   reg [`KMC_RESP_W-1:0] resp1_reg[0:SLOTS-1];  // masked by present1_reg
   reg [SLOTS-1:0] desc_decerr_reg;
   reg [SLOTS-1:0] desc_end_reg;  // last run of its burst
+  reg [SLOTS-1:0] desc_keep_reg;  // line read again by the last run of its burst
   reg [OFFSET_W-1:0] desc_offset_reg[0:SLOTS-1];
   reg [2:0] desc_size_reg[0:SLOTS-1];
   reg [OFFSET_W-1:0] desc_last_beat_reg[0:SLOTS-1];
   reg [`KMC_ID_W-1:0] desc_id_reg[0:SLOTS-1];  // masked by allocated_reg
   reg [TAG_W-1:0] next_reg[0:SLOTS-1];
+  reg [TAG_W-1:0] next_data_reg[0:SLOTS-1];  // slot holding the data of the next run
+  reg [TAG_W-1:0] keep_slot_reg;  // first run of the burst being split, if kept
 
   // ORDERING QUEUES
   reg [TAG_W-1:0] head_reg[0:QUEUES-1];
+  reg [TAG_W-1:0] head_data_reg[0:QUEUES-1];
   reg [TAG_W-1:0] tail_reg[0:QUEUES-1];
   reg [COUNT_W-1:0] count_reg[0:QUEUES-1];
   reg [COUNT_W-1:0] bursts_reg[0:QUEUES-1];
@@ -215,14 +221,17 @@ module kmc_axi_port_rob #(
   end
 
   // BEAT RELEASE
+  // A repeat run has its own slot in the queue, but its data, presence,
+  // response and decode error are those of the slot of the first run.
   wire [QUEUE_W-1:0] select_queue = locked_reg ? lock_queue_reg : pick_queue;
   wire [TAG_W-1:0] select_slot = head_reg[select_queue];
+  wire [TAG_W-1:0] select_data_slot = head_data_reg[select_queue];
   wire first_beat = (beat_reg == {OFFSET_W{1'b0}});
   wire [OFFSET_W-1:0] beat_offset = first_beat ? desc_offset_reg[select_slot] : offset_reg;
   wire select_half = beat_offset[HALF_BIT];
-  wire select_decerr = desc_decerr_reg[select_slot];
-  wire select_present = select_half ? present1_reg[select_slot] : present0_reg[select_slot];
-  wire [NUM_CHANNELS-1:0] select_channel = slot_channel(select_slot);
+  wire select_decerr = desc_decerr_reg[select_data_slot];
+  wire select_present = select_half ? present1_reg[select_data_slot] : present0_reg[select_data_slot];
+  wire [NUM_CHANNELS-1:0] select_channel = slot_channel(select_data_slot);
 
   wire [R_BODY_ADDR_W:0] r_count;
   wire [R_BODY_ADDR_W:0] r_pending = r_count + {{R_BODY_ADDR_W{1'b0}}, s1_valid_reg};
@@ -244,7 +253,7 @@ module kmc_axi_port_rob #(
   wire [OFFSET_W-1:0] next_offset = (beat_offset & ~(step - 1'b1)) + step;
 
   wire [`KMC_RESP_W-1:0] select_resp = select_decerr ? `KMC_RESP_DECERR :
-      select_half ? resp1_reg[select_slot] : resp0_reg[select_slot];
+      select_half ? resp1_reg[select_data_slot] : resp0_reg[select_data_slot];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -271,6 +280,7 @@ module kmc_axi_port_rob #(
 
   // QUEUE AND SLOT UPDATE
   wire [QUEUE_W-1:0] push_queue = alloc_id[QUEUE_W-1:0];
+  wire [TAG_W-1:0] alloc_data_slot = alloc_repeat ? keep_slot_reg : alloc_slot;
   wire push_nonempty = nonempty[push_queue];
   reg [QUEUES-1:0] push_hit;
   reg [QUEUES-1:0] pop_hit;
@@ -303,8 +313,10 @@ module kmc_axi_port_rob #(
       end
       allocated_reg <= allocated_reg & ~slot_free;
       released_reg  <= released_reg & ~slot_free;
-      if (release_pop) begin
-        released_reg[select_slot] <= 1'b1;
+      // A kept slot is released with the repeat run that reads it last
+      if (release_pop && !desc_keep_reg[select_slot]) begin
+        released_reg[select_slot]      <= 1'b1;
+        released_reg[select_data_slot] <= 1'b1;
       end
       if (alloc_valid) begin
         allocated_reg[alloc_slot] <= 1'b1;
@@ -317,8 +329,9 @@ module kmc_axi_port_rob #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (q = 0; q < QUEUES; q = q + 1) begin
-        head_reg[q] <= {TAG_W{1'b0}};
-        tail_reg[q] <= {TAG_W{1'b0}};
+        head_reg[q]      <= {TAG_W{1'b0}};
+        head_data_reg[q] <= {TAG_W{1'b0}};
+        tail_reg[q]      <= {TAG_W{1'b0}};
       end
     end else begin
       for (q = 0; q < QUEUES; q = q + 1) begin
@@ -327,18 +340,23 @@ module kmc_axi_port_rob #(
         end
         if (pop_hit[q]) begin
           if (push_hit[q] && count_reg[q] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
-            head_reg[q] <= alloc_slot;
+            head_reg[q]      <= alloc_slot;
+            head_data_reg[q] <= alloc_data_slot;
           end else begin
-            head_reg[q] <= next_reg[head_reg[q]];
+            head_reg[q]      <= next_reg[head_reg[q]];
+            head_data_reg[q] <= next_data_reg[head_reg[q]];
           end
         end else if (push_hit[q] && !nonempty[q]) begin
-          head_reg[q] <= alloc_slot;
+          head_reg[q]      <= alloc_slot;
+          head_data_reg[q] <= alloc_data_slot;
         end
       end
     end
   end
 
-  // Present bits are cleared at allocation, never by a return
+  // Present bits are cleared at allocation, never by a return. A repeat slot
+  // gets no returns of its own, so it is allocated present and is freed as
+  // soon as it is released.
   always @(posedge clk) begin
     if (!rst_n) begin
       present0_reg <= {SLOTS{1'b0}};
@@ -354,8 +372,8 @@ module kmc_axi_port_rob #(
         end
       end
       if (alloc_valid) begin
-        present0_reg[alloc_slot] <= 1'b0;
-        present1_reg[alloc_slot] <= 1'b0;
+        present0_reg[alloc_slot] <= alloc_repeat;
+        present1_reg[alloc_slot] <= alloc_repeat;
       end
     end
   end
@@ -382,20 +400,28 @@ module kmc_axi_port_rob #(
     if (!rst_n) begin
       desc_decerr_reg <= {SLOTS{1'b0}};
       desc_end_reg    <= {SLOTS{1'b0}};
+      desc_keep_reg   <= {SLOTS{1'b0}};
+      keep_slot_reg   <= {TAG_W{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         desc_offset_reg[i]    <= {OFFSET_W{1'b0}};
         desc_size_reg[i]      <= 3'd0;
         desc_last_beat_reg[i] <= {OFFSET_W{1'b0}};
         next_reg[i]           <= {TAG_W{1'b0}};
+        next_data_reg[i]      <= {TAG_W{1'b0}};
       end
     end else if (alloc_valid) begin
       desc_decerr_reg[alloc_slot]    <= alloc_decerr;
       desc_end_reg[alloc_slot]       <= alloc_burst_end;
+      desc_keep_reg[alloc_slot]      <= alloc_keep;
       desc_offset_reg[alloc_slot]    <= alloc_offset;
       desc_size_reg[alloc_slot]      <= alloc_size;
       desc_last_beat_reg[alloc_slot] <= alloc_last_beat;
+      if (alloc_keep) begin
+        keep_slot_reg <= alloc_slot;
+      end
       if (push_nonempty) begin
-        next_reg[tail_reg[push_queue]] <= alloc_slot;
+        next_reg[tail_reg[push_queue]]      <= alloc_slot;
+        next_data_reg[tail_reg[push_queue]] <= alloc_data_slot;
       end
     end
   end
@@ -415,7 +441,7 @@ module kmc_axi_port_rob #(
           .wr_data       (ret_data[g*`KMC_DATA_W+:`KMC_DATA_W]),
           .wr_byte_enable({`KMC_STRB_W{1'b1}}),
           .rd_enable     (issue & select_channel[g]),
-          .rd_addr       ({select_slot[LOCAL_W-1:0], select_half}),
+          .rd_addr       ({select_data_slot[LOCAL_W-1:0], select_half}),
           .rd_data       (ram_data[g])
       );
     end

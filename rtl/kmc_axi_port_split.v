@@ -28,6 +28,8 @@ module kmc_axi_port_split #(
     output wire [                 2:0] run_size,
     output wire [                 5:0] run_last_beat,  // beats in the run minus one
     output wire                        run_burst_end,
+    output wire                        run_keep,       // the last run visits this line again
+    output wire                        run_repeat,     // second visit of the first run's line
     output wire [       `KMC_ID_W-1:0] run_id,
     output wire [      `KMC_QOS_W-1:0] run_qos,
     output wire                        run_urgent,
@@ -60,6 +62,7 @@ module kmc_axi_port_split #(
   reg [            2:0] burst_size_reg;
   reg [            1:0] burst_type_reg;
   reg [     WRAP_W-1:0] burst_wrap_reg;
+  reg                   burst_keep_reg;  // first line visited again at the end
   reg [ `KMC_QOS_W-1:0] burst_qos_reg;  // masked by burst_valid_reg
   reg                   burst_urgent_reg;  // masked by burst_valid_reg
   reg [     USER_W-1:0] burst_user_reg;  // masked by burst_valid_reg
@@ -111,6 +114,8 @@ module kmc_axi_port_split #(
   // RUN OF THE CURRENT BURST
   reg [OFFSET_W-1:0] last_beat_reg;
   reg burst_end_reg;
+  reg keep_reg;
+  reg repeat_reg;
 
   wire is_fixed = (burst_type_reg == `KMC_BURST_FIXED);
   wire is_wrap = (burst_type_reg == `KMC_BURST_WRAP);
@@ -165,6 +170,14 @@ module kmc_axi_port_split #(
   wire [OFFSET_W:0] load_shape = run_shape(
       load_burst_type, load_size, load_wrap[WRAP_W-1:OFFSET_W], load_addr[OFFSET_W-1:0], load_beats
   );
+
+  // A WRAP window of several lines that starts inside a line ends in that
+  // same line, so its first and last runs share one line request.
+  wire [OFFSET_W-1:0] load_start = load_addr[OFFSET_W-1:0] & ~shape_mask(load_size);
+  wire load_keep = (load_burst_type == `KMC_BURST_WRAP) &&
+      (load_wrap[WRAP_W-1:OFFSET_W] != {(WRAP_W - OFFSET_W) {1'b0}}) &&
+      (load_start != {OFFSET_W{1'b0}});
+
   wire [OFFSET_W:0] advance_shape = run_shape(
       burst_type_reg,
       burst_size_reg,
@@ -201,8 +214,11 @@ module kmc_axi_port_split #(
       burst_size_reg <= 3'd0;
       burst_type_reg <= 2'd0;
       burst_wrap_reg <= {WRAP_W{1'b0}};
+      burst_keep_reg <= 1'b0;
       last_beat_reg  <= {OFFSET_W{1'b0}};
       burst_end_reg  <= 1'b0;
+      keep_reg       <= 1'b0;
+      repeat_reg     <= 1'b0;
     end else begin
       if (to_pend) begin
         pend_addr_reg  <= s_axi_axaddr;
@@ -216,11 +232,16 @@ module kmc_axi_port_split #(
         burst_size_reg <= load_size;
         burst_type_reg <= load_burst_type;
         burst_wrap_reg <= load_wrap[WRAP_W-1:0];
+        burst_keep_reg <= load_keep;
         {burst_end_reg, last_beat_reg} <= load_shape;
+        keep_reg <= load_keep;
+        repeat_reg <= 1'b0;
       end else if (advance) begin
         burst_addr_reg <= next_addr;
         burst_left_reg <= advance_left;
         {burst_end_reg, last_beat_reg} <= advance_shape;
+        keep_reg <= 1'b0;
+        repeat_reg <= burst_keep_reg & advance_shape[OFFSET_W];
       end
     end
   end
@@ -252,6 +273,8 @@ module kmc_axi_port_split #(
   assign run_size      = burst_size_reg;
   assign run_last_beat = last_beat_reg;
   assign run_burst_end = burst_end;
+  assign run_keep      = keep_reg;
+  assign run_repeat    = repeat_reg;
   assign run_id        = burst_id_reg;
   assign run_qos       = burst_qos_reg;
   assign run_urgent    = burst_urgent_reg;

@@ -21,6 +21,8 @@ module kmc_axi_port_wbuf #(
     input  wire [                 2:0] run_size,
     input  wire [                 5:0] run_last_beat,
     input  wire                        run_burst_end,
+    input  wire                        run_keep,
+    input  wire                        run_repeat,
     input  wire [      `KMC_QOS_W-1:0] run_qos,
     input  wire                        run_urgent,
     input  wire [                 2:0] run_burst,
@@ -90,6 +92,8 @@ module kmc_axi_port_wbuf #(
   reg [LINE_W-1:0] fill_line_reg;  // masked by fill_valid_reg
   reg [`KMC_QOS_W-1:0] fill_qos_reg;  // masked by fill_valid_reg
   reg fill_urgent_reg;  // masked by fill_valid_reg
+  reg fill_keep_reg;  // line waits for the repeat run of its burst
+  reg [ENTRY_W-1:0] keep_entry_reg;  // entry of the last kept line
 
   // BURST TABLE
   reg [BURSTS-1:0] burst_valid_reg;
@@ -139,6 +143,11 @@ module kmc_axi_port_wbuf #(
   wire fill_free = ~fill_valid_reg | fill_complete;
   assign run_take = fill_free & run_valid & entry_available;
 
+  // A repeat run fills the entry of its burst's first run and takes none of
+  // its own. It still waits for a free entry, which keeps run_take as it is
+  // and costs a wait only while all eight entries are taken.
+  wire entry_start = run_take & ~run_repeat;
+
   wire fill_half = fill_offset_reg[HALF_BIT];
   // Sizes above 32 bytes are illegal, so the top bit is never set
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,11 +170,17 @@ module kmc_axi_port_wbuf #(
       fill_offset_reg    <= {OFFSET_W{1'b0}};
       fill_size_reg      <= 3'd0;
       fill_remaining_reg <= {OFFSET_W{1'b0}};
+      fill_keep_reg      <= 1'b0;
+      keep_entry_reg     <= {ENTRY_W{1'b0}};
     end else if (run_take) begin
-      fill_entry_reg     <= entry_pick;
+      fill_entry_reg     <= run_repeat ? keep_entry_reg : entry_pick;
       fill_offset_reg    <= run_offset;
       fill_size_reg      <= run_size;
       fill_remaining_reg <= run_last_beat;
+      fill_keep_reg      <= run_keep;
+      if (run_keep) begin
+        keep_entry_reg <= entry_pick;
+      end
     end else if (w_fire) begin
       fill_offset_reg    <= next_offset;
       fill_remaining_reg <= fill_remaining_reg - 1'b1;
@@ -188,7 +203,7 @@ module kmc_axi_port_wbuf #(
     for (e = 0; e < ENTRIES; e = e + 1) begin
       if (!rst_n) begin
         entry_burst_reg[e] <= {BURST_W{1'b0}};
-      end else if (run_take && entry_pick == e[ENTRY_W-1:0]) begin
+      end else if (entry_start && entry_pick == e[ENTRY_W-1:0]) begin
         entry_burst_reg[e] <= run_burst;
       end
     end
@@ -209,7 +224,7 @@ module kmc_axi_port_wbuf #(
     for (
         line_entry_index = 0; line_entry_index < ENTRIES; line_entry_index = line_entry_index + 1
     ) begin : g_line
-      wire start = run_take & (entry_pick == line_entry_index);
+      wire start = entry_start & (entry_pick == line_entry_index);
       wire fill = w_fire & (fill_entry_reg == line_entry_index);
       reg [`KMC_LINE_MASK_W-1:0] mask_reg;  // masked by entry_alloc_reg
       reg [LINE_BITS-1:0] data_reg;  // masked by entry_alloc_reg
@@ -240,7 +255,7 @@ module kmc_axi_port_wbuf #(
   ) u_filled (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (fill_complete),
+      .push      (fill_complete & ~fill_keep_reg),
       .push_data ({fill_qos_reg, fill_urgent_reg, fill_entry_reg, fill_line_reg}),
       .pop       (line_take),
       .head_valid(line_valid),
@@ -325,7 +340,7 @@ module kmc_axi_port_wbuf #(
       entry_done_reg  <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (run_take && entry_pick == e[ENTRY_W-1:0]) begin
+        if (entry_start && entry_pick == e[ENTRY_W-1:0]) begin
           entry_alloc_reg[e] <= 1'b1;
           entry_sent_reg[e]  <= 1'b0;
           entry_done_reg[e]  <= 1'b0;
@@ -478,7 +493,7 @@ module kmc_axi_port_wbuf #(
         end
       end else begin
         burst_pending_reg[b] <= burst_pending_reg[b]
-                    + {{(PENDING_W - 1) {1'b0}}, run_take && run_burst == b[BURST_W-1:0]}
+                    + {{(PENDING_W - 1) {1'b0}}, entry_start && run_burst == b[BURST_W-1:0]}
                     - done_lines[b];
         if (run_take && run_burst == b[BURST_W-1:0] && run_burst_end) begin
           burst_split_done_reg[b] <= 1'b1;

@@ -52,10 +52,16 @@ module kmc_axi_port_chk #(
     input logic [          31:0] rob_allocated,
     input logic [          31:0] rob_present0,
     input logic [          31:0] rob_present1,
+    input logic [          31:0] rob_released,
+    input logic                  rob_alloc_repeat,
+    input logic [`KMC_TAG_W-1:0] rob_keep_slot,
     input logic                  wbuf_run_take,
     input logic [           2:0] wbuf_entry_pick,
     input logic [           7:0] wbuf_entry_alloc,
     input logic [           7:0] wbuf_entry_done,
+    input logic [           7:0] wbuf_entry_sent,
+    input logic                  wbuf_run_repeat,
+    input logic [           2:0] wbuf_keep_entry,
     input logic                  rd_line_decerr,
     input logic                  wr_line_decerr,
     input logic [`KMC_DECERR_EV_W-1:0] ev_decerr
@@ -137,6 +143,14 @@ module kmc_axi_port_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rob_alloc_valid |-> !rob_allocated[rob_alloc_slot]);
   a_wbuf_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_run_take |-> !wbuf_entry_alloc[wbuf_entry_pick]);
+
+  // A repeat run finds the line of its first run still held
+  a_rob_kept_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc_valid && rob_alloc_repeat |->
+                     rob_allocated[rob_keep_slot] && !rob_released[rob_keep_slot]);
+  a_wbuf_kept_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_run_take && wbuf_run_repeat |->
+                     wbuf_entry_alloc[wbuf_keep_entry] && !wbuf_entry_sent[wbuf_keep_entry]);
 
   // DECODE ERROR EVENTS
   // Every failed line is reported in the cycle after it fails
@@ -314,6 +328,10 @@ module kmc_axi_port_chk #(
       assert (((wrreq_valid & wrreq_ready) & past_write_grant) == '0);
       assert (!rob_alloc_valid || !rob_allocated[rob_alloc_slot]);
       assert (!wbuf_run_take || !wbuf_entry_alloc[wbuf_entry_pick]);
+      assert (!(rob_alloc_valid && rob_alloc_repeat)
+              || (rob_allocated[rob_keep_slot] && !rob_released[rob_keep_slot]));
+      assert (!(wbuf_run_take && wbuf_run_repeat)
+              || (wbuf_entry_alloc[wbuf_keep_entry] && !wbuf_entry_sent[wbuf_keep_entry]));
       assert (ev_decerr == decerr_due);
       assert (!r_fire || (r_known && s_axi_rlast == r_last_due));
       assert (!(r_fire && r_in_burst) || s_axi_rid == ar_id[r_entry]);
@@ -421,11 +439,17 @@ bind kmc_axi_port kmc_axi_port_chk #(
     .rob_allocated   (u_rob.allocated_reg),
     .rob_present0    (u_rob.present0_reg),
     .rob_present1    (u_rob.present1_reg),
+    .rob_released    (u_rob.released_reg),
+    .rob_alloc_repeat(rd_run_repeat),
+    .rob_keep_slot   (u_rob.keep_slot_reg),
     .wbuf_run_take   (wr_run_take),
     .wbuf_entry_pick (u_wbuf.entry_pick),
     .wbuf_entry_alloc(u_wbuf.entry_alloc_reg),
     .wbuf_entry_done (u_wbuf.entry_done_reg),
-    .rd_line_decerr  (rd_push & rd_decerr),
+    .wbuf_entry_sent (u_wbuf.entry_sent_reg),
+    .wbuf_run_repeat (wr_run_repeat),
+    .wbuf_keep_entry (u_wbuf.keep_entry_reg),
+    .rd_line_decerr  (rd_line_decerr),
     .wr_line_decerr  (line_take & wr_decerr),
     .ev_decerr       (ev_decerr)
 );

@@ -9,6 +9,9 @@ module kmc_axi_port_cover #(
     input logic wbuf_entry_available,
     input logic rd_push,
     input logic rd_decerr,
+    input logic rd_repeat,
+    input logic wr_run_take,
+    input logic wr_repeat,
     input logic wr_take,
     input logic wr_decerr,
     input logic arlock,
@@ -29,6 +32,10 @@ module kmc_axi_port_cover #(
   exclusive_read: cover property (@(posedge clk) rst_n && arvalid && arready && arlock);
   exclusive_write: cover property (@(posedge clk) rst_n && awvalid && awready && awlock);
 
+  // WRAP BURSTS BACK IN THEIR FIRST LINE
+  read_line_repeat: cover property (@(posedge clk) rst_n && rd_push && rd_repeat);
+  write_line_repeat: cover property (@(posedge clk) rst_n && wr_run_take && wr_repeat);
+
 endmodule
 
 bind kmc_axi_port kmc_axi_port_cover #(
@@ -40,6 +47,9 @@ bind kmc_axi_port kmc_axi_port_cover #(
     .wbuf_entry_available(u_wbuf.entry_available),
     .rd_push             (rd_push),
     .rd_decerr           (rd_decerr),
+    .rd_repeat           (rd_run_repeat),
+    .wr_run_take         (wr_run_take),
+    .wr_repeat           (wr_run_repeat),
     .wr_take             (line_take),
     .wr_decerr           (wr_decerr),
     .arlock              (s_axi_arlock),

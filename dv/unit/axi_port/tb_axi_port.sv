@@ -176,7 +176,10 @@ module tb_axi_port;
     return cfg;
   endfunction
 
-  // BURST AND RUN RECORDS
+  // BURST AND LINE REQUEST RECORDS
+  // A Run is one line request: every line a burst touches, once, or one per
+  // beat for FIXED bursts. Its first and last beats need not be neighbours,
+  // because a WRAP window that starts inside a line comes back to that line.
   typedef class Burst;
 
   class Run;
@@ -295,14 +298,16 @@ module tb_axi_port;
   // Build the runs and the expectations of a burst and queue it
   function automatic void issue(Burst b);
     Run r;
-    map_result_t m;
-    longint unsigned prev;
     b.number = burst_number++;
     b.beat_addr = new[b.len];
     b.beat_run = new[b.len];
     for (int i = 0; i < b.len; i++) begin
+      int line_run = -1;
       b.beat_addr[i] = Model::beat_address(b.addr, b.size, b.len, b.kind, i);
-      if (i == 0 || b.kind == 0 || (b.beat_addr[i] >> 6) != (prev >> 6)) begin
+      if (b.kind != 0) begin
+        foreach (b.runs[k]) if (b.runs[k].line_addr == (b.beat_addr[i] & ~64'd63)) line_run = k;
+      end
+      if (line_run < 0) begin
         r = new;
         r.owner = b;
         r.first_beat = i;
@@ -311,10 +316,10 @@ module tb_axi_port;
         r.mask = '0;
         r.data = '0;
         b.runs.push_back(r);
+        line_run = b.runs.size() - 1;
       end
-      r.last_beat = i;
-      b.beat_run[i] = b.runs.size() - 1;
-      prev = b.beat_addr[i];
+      b.runs[line_run].last_beat = i;
+      b.beat_run[i] = line_run;
     end
 
     if (b.is_write) begin
@@ -335,8 +340,12 @@ module tb_axi_port;
         w_strb_queue.push_back(b.wstrb[i]);
         w_last_queue.push_back(i == b.len - 1);
       end
-      foreach (b.runs[k])
-      if (!b.runs[k].map.decerr) expect_wr[b.runs[k].map.channel].push_back(b.runs[k]);
+      // A write line is requested once its last beat is in, and read lines
+      // at their first beat
+      for (int i = 0; i < b.len; i++) begin
+        r = b.runs[b.beat_run[i]];
+        if (r.last_beat == i && !r.map.decerr) expect_wr[r.map.channel].push_back(r);
+      end
       aw_queue.push_back(b);
       writes_by_id[int'(b.id)].push_back(b);
       writes_out[b.window]++;
@@ -458,7 +467,10 @@ module tb_axi_port;
     `CHECK(req[`KMC_REQ_RANK] == r.map.rank, "request rank");
     `CHECK(req[`KMC_REQ_BANK] == r.map.bank, "request bank");
     `CHECK(req[`KMC_REQ_ROW] == r.map.row, "request row");
-    `CHECK(req[`KMC_REQ_LCOL] == r.map.lcol, "request line column");
+    `CHECK(req[`KMC_REQ_LCOL] == r.map.lcol, $sformatf(
+           "request line column %0d, expected %0d for line %0h of burst %0d (kind %0d, %0d x %0d bytes at %0h)",
+           req[`KMC_REQ_LCOL], r.map.lcol, r.line_addr, r.owner.number, r.owner.kind, r.owner.len,
+           1 << r.owner.size, r.owner.addr));
     `CHECK(req[`KMC_REQ_QOS] == r.owner.qos, "request QoS");
     `CHECK(req[`KMC_REQ_URGENT] == r.owner.urgent, "request urgent");
     if (is_write) begin
@@ -942,6 +954,42 @@ module tb_axi_port;
     end
   endtask
 
+  // WRAP windows of several lines from every aligned start. A window that
+  // starts inside a line visits that line at both ends, and the line must
+  // still be one request. The last windows of a row hold ECC holes.
+  task automatic wrap_across_lines(int window);
+    for (int size = 3; size <= 5; size++) begin
+      for (int n = 0; n < 4; n++) begin
+        int len = 2 << n;
+        int span = len << size;
+        longint unsigned bases[2] = '{1024, 2048 - longint'(span)};
+        if (span <= 64) continue;
+        foreach (bases[k]) begin
+          for (int start = 0; start < span; start += 1 << size) begin
+            longint unsigned reads_before = read_grants;
+            longint unsigned writes_before = write_grants;
+            longint unsigned decerr_before = decerr_events;
+            int lines = 0;
+            int holes = 0;
+            for (int line = 0; line < span / 64; line++) begin
+              if (map_model(window_base[window] + bases[k] + longint'(line * 64), config_now, ecc_enable).decerr)
+                holes++;
+              else lines++;
+            end
+            send(make_burst(1, window, 2, size, len, bases[k] + longint'(start)));
+            send(make_burst(0, window, 2, size, len, bases[k] + longint'(start)));
+            wait_idle(20000);
+            `CHECK(read_grants - reads_before == lines && write_grants - writes_before == lines
+                   && decerr_events - decerr_before == 2 * holes, $sformatf(
+                   "WRAP of %0d beats of %0d bytes at window offset %0d gave %0d read and %0d write requests and %0d decode errors, expected %0d, %0d and %0d",
+                   len, 1 << size, start, read_grants - reads_before, write_grants - writes_before,
+                   decerr_events - decerr_before, lines, lines, 2 * holes));
+          end
+        end
+      end
+    end
+  endtask
+
   // Same ID on both channels, and across the capacity limit
   task automatic directed_order();
     Burst b;
@@ -1130,6 +1178,7 @@ module tb_axi_port;
 
     latency_probe(2);
     wrap_in_line(3);
+    wrap_across_lines(3);
     directed(3);
     directed_order();
     throughput(4);
