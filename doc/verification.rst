@@ -720,6 +720,28 @@ interface specification, so that a break shows early in the run.
      - CNT_PORT_RD or CNT_PORT_WR not rising by exactly 1 and not exactly
        one RD or WR on the PHY, and a read after both B that returns
        neither write's whole line
+   * - top_found_wrap_lines, top_found_wrap_lines_single
+     - ECC off, port 0 alone, each burst as a read and as a write on a
+       window of its own: WRAP 4 x 32 bytes from line offset 32, 8 x 16
+       from 48 and 16 x 8 from 8 (two lines each), 16 x 16 from offset 16
+       of the first and of the third line (four lines), 16 x 32 from offset
+       32 of the first and of the sixth line and 8 x 32 from offset 32 of
+       the second line (eight and four lines). As controls, WRAP windows
+       entered at a line start or of one line or less, and INCR bursts
+     - CNT_PORT_RD or CNT_PORT_WR not rising by the number of lines the
+       burst fields touch (one line request per line, section Counters),
+       the other counter rising, or not exactly one RD or WR on the PHY to
+       each of those lines, then the transaction model on the R beats and
+       on a read-back of the written lines
+   * - top_found_wrap_order
+     - port 0 writes WRAP 4 x 32 bytes from line offset 32 of a 128-byte
+       window (line A in two parts) while port 1 writes line A whole,
+       started 0 to 11 cycles after port 0, with the last W beat of port 0
+       held 0 or 6 cycles. Then port 0 reads the same WRAP shape while port
+       1 writes line A, started 8 cycles before to 3 cycles after it
+     - line A read back after both B that is not one write's whole line,
+       or R beats 0 and 3 of the WRAP read that are not one version of
+       line A (section Ordering and hazards)
    * - top_found_switch_status
      - SWITCH_STATUS read back to back through six switches with requests
        queued

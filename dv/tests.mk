@@ -458,12 +458,14 @@ top_forward_poison_2: $(TB_FULL)
 # CASES FOUND BY VERIFICATION
 TOP_TESTS += top_found_livelock top_found_uc_power top_found_uc_power_single top_found_uc_call
 TOP_TESTS += top_found_uc_call_single top_found_pd_data top_found_pd_data_single top_found_wrap
+TOP_TESTS += top_found_wrap_lines top_found_wrap_lines_single top_found_wrap_order
 TOP_TESTS += top_found_switch_status
 TOP_TESTS += top_found_livelock_long
 PERF_TESTS += top_found_livelock_long
 
 .PHONY: top_found_livelock top_found_uc_power top_found_uc_power_single top_found_uc_call
 .PHONY: top_found_uc_call_single top_found_pd_data top_found_pd_data_single top_found_wrap
+.PHONY: top_found_wrap_lines top_found_wrap_lines_single top_found_wrap_order
 .PHONY: top_found_switch_status top_found_livelock_long
 
 $(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_found.sv
@@ -486,6 +488,12 @@ top_found_pd_data_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=found_pd_data +seed=357 +verilator+seed+357 $(TB_RUN))
 top_found_wrap: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=found_wrap +seed=358 +verilator+seed+358 $(TB_RUN))
+top_found_wrap_lines: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=found_wrap_lines +seed=360 +verilator+seed+360 $(TB_RUN))
+top_found_wrap_lines_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=found_wrap_lines +seed=361 +verilator+seed+361 $(TB_RUN))
+top_found_wrap_order: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=found_wrap_order +seed=362 +verilator+seed+362 $(TB_RUN))
 top_found_switch_status: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=found_switch_status +seed=359 +verilator+seed+359 $(TB_RUN))
 

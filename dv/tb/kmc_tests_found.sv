@@ -419,6 +419,371 @@
     drain();
   endtask
 
+  // WRAP BURSTS OVER SEVERAL LINES
+  // A wrap window of several lines that starts inside a line returns to that line with its
+  // last beats. Each burst runs alone on port 0, as a read and then as a write on a window
+  // of its own, and must give exactly one grant and one column command per line it touches.
+  localparam int FOUND_LINES_ID = 202;
+  localparam int FOUND_COLUMN_WAIT = 1000;
+  localparam int FOUND_SETTLE = 60;
+
+  typedef struct {
+    int burst;
+    int len;
+    int size;
+    int offset;  // start within the window
+  } found_shape_t;
+
+  // Lines of a burst in beat order, each once
+  function automatic void found_burst_lines(longint addr, int len, int size, int burst,
+                                            ref longint lines[$]);
+    longint bytes;
+    longint span;
+    longint lower;
+    bytes = longint'(1) << size;
+    span = bytes * len;
+    lower = addr & ~(span - 1);
+    lines.delete();
+    /* verilator unroll_disable */
+    for (int beat = 0; beat < len; beat++) begin
+      longint at;
+      bit     known;
+      if (beat == 0) at = addr;
+      else if (burst == BURST_WRAP) at = lower + (addr - lower + beat * bytes) % span;
+      else at = (addr & ~(bytes - 1)) + beat * bytes;
+      at &= ~longint'(63);
+      known = 1'b0;
+      foreach (lines[i]) if (lines[i] == at) known = 1'b1;
+      if (!known) lines.push_back(at);
+    end
+  endfunction
+
+  function automatic longint found_key(int channel, int rank, int bank, int row, int lcol);
+    return (((longint'(channel) * 2 + rank) * 16 + bank) << 23) | (longint'(row) << 5) | lcol;
+  endfunction
+
+  function automatic longint found_line_key(longint line);
+    int channel, rank, bank, row, lcol;
+    void'(txn_decode(line, channel, rank, bank, row, lcol));
+    return found_key(channel, rank, bank, row, lcol);
+  endfunction
+
+  // Column commands of one kind logged from position first of each channel on, keyed by
+  // the row that the last ACT to their bank opened
+  function automatic void found_columns(int kind, int first[NUM_CHANNELS], ref longint keys[$]);
+    keys.delete();
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      int open_row[2][16];
+      foreach (open_row[r, b]) open_row[r][b] = -1;
+      foreach (command_log[c][i]) begin
+        phy_cmd_t cmd = command_log[c][i];
+        if (cmd.kind == `KMC_CMD_ACT) open_row[cmd.rank][cmd.bank] = cmd.row;
+        if (i >= first[c] && cmd.kind == kind)
+          keys.push_back(found_key(c, cmd.rank, cmd.bank, open_row[cmd.rank][cmd.bank], cmd.col));
+      end
+    end
+  endfunction
+
+  function automatic int found_column_count(int kind, int first[NUM_CHANNELS]);
+    int count;
+    count = 0;
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int i = first[c]; i < command_log[c].size(); i++)
+        if (command_log[c][i].kind == kind) count++;
+    return count;
+  endfunction
+
+  task automatic found_port_lines(output longint reads, output longint writes);
+    bit [31:0] value;
+    u_fw.read_reg(csr_counter(u_fw.CNT_PORT_RD), value);
+    reads = longint'(value);
+    u_fw.read_reg(csr_counter(u_fw.CNT_PORT_WR), value);
+    writes = longint'(value);
+  endtask
+
+  task automatic found_lines_burst(bit write, longint addr, found_shape_t shape);
+    longint lines[$];
+    longint expected[$];
+    longint seen[$];
+    int     first[NUM_CHANNELS];
+    longint reads[2];
+    longint writes[2];
+    longint granted;
+    longint other;
+    int     opposite;
+    int     kind;
+    int     other_kind;
+    int     waited;
+    string  wrong;
+    string  what;
+    kind = write ? int'(`KMC_CMD_WR) : int'(`KMC_CMD_RD);
+    other_kind = write ? int'(`KMC_CMD_RD) : int'(`KMC_CMD_WR);
+    what = $sformatf("%s %s of %0d x %0d bytes at 0x%0h", shape.burst == BURST_WRAP ? "WRAP" : "INCR",
+                     trace_names[kind], shape.len, 1 << shape.size, addr);
+    found_burst_lines(addr, shape.len, shape.size, shape.burst, lines);
+    foreach (lines[i]) expected.push_back(found_line_key(lines[i]));
+
+    // The burst alone
+    found_port_lines(reads[0], writes[0]);
+    /* verilator unroll_disable */
+    for (int c = 0; c < NUM_CHANNELS; c++) first[c] = command_log[c].size();
+    if (write) void'(queue_write(0, FOUND_LINES_ID, addr, shape.len, shape.size, shape.burst, STRB_FULL));
+    else queue_read(0, FOUND_LINES_ID, addr, shape.len, shape.size, shape.burst);
+    drain();
+    waited = 0;
+    while (found_column_count(kind, first) < lines.size() && waited < FOUND_COLUMN_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    idle(FOUND_SETTLE);
+    found_port_lines(reads[1], writes[1]);
+
+    // One grant and one column command per line
+    found_columns(kind, first, seen);
+    reads[1] -= reads[0];
+    writes[1] -= writes[0];
+    granted = write ? writes[1] : reads[1];
+    other = write ? reads[1] : writes[1];
+    opposite = found_column_count(other_kind, first);
+    wrong = "";
+    foreach (expected[i]) begin
+      int count;
+      count = 0;
+      foreach (seen[k]) if (seen[k] == expected[i]) count++;
+      if (count != 1) wrong = {wrong, $sformatf(", %0d to line 0x%0h", count, lines[i])};
+    end
+    $display("[%0d] %s: %0d lines, CNT_PORT_RD +%0d, CNT_PORT_WR +%0d, %0d %s placed", cycle, what,
+             lines.size(), reads[1], writes[1], seen.size(), trace_names[kind]);
+    if (granted != lines.size() || other != 0 || seen.size() != lines.size() || opposite != 0 ||
+        wrong != "")
+      tb_error($sformatf("%s touches %0d lines: CNT_PORT_RD +%0d, CNT_PORT_WR +%0d, %0d %s and %0d %s placed%s",
+                         what, lines.size(), reads[1], writes[1], seen.size(), trace_names[kind],
+                         opposite, trace_names[other_kind], wrong));
+
+    // Written lines back through the transaction model
+    if (write) begin
+      foreach (lines[i]) queue_read(0, FOUND_LINES_ID, lines[i], 2, 5, BURST_INCR);
+      drain();
+    end
+  endtask
+
+  task automatic test_found_wrap_lines();
+    found_shape_t shapes[$];
+    longint       window;
+    u_fw.defaults(1'b0);
+    boot();
+    log_commands = 1'b1;
+
+    // Windows of several lines, entered inside a line
+    shapes.push_back('{BURST_WRAP, 4, 5, 32});
+    shapes.push_back('{BURST_WRAP, 8, 4, 48});
+    shapes.push_back('{BURST_WRAP, 16, 3, 8});
+    shapes.push_back('{BURST_WRAP, 16, 4, 16});
+    shapes.push_back('{BURST_WRAP, 16, 4, 128 + 16});
+    shapes.push_back('{BURST_WRAP, 16, 5, 32});
+    shapes.push_back('{BURST_WRAP, 16, 5, 320 + 32});
+    shapes.push_back('{BURST_WRAP, 8, 5, 64 + 32});
+
+    // Controls: a window entered at a line start, windows of one line or less, INCR
+    shapes.push_back('{BURST_WRAP, 4, 5, 64});
+    shapes.push_back('{BURST_WRAP, 16, 2, 40});
+    shapes.push_back('{BURST_WRAP, 4, 4, 48});
+    shapes.push_back('{BURST_WRAP, 2, 4, 16});
+    shapes.push_back('{BURST_INCR, 4, 5, 32});
+    shapes.push_back('{BURST_INCR, 16, 3, 8});
+    shapes.push_back('{BURST_INCR, 2, 5, 0});
+
+    window = 64'h0600_0000;
+    foreach (shapes[i]) begin
+      found_lines_burst(1'b0, window + shapes[i].offset, shapes[i]);
+      window += 64'h1000;
+      found_lines_burst(1'b1, window + shapes[i].offset, shapes[i]);
+      window += 64'h1000;
+    end
+  endtask
+
+  // WRAP BURSTS RACED ON THEIR FIRST LINE
+  // Port 0 moves 4 x 32 bytes from line offset 32 of a 128-byte window, so line A holds its
+  // first and last beats and line B the two between. Port 1 moves line A whole with other
+  // data, started at a range of offsets from port 0. Line A must show one burst or the
+  // other whole. In some rounds the last W beat of port 0 is held back, which widens the
+  // gap between its first and last beats to line A.
+  localparam int FOUND_ORDER_ID = 201;
+  localparam int FOUND_ORDER_DELAYS = 12;
+  localparam int FOUND_ORDER_LEAD = 8;  // port 1 may start this many cycles earlier
+
+  bit         found_order_armed;
+  bit [255:0] found_order_beats[$];  // R beats of FOUND_ORDER_ID at port 0
+
+  always @(posedge clk)
+    if (rst_n && found_order_armed && s_axi_rvalid[0] && s_axi_rready[0] &&
+        int'(s_axi_rid[7:0]) == FOUND_ORDER_ID)
+      found_order_beats.push_back(s_axi_rdata[255:0]);
+
+  // Image that a write gives one line, from the model's beats. The model frees them at B.
+  function automatic bit [511:0] found_line_image(int handle, longint line, longint addr, int len,
+                                                  int size, int burst, string what);
+    bit [511:0] image;
+    bit [ 63:0] mask;
+    bit [255:0] data;
+    bit [ 31:0] strobe;
+    longint     bytes;
+    longint     lower;
+    image = '0;
+    mask = '0;
+    bytes = longint'(1) << size;
+    lower = addr & ~(bytes * len - 1);
+    /* verilator unroll_disable */
+    for (int beat = 0; beat < len; beat++) begin
+      longint at;
+      if (burst == BURST_WRAP) at = lower + (addr - lower + beat * bytes) % (bytes * len);
+      else at = (addr & ~(bytes - 1)) + beat * bytes;
+      if ((at & ~longint'(63)) != line) continue;
+      txn_write_beat(handle, beat, data, strobe);
+      /* verilator unroll_disable */
+      for (int b = 0; b < bytes; b++) begin
+        int lane = int'((at + b) % 32);
+        int offset = int'((at + b) % 64);
+        if (strobe[lane]) begin
+          image[8*offset+:8] = data[8*lane+:8];
+          mask[offset] = 1'b1;
+        end
+      end
+    end
+    if (mask != '1) tb_error($sformatf("%s leaves line 0x%0h partly unwritten", what, line));
+    return image;
+  endfunction
+
+  function automatic string found_match(bit [511:0] seen, bit [511:0] image);
+    bit [63:0] same;
+    /* verilator unroll_disable */
+    for (int b = 0; b < 64; b++) same[b] = seen[8*b+:8] == image[8*b+:8];
+    return $sformatf("%016h", same);
+  endfunction
+
+  task automatic found_order_collect(int beats, string what);
+    int waited;
+    waited = 0;
+    while (found_order_beats.size() < beats && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (found_order_beats.size() < beats)
+      tb_error($sformatf("%s: %0d of %0d R beats within %0d cycles", what, found_order_beats.size(),
+                         beats, WAIT_LIMIT));
+    while (found_order_beats.size() < beats) found_order_beats.push_back('0);
+  endtask
+
+  task automatic found_order_write(longint line, int delay, int hold);
+    int         wrap_write;
+    int         line_write;
+    int         quiet;
+    int         step;
+    bit         released;
+    bit [511:0] wrap_image;
+    bit [511:0] line_image;
+    bit [511:0] seen;
+    axi_wbeat_t held;
+    string      what;
+    what = $sformatf("write race at 0x%0h, port 1 %0d cycles after port 0, last beat held %0d",
+                     line, delay, hold);
+
+    // Port 0 with its last beat held, port 1 at its offset
+    wrap_write = queue_write(0, 7, line + 32, 4, 5, BURST_WRAP, STRB_FULL);
+    wrap_image = found_line_image(wrap_write, line, line + 32, 4, 5, BURST_WRAP, what);
+    held = w_queue[0].pop_back();
+    line_write = -1;
+    released = 1'b0;
+    quiet = 0;
+    step = 0;
+    while (!released || line_write < 0) begin
+      if (step == delay) begin
+        line_write = queue_write(1, 7, line, 2, 5, BURST_INCR, STRB_FULL);
+        line_image = found_line_image(line_write, line, line, 2, 5, BURST_INCR, what);
+      end
+      if (!released && w_queue[0].size() == 0) begin
+        if (quiet == hold) begin
+          w_queue[0].push_back(held);
+          released = 1'b1;
+        end
+        quiet++;
+      end
+      @(posedge clk);
+      step++;
+    end
+    wait_write(wrap_write, "WRAP write");
+    wait_write(line_write, "line write");
+
+    // Line A read back whole
+    found_order_beats.delete();
+    queue_read(0, FOUND_ORDER_ID, line, 2, 5, BURST_INCR);
+    found_order_collect(2, what);
+    seen = {found_order_beats[1], found_order_beats[0]};
+    if (seen != wrap_image && seen != line_image)
+      tb_error($sformatf("%s: line 0x%0h is neither write whole, bytes from the WRAP write 0x%s, from port 1 0x%s",
+                         what, line, found_match(seen, wrap_image), found_match(seen, line_image)));
+  endtask
+
+  task automatic found_order_read(longint line, int delay);
+    int         old_write;
+    int         new_write;
+    bit [511:0] old_image;
+    bit [511:0] new_image;
+    bit [511:0] seen;
+    string      what;
+    what = $sformatf("read race at 0x%0h, port 1 %0d cycles after port 0", line, delay);
+
+    // Line A known before the race
+    old_write = queue_write(2, 7, line, 2, 5, BURST_INCR, STRB_FULL);
+    old_image = found_line_image(old_write, line, line, 2, 5, BURST_INCR, what);
+    wait_write(old_write, "first write");
+    idle(40);
+
+    // WRAP read of A, B and A against a write of A
+    found_order_beats.delete();
+    if (delay < 0) begin
+      new_write = queue_write(1, 7, line, 2, 5, BURST_INCR, STRB_FULL);
+      new_image = found_line_image(new_write, line, line, 2, 5, BURST_INCR, what);
+      idle(-delay);
+      queue_read(0, FOUND_ORDER_ID, line + 32, 4, 5, BURST_WRAP);
+    end else begin
+      queue_read(0, FOUND_ORDER_ID, line + 32, 4, 5, BURST_WRAP);
+      idle(delay);
+      new_write = queue_write(1, 7, line, 2, 5, BURST_INCR, STRB_FULL);
+      new_image = found_line_image(new_write, line, line, 2, 5, BURST_INCR, what);
+    end
+    wait_write(new_write, "racing write");
+    found_order_collect(4, what);
+
+    // Beat 0 holds bytes 32 to 63 of A and beat 3 bytes 0 to 31
+    seen = {found_order_beats[0], found_order_beats[3]};
+    if (seen != old_image && seen != new_image)
+      tb_error($sformatf("%s: the beats of line 0x%0h are neither version whole, bytes from before 0x%s, from port 1 0x%s",
+                         what, line, found_match(seen, old_image), found_match(seen, new_image)));
+  endtask
+
+  task automatic test_found_wrap_order();
+    longint window;
+    u_fw.defaults(1'b0);
+    boot();
+    found_order_armed = 1'b1;
+    window = 64'h0700_0000;
+    /* verilator unroll_disable */
+    for (int round = 0; round < 2 * FOUND_ORDER_DELAYS; round++) begin
+      found_order_write(window, round % FOUND_ORDER_DELAYS, 6 * (round / FOUND_ORDER_DELAYS));
+      window += 64'h1000;
+    end
+    /* verilator unroll_disable */
+    for (int round = 0; round < FOUND_ORDER_DELAYS; round++) begin
+      found_order_read(window, round - FOUND_ORDER_LEAD);
+      window += 64'h1000;
+    end
+    drain();
+    found_order_armed = 1'b0;
+  endtask
+
   // SWITCH_STATUS POLLED THROUGH A SWITCH
   // Requests stay queued through every switch, so the count ends at the first ACT, RD or WR.
   // The cost is taken from the PHY trace as the specification defines it.
@@ -477,4 +842,6 @@
   `KMC_TOP_TEST("found_uc_call", test_found_uc_power(1'b1))
   `KMC_TOP_TEST("found_pd_data", test_found_pd_data())
   `KMC_TOP_TEST("found_wrap", test_found_wrap())
+  `KMC_TOP_TEST("found_wrap_lines", test_found_wrap_lines())
+  `KMC_TOP_TEST("found_wrap_order", test_found_wrap_order())
   `KMC_TOP_TEST("found_switch_status", test_found_switch_status())

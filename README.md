@@ -384,7 +384,7 @@ registers, it took 3,193 s.
 
 ## Known issues
 
-Every test of `make test` and all 14 tests of `make perf` pass on the present tree.
+Every test of `make test` but the three WRAP tests named below, and all 14 tests of `make perf`, pass on the present tree.
 
 - A REF0 COMMIT that lowers P while a switch closes the ranks takes effect at once, as the specification says, so the ranks pay REFABs of tRFCab each before SRE. Under all-bank refresh at a 4x rate this took one switch of a live-change seed to 1,085 cycles against 600 on the tree before the urgent-soon flag of kmc_ref was registered. The seed passes on the present tree because the run no longer meets the case, and no test aims at it.
 - A switch whose ranks owe refresh far above P after a COMMIT pays one tRFCab per REFAB, so a debt of four or more above P under all-bank refresh exceeds the switch cost by itself (worked by hand).
@@ -392,7 +392,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
-- A WRAP burst whose window spans more than one line and starts inside a line gives two line requests for its first line, one for its first beats and one for its last, so that line is counted twice and another request to it can fall between the two.
+- A WRAP burst whose window spans more than one line and starts inside a line gives two line requests for its first line, one for its first beats and one for its last, so that line is counted twice and another request to it can fall between the two. top_found_wrap_lines, top_found_wrap_lines_single and top_found_wrap_order fail on it.
 - kmc_sched misses setup at its own boundary after three attempts, by 182.3 ps on the present tree, on paths that end at the row pick register (`row_cmd_bank`, `row_cmd_mra`, `make synth UNIT=kmc_sched`). Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps with the old 30% port delays but placed a REFpb within tpbR2pbR of the rank's last one, so it was taken out again.
 - `make synth UNIT=kmc_axi_port` fails on -30.0 ps of hold before clock tree synthesis at the register-file write address of the reorder buffer, which an input reaches without logic. Its layout repairs it (+55.1 ps) but misses WC setup by 98.5 ps at the `wrreq_data` outputs, because it was laid out with 130 ps of port clock latency against its own insertion of 233 to 388 ps. It has not been laid out again with its own figure.
 - `make synth` of the full build (1,037,431 cells, on an earlier tree) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
