@@ -223,7 +223,7 @@ Protocol timing relations
 -------------------------
 
 Every command on the PHY slots must satisfy the relations below, each under
-the timing set in force when the earlier command issues. A relation
+the timing set in force when the later command issues. A relation
 ``A -> B: T`` means that command B at tick ``b`` requires ``b - a >= T`` for
 every earlier command A at tick ``a`` in the scope given. Bank state is as
 in the timed Petri net of the reference document (DRAMPyML: A Formal
@@ -274,9 +274,11 @@ SRX -> any                         tXSR          same rank
 
 For tCCD and tWTR an MRR counts as a read in every bank group, so tCCD_L
 and tWTR_L apply to it. tWR and tWTR count from the WR command, so the
-firmware includes the write data, 2 * WL + 4 ticks, in both. A swap of
-timing sets waits until every interval has run out, so no interval started
-under the old set ends under the new one.
+firmware includes the write data, 2 * WL + 4 ticks, in both. The set in
+force changes at the swap of a frequency switch. A relation can span the
+swap, and a command after it must then meet the new set's value. For
+example, the SRX of a switch must meet tRFCab, tXSR and tSR of the new set
+from a REFAB, SRX or SRE placed under the old one.
 
 The firmware must program tCCD_S and tCCD_R of at least four ticks,
 because a line holds the data bus for two cycles, and tRC >= tRRD,

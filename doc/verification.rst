@@ -43,9 +43,9 @@ them unless a test is built around one of them.
    * - timed Petri net
      - ``petri.c``, fired by ``kmc_phy_model``
      - a command that fires a disabled transition, a bank whose refresh age
-       reaches P + 1 rotation intervals. Every token keeps the timing set in
-       force when its command fired, and a timed arc is judged by that set,
-       so an interval started before a swap keeps its old length after it
+       reaches P + 1 rotation intervals. A timed arc is judged by the timing
+       set in force when the later command fires, so a token placed before
+       a switch must meet the interval of the new set after it
    * - refresh age
      - ``kmc_refresh_age.svh`` in ``tb_top``
      - a bank whose age reaches P + 1 rotations of refresh time, counted
@@ -56,8 +56,8 @@ them unless a test is built around one of them.
    * - protocol checker
      - ``kmc_protocol_chk``, one per channel
      - the same arcs as SVA (state rules and every relation of the protocol
-       timing table, each with the intervals taken when its stamp was
-       marked), a PDE or SRE, or the PREA placed just before it, while
+       timing table, each judged by the set on its timing input when the
+       later command issues), a PDE or SRE, or the PREA placed just before it, while
        read or write data of the channel is in flight (from a RD to RL + 1
        cycles, from a WR to WL + 1 cycles), and the power-down and
        self-refresh bounds while a test enables them
@@ -375,14 +375,21 @@ Protocol model, properties and invariants
        40,000-cycle stall watchdog and drain limit (missing response)
    * - no command fires a disabled transition under the timing set in force
      - every top-level test, top_switch_live, top_dr15, top_sr3,
-       petri-selftest, phy-model-test
-     - the net takes the new set at ``freq_ack`` and the checker at the
-       clock change. Each token or stamp keeps the intervals of the set in
-       force when it was marked, so a relation is judged by the set of its
-       earlier command. petri-selftest and phy-model-test place SRX and ACT
-       between the tRFCab of the old set and a longer one of the new set
-       (legal), and an ACT after a change to a shorter tRFCab but before
-       the old one has run out (flagged)
+       top_found_switch_tset, top_found_switch_tset_single, petri-selftest,
+       phy-model-test, formal-kmc_bank, formal-kmc_bank_col,
+       formal-kmc_bank_ranks, formal-kmc_sched
+     - every relation is judged by the set in force when its later command
+       issues, and tokens and stamps keep their ages across a switch. The
+       net and the checker both take the new set at the clock change, the
+       cycle in which the last channel's ``freq_ack`` is seen. Every rank is
+       in self-refresh from then until the swap in the design, so no command
+       falls between the two. petri-selftest flags an SRX after a switch
+       that lies between the old and a longer new tRFCab, tXSR or tSR, and
+       an RD between the old and a longer new tRCD. It accepts an SRX and an
+       ACT that meet a shorter new tSR or tRFCab before the old one has run
+       out. phy-model-test places such an SRX after a real ``freq_req``
+       handshake under a longer tRFCab (flagged by net and checker) and
+       under a shorter tSR (legal)
    * - no bank exceeds its refresh deadline
      - every top-level test, top_dr5, top_dr8, top_urgent_ranks, top_sr3
      - refresh age of the testbench, refresh deadline of the net, largest
@@ -479,7 +486,9 @@ kmc_sched harnesses, are:
 * ACT alone in its cycle, since it fills both command ticks,
 * a swap of timing sets only with every bank of the channel closed and
   every interval of the old set run out, with no assumption about
-  self-refresh,
+  self-refresh. The ages run on through the swap, and every relation
+  takes its interval from ``timing_active``, so a command after a swap is
+  judged by the new set from the commands before it,
 * the open flags of kmc_bank equal to the ACTIVE places of the net.
 
 The column and rank properties, proved by kmc_bank_col at rank 0 except
@@ -725,6 +734,18 @@ interface specification, so that a break shows early in the run.
        queued
      - any read with busy clear whose cost differs from the cost taken
        from the PHY trace by the definition of the Frequency switch section
+   * - top_found_switch_tset, top_found_switch_tset_single
+     - set 0 the fast point with tXSR 331 and tSR 18 ticks, set 1 the same
+       times at half speed (tRFCab 161, tXSR 166, tSR 9), all-bank refresh
+       in both, P = 2, a pre routine of three MRWs and no traffic. Three
+       switches back to set 0: one written right after a REFAB under set 1,
+       one from self-refresh entered under set 1, and one to a set 0 whose
+       tSR is raised to 160 ticks, with ``freq_ack`` 1, 4 and 2 cycles after
+       ``freq_req``
+     - net and protocol checker at the SRX after each swap (tRFCab, tXSR,
+       tSR of set 0 from the REFAB, the SRX before the switch and the SRE),
+       and an SRE of the switch that is not within tRFCab or tXSR of set 0
+       of that REFAB or SRX
 
 Resets
 ------

@@ -458,13 +458,14 @@ top_forward_poison_2: $(TB_FULL)
 # CASES FOUND BY VERIFICATION
 TOP_TESTS += top_found_livelock top_found_uc_power top_found_uc_power_single top_found_uc_call
 TOP_TESTS += top_found_uc_call_single top_found_pd_data top_found_pd_data_single top_found_wrap
-TOP_TESTS += top_found_switch_status
+TOP_TESTS += top_found_switch_status top_found_switch_tset top_found_switch_tset_single
 TOP_TESTS += top_found_livelock_long
 PERF_TESTS += top_found_livelock_long
 
 .PHONY: top_found_livelock top_found_uc_power top_found_uc_power_single top_found_uc_call
 .PHONY: top_found_uc_call_single top_found_pd_data top_found_pd_data_single top_found_wrap
-.PHONY: top_found_switch_status top_found_livelock_long
+.PHONY: top_found_switch_status top_found_switch_tset top_found_switch_tset_single
+.PHONY: top_found_livelock_long
 
 $(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_found.sv
 
@@ -488,6 +489,10 @@ top_found_wrap: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=found_wrap +seed=358 +verilator+seed+358 $(TB_RUN))
 top_found_switch_status: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=found_switch_status +seed=359 +verilator+seed+359 $(TB_RUN))
+top_found_switch_tset: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=found_switch_tset +seed=360 +verilator+seed+360 $(TB_RUN))
+top_found_switch_tset_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=found_switch_tset +seed=361 +verilator+seed+361 $(TB_RUN))
 
 # REFRESH ACROSS A SWITCH
 TOP_TESTS += top_refresh_switch_first top_refresh_switch_early_pb top_refresh_switch_hits_single

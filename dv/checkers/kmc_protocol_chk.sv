@@ -102,15 +102,7 @@ module kmc_protocol_chk #(
   localparam int I_ENTRY_DATA_IDLE = 40;
   localparam int RELATIONS = 41;
 
-  // Every stamp also keeps the intervals of its relations as they were when it was marked,
-  // because a relation is judged under the set in force at its earlier command.
-  localparam int NEEDS = 4;
-  localparam int NEED_W = 12;
-
   typedef logic [STAMPS-1:0][AGE_W-1:0] ages_t;
-  typedef logic [NEEDS-1:0][NEED_W-1:0] need_t;
-  typedef need_t [STAMPS-1:0] needs_t;
-  typedef logic [NUM_RANKS-1:0][WINDOW-1:0][NEED_W-1:0] window_needs_t;
   typedef logic [NUM_RANKS-1:0][WINDOW-1:0][AGE_W-1:0] window_t;
   typedef logic [RELATIONS-1:0] relations_t;
 
@@ -217,59 +209,6 @@ module kmc_protocol_chk #(
     return marks;
   endfunction
 
-  // INTERVALS TAKEN AT THE MARK
-  function automatic need_t need_of(input int stamp, input logic [`KMC_TSET_W-1:0] image);
-    need_t need;
-    int offset;
-    need = '0;
-    offset = (stamp - S_RANK) % RANK_STAMPS;
-    if (stamp < S_PRE) begin
-      need[0] = NEED_W'(image[`KMC_T_RC]);
-      need[1] = NEED_W'(image[`KMC_T_RCD]);
-      need[2] = NEED_W'(image[`KMC_T_RAS]);
-      need[3] = NEED_W'(image[`KMC_T_RRD]);
-    end else if (stamp < S_RD) begin
-      need[0] = NEED_W'(image[`KMC_T_RPPB]);
-    end else if (stamp < S_WR) begin
-      need[0] = NEED_W'(image[`KMC_T_RTP]);
-    end else if (stamp < S_REF) begin
-      need[0] = NEED_W'(image[`KMC_T_WR]);
-    end else if (stamp < S_RANK) begin
-      need[0] = NEED_W'(image[`KMC_T_RFCPB]);
-      need[1] = NEED_W'(image[`KMC_T_PBR2ACT]);
-    end else if (stamp == S_READ) begin
-      need[0] = NEED_W'(image[`KMC_T_RTW]);
-    end else if (offset >= R_RD_GROUP && offset < R_RD_GROUP + GROUPS) begin
-      need[0] = NEED_W'(image[`KMC_T_CCDL]);
-      need[1] = NEED_W'(image[`KMC_T_CCDS]);
-    end else if (offset >= R_WR_GROUP && offset < R_WR_GROUP + GROUPS) begin
-      need[0] = NEED_W'(image[`KMC_T_CCDL]);
-      need[1] = NEED_W'(image[`KMC_T_CCDS]);
-      need[2] = NEED_W'(image[`KMC_T_WTRL]);
-      need[3] = NEED_W'(image[`KMC_T_WTRS]);
-    end else begin
-      case (offset)
-        R_PREA:   need[0] = NEED_W'(image[`KMC_T_RPAB]);
-        R_PRE:    need[0] = NEED_W'(image[`KMC_T_RPPB]);
-        R_ACT:    need[0] = NEED_W'(image[`KMC_T_RRD]);
-        R_COLUMN: need[0] = NEED_W'(image[`KMC_T_CCDR]);
-        R_REFAB:  need[0] = NEED_W'(image[`KMC_T_RFCAB]);
-        R_REFPB:  need[0] = NEED_W'(image[`KMC_T_PBR2PBR]);
-        R_MRW: begin
-          need[0] = NEED_W'(image[`KMC_T_MRW]);
-          need[1] = NEED_W'(image[`KMC_T_MRD]);
-        end
-        R_MRR:    need[0] = NEED_W'(image[`KMC_T_MRR]);
-        R_PDE:    need[0] = NEED_W'(image[`KMC_T_CKE]);
-        R_PDX:    need[0] = NEED_W'(image[`KMC_T_XP]);
-        R_SRE:    need[0] = NEED_W'(image[`KMC_T_SR]);
-        R_SRX:    need[0] = NEED_W'(image[`KMC_T_XSR]);
-        default:  ;
-      endcase
-    end
-    return need;
-  endfunction
-
   // STATE PLACES
   function automatic state_t fire_state(input state_t state, input command_t command);
     state_t next;
@@ -308,24 +247,17 @@ module kmc_protocol_chk #(
   ages_t age_reg;  // ages at tick 0 of the cycle
   window_t window_reg;  // ages of the last four ACTs per rank, youngest first
   state_t state_reg;
-  needs_t need_reg;
-  window_needs_t window_need_reg;  // tFAW of the last four ACTs per rank
   logic act_in_slot1_reg;  // an ACT in slot 1 also holds the next tick
 
   // The net as each slot sees it. Slot 1 sees slot 0 of its own cycle.
   ages_t age_view[`KMC_SLOTS];
   window_t window_view[`KMC_SLOTS];
   state_t state_view[`KMC_SLOTS];
-  needs_t need_view[`KMC_SLOTS];
-  window_needs_t window_need_view[`KMC_SLOTS];
-  needs_t need_at_mark;
   logic bus_taken[`KMC_SLOTS];
   logic [STAMPS-1:0] marks[`KMC_SLOTS];
   ages_t age_next;
   window_t window_next;
   state_t state_next;
-  needs_t need_next;
-  window_needs_t window_need_next;
   relations_t violation;
 
   function automatic logic opens_window(input command_t slot, input int rank);
@@ -343,36 +275,21 @@ module kmc_protocol_chk #(
     state_view[1] = fire_state(state_reg, command[0]);
     state_next = fire_state(state_view[1], command[1]);
 
-    need_view[0] = need_reg;
-    window_need_view[0] = window_need_reg;
     for (int i = 0; i < STAMPS; i++) begin
-      need_at_mark[i] = need_of(i, timing);
-      age_view[1][i]  = marks[0][i] ? AGE_W'(1) : older(age_reg[i]);
-      age_next[i]     = marks[1][i] ? AGE_W'(1) : older(age_view[1][i]);
-      need_view[1][i] = marks[0][i] ? need_at_mark[i] : need_reg[i];
-      need_next[i]    = marks[1][i] ? need_at_mark[i] : need_view[1][i];
+      age_view[1][i] = marks[0][i] ? AGE_W'(1) : older(age_reg[i]);
+      age_next[i]    = marks[1][i] ? AGE_W'(1) : older(age_view[1][i]);
     end
 
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int w = 0; w < WINDOW; w++) window_view[1][r][w] = older(window_reg[r][w]);
-      window_need_view[1][r] = window_need_reg[r];
       if (opens_window(command[0], r)) begin
-        for (int w = WINDOW - 1; w > 0; w--) begin
-          window_view[1][r][w] = older(window_reg[r][w-1]);
-          window_need_view[1][r][w] = window_need_reg[r][w-1];
-        end
+        for (int w = WINDOW - 1; w > 0; w--) window_view[1][r][w] = older(window_reg[r][w-1]);
         window_view[1][r][0] = AGE_W'(1);
-        window_need_view[1][r][0] = NEED_W'(timing[`KMC_T_FAW]);
       end
       for (int w = 0; w < WINDOW; w++) window_next[r][w] = older(window_view[1][r][w]);
-      window_need_next[r] = window_need_view[1][r];
       if (opens_window(command[1], r)) begin
-        for (int w = WINDOW - 1; w > 0; w--) begin
-          window_next[r][w] = older(window_view[1][r][w-1]);
-          window_need_next[r][w] = window_need_view[1][r][w-1];
-        end
+        for (int w = WINDOW - 1; w > 0; w--) window_next[r][w] = older(window_view[1][r][w-1]);
         window_next[r][0] = AGE_W'(1);
-        window_need_next[r][0] = NEED_W'(timing[`KMC_T_FAW]);
       end
     end
   end
@@ -382,28 +299,20 @@ module kmc_protocol_chk #(
       age_reg          <= {STAMPS{AGE_MAX}};
       window_reg       <= {(NUM_RANKS * WINDOW) {AGE_MAX}};
       state_reg        <= '0;
-      for (int i = 0; i < STAMPS; i++) need_reg[i] <= '0;
-      window_need_reg <= '0;
       act_in_slot1_reg <= 1'b0;
     end else begin
       age_reg          <= age_next;
       window_reg       <= window_next;
       state_reg        <= state_next;
-      need_reg         <= need_next;
-      window_need_reg  <= window_need_next;
       act_in_slot1_reg <= command[1].valid && command[1].kind == `KMC_CMD_ACT;
     end
   end
 
   // ENABLING
-  function automatic logic rank_young(input int slot, input int rank, input int offset,
-                                      input int need);
-    return below(age_view[slot][rank_stamp(rank, offset)],
-                 need_view[slot][rank_stamp(rank, offset)][need]);
-  endfunction
-
   // A bit of a young vector is set while that stamp's token is younger than the relation.
-  // The command of the slot then selects the bits of its bank, group or rank.
+  // The command of the slot then selects the bits of its bank, group or rank. Every relation
+  // takes its interval from the timing input, the set in force at the later command, and
+  // stamps keep their ages across a switch.
   for (genvar s = 0; s < `KMC_SLOTS; s++) begin : tick
     logic [BANK_STAMPS-1:0] young_rc, young_rcd, young_ras, young_rrd, young_rppb;
     logic [BANK_STAMPS-1:0] young_rtp, young_wr, young_rfcpb, young_pbr2act;
@@ -417,41 +326,47 @@ module kmc_protocol_chk #(
 
     always_comb begin
       for (int i = 0; i < BANK_STAMPS; i++) begin
-        young_rc[i]      = below(age_view[s][S_ACT+i], need_view[s][S_ACT+i][0]);
-        young_rcd[i]     = below(age_view[s][S_ACT+i], need_view[s][S_ACT+i][1]);
-        young_ras[i]     = below(age_view[s][S_ACT+i], need_view[s][S_ACT+i][2]);
-        young_rrd[i]     = below(age_view[s][S_ACT+i], need_view[s][S_ACT+i][3]);
-        young_rppb[i]    = below(age_view[s][S_PRE+i], need_view[s][S_PRE+i][0]);
-        young_rtp[i]     = below(age_view[s][S_RD+i], need_view[s][S_RD+i][0]);
-        young_wr[i]      = below(age_view[s][S_WR+i], need_view[s][S_WR+i][0]);
-        young_rfcpb[i]   = below(age_view[s][S_REF+i], need_view[s][S_REF+i][0]);
-        young_pbr2act[i] = below(age_view[s][S_REF+i], need_view[s][S_REF+i][1]);
+        young_rc[i]      = below(age_view[s][S_ACT+i], 12'(timing[`KMC_T_RC]));
+        young_rcd[i]     = below(age_view[s][S_ACT+i], 12'(timing[`KMC_T_RCD]));
+        young_ras[i]     = below(age_view[s][S_ACT+i], 12'(timing[`KMC_T_RAS]));
+        young_rrd[i]     = below(age_view[s][S_ACT+i], 12'(timing[`KMC_T_RRD]));
+        young_rppb[i]    = below(age_view[s][S_PRE+i], 12'(timing[`KMC_T_RPPB]));
+        young_rtp[i]     = below(age_view[s][S_RD+i], 12'(timing[`KMC_T_RTP]));
+        young_wr[i]      = below(age_view[s][S_WR+i], 12'(timing[`KMC_T_WR]));
+        young_rfcpb[i]   = below(age_view[s][S_REF+i], 12'(timing[`KMC_T_RFCPB]));
+        young_pbr2act[i] = below(age_view[s][S_REF+i], 12'(timing[`KMC_T_PBR2ACT]));
       end
       for (int r = 0; r < NUM_RANKS; r++) begin
-        young_rpab[r] = rank_young(s, r, R_PREA, 0);
-        young_rppb_rank[r] = rank_young(s, r, R_PRE, 0);
-        young_rrd_rank[r] = rank_young(s, r, R_ACT, 0);
-        young_faw[r] = below(window_view[s][r][WINDOW-1], window_need_view[s][r][WINDOW-1]);
-        young_ccdr[r] = rank_young(s, r, R_COLUMN, 0);
-        young_rfcab[r] = rank_young(s, r, R_REFAB, 0);
-        young_pbr2pbr[r] = rank_young(s, r, R_REFPB, 0);
-        young_mrw[r] = rank_young(s, r, R_MRW, 0);
-        young_mrd[r] = rank_young(s, r, R_MRW, 1);
-        young_mrr[r] = rank_young(s, r, R_MRR, 0);
-        young_cke[r] = rank_young(s, r, R_PDE, 0);
-        young_xp[r] = rank_young(s, r, R_PDX, 0);
-        young_sr[r] = rank_young(s, r, R_SRE, 0);
-        young_xsr[r] = rank_young(s, r, R_SRX, 0);
+        young_rpab[r] = below(age_view[s][rank_stamp(r, R_PREA)], 12'(timing[`KMC_T_RPAB]));
+        young_rppb_rank[r] = below(age_view[s][rank_stamp(r, R_PRE)], 12'(timing[`KMC_T_RPPB]));
+        young_rrd_rank[r] = below(age_view[s][rank_stamp(r, R_ACT)], 12'(timing[`KMC_T_RRD]));
+        young_faw[r] = below(window_view[s][r][WINDOW-1], 12'(timing[`KMC_T_FAW]));
+        young_ccdr[r] = below(age_view[s][rank_stamp(r, R_COLUMN)], 12'(timing[`KMC_T_CCDR]));
+        young_rfcab[r] = below(age_view[s][rank_stamp(r, R_REFAB)], timing[`KMC_T_RFCAB]);
+        young_pbr2pbr[r] = below(age_view[s][rank_stamp(r, R_REFPB)], 12'(timing[`KMC_T_PBR2PBR]));
+        young_mrw[r] = below(age_view[s][rank_stamp(r, R_MRW)], 12'(timing[`KMC_T_MRW]));
+        young_mrd[r] = below(age_view[s][rank_stamp(r, R_MRW)], 12'(timing[`KMC_T_MRD]));
+        young_mrr[r] = below(age_view[s][rank_stamp(r, R_MRR)], 12'(timing[`KMC_T_MRR]));
+        young_cke[r] = below(age_view[s][rank_stamp(r, R_PDE)], 12'(timing[`KMC_T_CKE]));
+        young_xp[r] = below(age_view[s][rank_stamp(r, R_PDX)], 12'(timing[`KMC_T_XP]));
+        young_sr[r] = below(age_view[s][rank_stamp(r, R_SRE)], timing[`KMC_T_SR]);
+        young_xsr[r] = below(age_view[s][rank_stamp(r, R_SRX)], timing[`KMC_T_XSR]);
         for (int g = 0; g < GROUPS; g++) begin
-          young_rd_ccdl[r*GROUPS+g] = rank_young(s, r, R_RD_GROUP + g, 0);
-          young_rd_ccds[r*GROUPS+g] = rank_young(s, r, R_RD_GROUP + g, 1);
-          young_wr_ccdl[r*GROUPS+g] = rank_young(s, r, R_WR_GROUP + g, 0);
-          young_wr_ccds[r*GROUPS+g] = rank_young(s, r, R_WR_GROUP + g, 1);
-          young_wtrl[r*GROUPS+g] = rank_young(s, r, R_WR_GROUP + g, 2);
-          young_wtrs[r*GROUPS+g] = rank_young(s, r, R_WR_GROUP + g, 3);
+          young_rd_ccdl[r*GROUPS+g] =
+              below(age_view[s][rank_stamp(r, R_RD_GROUP+g)], 12'(timing[`KMC_T_CCDL]));
+          young_rd_ccds[r*GROUPS+g] =
+              below(age_view[s][rank_stamp(r, R_RD_GROUP+g)], 12'(timing[`KMC_T_CCDS]));
+          young_wr_ccdl[r*GROUPS+g] =
+              below(age_view[s][rank_stamp(r, R_WR_GROUP+g)], 12'(timing[`KMC_T_CCDL]));
+          young_wr_ccds[r*GROUPS+g] =
+              below(age_view[s][rank_stamp(r, R_WR_GROUP+g)], 12'(timing[`KMC_T_CCDS]));
+          young_wtrl[r*GROUPS+g] =
+              below(age_view[s][rank_stamp(r, R_WR_GROUP+g)], 12'(timing[`KMC_T_WTRL]));
+          young_wtrs[r*GROUPS+g] =
+              below(age_view[s][rank_stamp(r, R_WR_GROUP+g)], 12'(timing[`KMC_T_WTRS]));
         end
       end
-      young_rtw = below(age_view[s][S_READ], need_view[s][S_READ][0]);
+      young_rtw = below(age_view[s][S_READ], 12'(timing[`KMC_T_RTW]));
     end
 
     logic [NUM_BANKS-1:0] this_bank, refreshed, open_banks;

@@ -132,24 +132,25 @@ module kmc_bank_prop #(
   logic [NB-1:0] active_next;
   logic [NUM_RANKS-1:0] power_down_next, self_refresh_next;
 
-  // A swap waits until every interval has run out, so no stamp placed under
-  // the old set is judged by the new one. The net forgets them at the swap.
+  // Every relation takes its interval from the set in force at the later
+  // command, so the ages run on through a swap and a stamp placed under the
+  // old set is judged by the new one after it.
   // The slot loop reads view s before it writes view s + 1, which Verilator
   // reports as an order hazard although no element is read before it is set.
   /* verilator lint_off ALWCOMBORDER */
   always_comb begin
-    act_age[0] = swap_done ? {NB{AGE_MAX}} : act_age_reg;
-    pre_age[0] = swap_done ? {NB{AGE_MAX}} : pre_age_reg;
-    rd_age[0] = swap_done ? {NB{AGE_MAX}} : rd_age_reg;
-    wr_age[0] = swap_done ? {NB{AGE_MAX}} : wr_age_reg;
-    refb_age[0] = swap_done ? {NB{AGE_MAX}} : refb_age_reg;
-    prea_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : prea_age_reg;
-    pde_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pde_age_reg;
-    pdx_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pdx_age_reg;
-    sre_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : sre_age_reg;
-    srx_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : srx_age_reg;
-    refab_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : refab_age_reg;
-    window[0] = swap_done ? {(NUM_RANKS * WINDOW) {AGE_MAX}} : window_reg;
+    act_age[0] = act_age_reg;
+    pre_age[0] = pre_age_reg;
+    rd_age[0] = rd_age_reg;
+    wr_age[0] = wr_age_reg;
+    refb_age[0] = refb_age_reg;
+    prea_age[0] = prea_age_reg;
+    pde_age[0] = pde_age_reg;
+    pdx_age[0] = pdx_age_reg;
+    sre_age[0] = sre_age_reg;
+    srx_age[0] = srx_age_reg;
+    refab_age[0] = refab_age_reg;
+    window[0] = window_reg;
     active[0] = active_reg;
     power_down[0] = power_down_reg;
     self_refresh[0] = self_refresh_reg;
@@ -281,14 +282,14 @@ module kmc_bank_prop #(
 
   /* verilator lint_off ALWCOMBORDER */
   always_comb begin
-    rdg_age[0] = swap_done ? {(NUM_RANKS * NG) {AGE_MAX}} : rdg_age_reg;
-    wrg_age[0] = swap_done ? {(NUM_RANKS * NG) {AGE_MAX}} : wrg_age_reg;
-    mrr_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : mrr_age_reg;
-    mrw_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : mrw_age_reg;
-    colr_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : colr_age_reg;
-    pbr_age[0] = swap_done ? {NUM_RANKS{AGE_MAX}} : pbr_age_reg;
-    rdbus_age[0] = swap_done ? AGE_MAX : rdbus_age_reg;
-    pbr_other_age[0] = swap_done ? {NB{AGE_MAX}} : pbr_other_age_reg;
+    rdg_age[0] = rdg_age_reg;
+    wrg_age[0] = wrg_age_reg;
+    mrr_age[0] = mrr_age_reg;
+    mrw_age[0] = mrw_age_reg;
+    colr_age[0] = colr_age_reg;
+    pbr_age[0] = pbr_age_reg;
+    rdbus_age[0] = rdbus_age_reg;
+    pbr_other_age[0] = pbr_other_age_reg;
 
     for (int s = 0; s < SLOTS; s++) begin
       logic [NUM_RANKS-1:0][NG-1:0][AGE_W-1:0] rdg_step, wrg_step;

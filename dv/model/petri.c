@@ -45,7 +45,6 @@ struct place {
   int capacity;
   int count;
   long long birth[MAX_TOKENS]; /* oldest first */
-  int set[MAX_TOKENS];         /* timing set in force at the birth */
 };
 
 struct arc {
@@ -104,9 +103,6 @@ struct net {
   int slot[2];
 
   unsigned timing[F_COUNT];
-  unsigned (*sets)[F_COUNT]; /* every set a live token may still refer to */
-  int set_count;
-  int set_alloc;
   long long last_tick;
   long long switch_tick;
   int switches;
@@ -435,35 +431,19 @@ static void build(struct net *n) {
   n->built = 1;
 }
 
-/* TIMING SETS */
-/* A timed arc is judged by the set of its token, so every token is stamped with the set in
-   force when it was produced. A set that differs from the last one is kept as a new entry. */
-static void keep_set(struct net *n) {
-  if (n->set_count > 0 && memcmp(n->sets[n->set_count - 1], n->timing, sizeof(n->timing)) == 0)
-    return;
-  if (n->set_count == n->set_alloc) {
-    n->set_alloc = n->set_alloc ? 2 * n->set_alloc : 8;
-    n->sets = (unsigned(*)[F_COUNT])realloc(n->sets, n->set_alloc * sizeof(*n->sets));
-  }
-  memcpy(n->sets[n->set_count++], n->timing, sizeof(n->timing));
-}
-
 /* TOKENS */
-static void add_token(struct place *p, long long tick, int set) {
+static void add_token(struct place *p, long long tick) {
   if (p->count == p->capacity) {
     /* The oldest token can no longer bind any arc of this place. */
     memmove(&p->birth[0], &p->birth[1], (p->count - 1) * sizeof(long long));
-    memmove(&p->set[0], &p->set[1], (p->count - 1) * sizeof(int));
     p->count--;
   }
-  p->birth[p->count] = tick;
-  p->set[p->count++] = set;
+  p->birth[p->count++] = tick;
 }
 
 static void remove_tokens(struct place *p, int weight) {
   if (weight > p->count) weight = p->count;
   memmove(&p->birth[0], &p->birth[weight], (p->count - weight) * sizeof(long long));
-  memmove(&p->set[0], &p->set[weight], (p->count - weight) * sizeof(int));
   p->count -= weight;
 }
 
@@ -478,17 +458,11 @@ static void set_slot_marking(struct net *n, long long tick) {
   n->places[n->slot[1]].count = (tick & 1) == 1;
   n->places[n->slot[0]].birth[0] = tick;
   n->places[n->slot[1]].birth[0] = tick;
-  n->places[n->slot[0]].set[0] = n->set_count - 1;
-  n->places[n->slot[1]].set[0] = n->set_count - 1;
 }
 
 /* ENABLING RULE */
-static unsigned arc_need(const struct net *n, const struct arc *a) {
-  const struct place *p = &n->places[a->place];
-
-  return n->sets[p->set[p->count - a->weight]][a->field];
-}
-
+/* A timed arc takes its interval from the set in force at the later command, so a token
+   placed before a switch is judged by the new set. */
 static int arc_enabled(const struct net *n, const struct arc *a, long long tick, long long *age) {
   const struct place *p = &n->places[a->place];
 
@@ -502,7 +476,7 @@ static int arc_enabled(const struct net *n, const struct arc *a, long long tick,
     case ARC_TIMED:
       if (p->count < a->weight) return 1;
       *age = tick - p->birth[p->count - a->weight];
-      return *age >= (long long)arc_need(n, a);
+      return *age >= (long long)n->timing[a->field];
     default:
       return 1;
   }
@@ -517,7 +491,6 @@ static struct net *net_of(int channel) {
     build(n);
     n->timing[F_ONE] = 1;
     n->timing[F_TWO] = 2;
-    keep_set(n);
     n->last_tick = -1;
     n->switch_tick = -1;
     n->refresh.check = 1;
@@ -538,16 +511,15 @@ static void describe(struct net *n, const struct transition *t, long long tick, 
                      (int)(tick & 1), a->relation);
   if (a->kind == ARC_TIMED)
     snprintf(n->error + length, ERROR_LENGTH - length, "%s token age %lld, needs %u", p->name, age,
-             arc_need(n, a));
+             n->timing[a->field]);
   else if (a->kind == ARC_INHIBIT)
     snprintf(n->error + length, ERROR_LENGTH - length, "%s is marked", p->name);
   else
     snprintf(n->error + length, ERROR_LENGTH - length, "%s is empty", p->name);
   if (a->kind == ARC_TIMED && n->switches > 0) {
     length = (int)strlen(n->error);
-    snprintf(n->error + length, ERROR_LENGTH - length,
-             " (token under the set of point %u, set of point %u in force since tick %lld)",
-             n->sets[p->set[p->count - a->weight]][F_POINT], n->timing[F_POINT], n->switch_tick);
+    snprintf(n->error + length, ERROR_LENGTH - length, " (timing set of point %u since tick %lld)",
+             n->timing[F_POINT], n->switch_tick);
   }
 }
 
@@ -618,7 +590,7 @@ int petri_fire(int channel, long long cycle, int slot, int type, int rank, int b
   }
   for (i = 0; i < t->arc_count; i++) {
     a = &n->arcs[t->first_arc + i];
-    if (a->kind == ARC_OUT) add_token(&n->places[a->place], tick, n->set_count - 1);
+    if (a->kind == ARC_OUT) add_token(&n->places[a->place], tick);
   }
 
   if (type == PETRI_REFAB || type == PETRI_REFPB || type == PETRI_REFP2B)
@@ -666,7 +638,6 @@ void petri_set_timing(int channel, const svBitVecVal *image) {
     }
     n->timing[f] = value;
   }
-  keep_set(n);
 }
 
 static void refresh_restart(struct refresh *state);
@@ -677,8 +648,6 @@ int petri_reset(int channel) {
 
   if (n == NULL) return -1;
   clear_marking(n);
-  n->set_count = 0;
-  keep_set(n);
   n->last_tick = -1;
   n->violations = 0;
   n->error[0] = 0;
@@ -938,8 +907,8 @@ double petri_tick(int channel) {
 }
 
 /*
- * A switch takes the new timing set and tick length at the tick of the
- * frequency acknowledge. Refresh time before it is counted at the old tick
+ * A switch takes the new timing set and tick length in the cycle of the clock
+ * change, when every rank of every channel is in self-refresh. Refresh time before it is counted at the old tick
  * length. An age keeps its share of the rotation interval, because the
  * specification holds ages as whole intervals, so a change of granularity
  * moves the deadline with the age. The interval phase keeps its fraction.

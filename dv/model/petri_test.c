@@ -285,75 +285,112 @@ static void expect_fire(long long tick, int type, int rank, int bank, const char
           disabled ? petri_error(0) : "no error");
 }
 
+/* A switch at the cycle to the test set of point 1 with one field changed */
+static void switch_field(long long cycle, int lsb, int width, unsigned value) {
+  build_timing(GRAN_PER_BANK);
+  put(lsb, width, value);
+  put(320, 2, 1);
+  petri_switch(0, cycle, image, 1.0);
+}
+
 static void test_timing_change(void) {
   static const struct step act = {0, ACT, 0, 0};
   int disabled;
 
-  /* A relation keeps the tRCD in force at its ACT */
+  /* A new set applies to every later command, whatever set its earlier command saw */
   petri_reset(0);
   fire(&act);
   put(0, 8, 12);
   petri_set_timing(0, image);
-  expect_fire(9, RD, 0, 0, NULL, "RD after a longer tRCD, judged by the ACT's set");
-  expect_fire(16, ACT, 0, 1, NULL, "ACT under the longer tRCD");
-  expect_fire(20, ACT, 0, 4, NULL, "ACT of another group under the longer tRCD");
-  expect_fire(27, RD, 0, 1, "tRCD", "RD before the longer tRCD");
-  expect_fire(33, RD, 0, 4, NULL, "RD at the longer tRCD");
-
+  expect_fire(11, RD, 0, 0, "tRCD", "RD before a longer tRCD set after its ACT");
+  load_timing();
+  petri_reset(0);
+  fire(&act);
+  put(0, 8, 12);
+  petri_set_timing(0, image);
+  expect_fire(13, RD, 0, 0, NULL, "RD at a longer tRCD set after its ACT");
   load_timing();
   petri_reset(0);
   fire(&act);
   put(0, 8, 5);
   petri_set_timing(0, image);
-  expect_fire(5, RD, 0, 0, "tRCD", "RD after a shorter tRCD, judged by the ACT's set");
+  expect_fire(3, RD, 0, 0, "tRCD", "RD before a shorter tRCD set after its ACT");
   load_timing();
   petri_reset(0);
   fire(&act);
   put(0, 8, 5);
   petri_set_timing(0, image);
-  expect_fire(7, RD, 0, 0, "tRCD", "RD one tick before the ACT's tRCD");
-  load_timing();
-  petri_reset(0);
-  fire(&act);
-  put(0, 8, 5);
-  petri_set_timing(0, image);
-  expect_fire(9, RD, 0, 0, NULL, "RD at the ACT's tRCD");
+  expect_fire(5, RD, 0, 0, NULL, "RD at a shorter tRCD set after its ACT, before the old one");
   load_timing();
 
-  /* A REFAB under set 0 and a swap once its tRFCab has run out. SRX and ACT under set 1
-     are judged by the REFAB's tRFCab of set 0, not by the longer one of set 1. */
+  /* REFAB under set 0, SRE once its tRFCab has run out, then a switch to a three times
+     longer tRFCab. The SRX is judged by the tRFCab of set 1. */
   petri_reset(0);
   expect_fire(0, REFAB, 0, 0, NULL, "REFAB under set 0");
   expect_fire(TRFCAB, SRE, 0, 0, NULL, "SRE at tRFCab of set 0");
-  build_timing(GRAN_PER_BANK);
-  put(160, 12, 3 * TRFCAB);
-  put(320, 2, 1);
-  petri_switch(0, (TRFCAB + 20) / 2, image, 1.0);
-  expect_fire(TRFCAB + TSR, SRX, 0, 0, NULL, "SRX under set 1 before its tRFCab");
-  expect_fire(TRFCAB + TSR + TXSR, ACT, 0, 0, NULL, "ACT under set 1 before its tRFCab");
-  expect_fire(TRFCAB + TSR + TXSR + 4, REFAB, 1, 0, NULL, "REFAB under set 1");
-  expect_fire(TRFCAB + TSR + TXSR + 2 * TRFCAB + 4, ACT, 1, 1, "tRFCab",
-              "ACT before tRFCab of set 1");
-  expect_fire(TRFCAB + TSR + TXSR + 3 * TRFCAB + 4, ACT, 1, 2, NULL, "ACT at tRFCab of set 1");
+  switch_field(TRFCAB / 2 + 10, 160, 12, 3 * TRFCAB);
+  expect_fire(TRFCAB + TSR, SRX, 0, 0, "tRFCab",
+              "SRX after tRFCab of set 0, before the longer tRFCab of set 1");
+  load_timing();
+  petri_reset(0);
+  expect_fire(0, REFAB, 0, 0, NULL, "REFAB under set 0");
+  expect_fire(TRFCAB, SRE, 0, 0, NULL, "SRE at tRFCab of set 0");
+  switch_field(TRFCAB / 2 + 10, 160, 12, 3 * TRFCAB);
+  expect_fire(3 * TRFCAB, SRX, 0, 0, NULL, "SRX at tRFCab of set 1");
+  expect_fire(3 * TRFCAB + TXSR, ACT, 0, 0, NULL, "ACT at tXSR after that SRX");
+  load_timing();
 
-  /* A command after a swap to a shorter tRFCab but before tRFCab of set 0 has run out */
+  /* SRX to SRX across a switch to a longer tXSR */
+  petri_reset(0);
+  expect_fire(0, SRE, 0, 0, NULL, "SRE under set 0");
+  expect_fire(TSR, SRX, 0, 0, NULL, "SRX at tSR");
+  expect_fire(TSR + TXSR, SRE, 0, 0, NULL, "SRE at tXSR of set 0");
+  switch_field((TSR + TXSR) / 2 + 5, 192, 12, 3 * TXSR);
+  expect_fire(2 * TSR + TXSR + 20, SRX, 0, 0, "tXSR",
+              "SRX after tXSR of set 0, before the longer tXSR of set 1");
+  load_timing();
+  petri_reset(0);
+  expect_fire(0, SRE, 0, 0, NULL, "SRE under set 0");
+  expect_fire(TSR, SRX, 0, 0, NULL, "SRX at tSR");
+  expect_fire(TSR + TXSR, SRE, 0, 0, NULL, "SRE at tXSR of set 0");
+  switch_field((TSR + TXSR) / 2 + 5, 192, 12, 3 * TXSR);
+  expect_fire(TSR + 3 * TXSR, SRX, 0, 0, NULL, "SRX at tXSR of set 1");
+  load_timing();
+
+  /* SRE to SRX across a switch to a longer tSR */
+  petri_reset(0);
+  expect_fire(0, SRE, 0, 0, NULL, "SRE under set 0");
+  switch_field(5, 208, 12, 3 * TSR);
+  expect_fire(TSR + 10, SRX, 0, 0, "tSR", "SRX after tSR of set 0, before the longer tSR of set 1");
+  load_timing();
+  petri_reset(0);
+  expect_fire(0, SRE, 0, 0, NULL, "SRE under set 0");
+  switch_field(5, 208, 12, 3 * TSR);
+  expect_fire(3 * TSR, SRX, 0, 0, NULL, "SRX at tSR of set 1");
+  load_timing();
+
+  /* A switch to a shorter interval. A command that meets the new value but not the old one
+     is legal. */
+  petri_reset(0);
+  expect_fire(0, SRE, 0, 0, NULL, "SRE under set 0");
+  switch_field(2, 208, 12, TSR / 3);
+  expect_fire(TSR / 3 - 2, SRX, 0, 0, "tSR", "SRX before the shorter tSR of set 1");
+  load_timing();
+  petri_reset(0);
+  expect_fire(0, SRE, 0, 0, NULL, "SRE under set 0");
+  switch_field(2, 208, 12, TSR / 3);
+  expect_fire(TSR / 3, SRX, 0, 0, NULL, "SRX at the shorter tSR of set 1, before tSR of set 0");
   load_timing();
   petri_reset(0);
   expect_fire(0, REFAB, 0, 0, NULL, "REFAB under set 0");
-  build_timing(GRAN_PER_BANK);
-  put(160, 12, TRFCAB / 4);
-  put(320, 2, 1);
-  petri_switch(0, TRFCAB / 4, image, 1.0);
-  expect_fire(TRFCAB / 2 + 2, ACT, 0, 0, "tRFCab", "ACT before tRFCab of set 0 after the swap");
-  expect_fire(TRFCAB - 2, ACT, 0, 1, "tRFCab", "ACT one cycle before tRFCab of set 0");
+  switch_field(TRFCAB / 4, 160, 12, 3 * TRFCAB / 5);
+  expect_fire(3 * TRFCAB / 5 - 4, ACT, 0, 0, "tRFCab", "ACT before the shorter tRFCab of set 1");
   load_timing();
   petri_reset(0);
   expect_fire(0, REFAB, 0, 0, NULL, "REFAB under set 0");
-  build_timing(GRAN_PER_BANK);
-  put(160, 12, TRFCAB / 4);
-  put(320, 2, 1);
-  petri_switch(0, TRFCAB / 4, image, 1.0);
-  expect_fire(TRFCAB, ACT, 0, 0, NULL, "ACT at tRFCab of set 0 after the swap");
+  switch_field(TRFCAB / 4, 160, 12, 3 * TRFCAB / 5);
+  expect_fire(3 * TRFCAB / 5, ACT, 0, 0, NULL,
+              "ACT at the shorter tRFCab of set 1, before tRFCab of set 0");
   load_timing();
 
   petri_reset(0);

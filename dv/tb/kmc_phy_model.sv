@@ -135,12 +135,12 @@ module kmc_phy_model #(
   bit fill_zero = 1'b0;
 
   // OPERATING POINTS
-  // The timing image and tick length of each point, taken by the net at freq_ack.
+  // The timing image and tick length of each point, taken by the net at the clock change.
   logic [`KMC_TSET_W-1:0] point_image[POINTS];
   real point_tick_ns[POINTS];
   bit [POINTS-1:0] point_known;
   longint freq_requested_at;
-  longint freq_acked_at;
+  longint clock_changed_at;
   int unsigned switches;
 
   // DEVICE STATE
@@ -229,10 +229,7 @@ module kmc_phy_model #(
   endfunction
 
   // TASKS FOR THE TESTBENCH
-  // A switch in progress keeps the set taken at its acknowledge. Before reset has cleared the
-  // controller, freq_req may hold any value, so it is not trusted then.
   function automatic void set_timing(input logic [`KMC_TSET_W-1:0] image);
-    if (rst_n === 1'b1 && freq_req === 1'b1) return;
     timing_image  = image;
     write_latency = int'(image[`KMC_T_WL]);
     read_latency  = int'(image[`KMC_T_RL]);
@@ -450,15 +447,16 @@ module kmc_phy_model #(
            ));
   endfunction
 
-  // The net and the write and read latencies take the new point's set with the acknowledge.
-  // Nothing may issue between the acknowledge and the swap but SRX, which comes after it.
-  function automatic void take_switch(input logic [1:0] point);
+  // The testbench calls this in the cycle in which the clock changes, once every channel has
+  // acknowledged. The net and the write and read latencies take the new point's set there,
+  // while every rank is in self-refresh and no command can issue.
+  function automatic void change_clock(input logic [1:0] point);
     if (!point_known[point]) return;
     petri_switch(CHANNEL, cycle, point_image[point], point_tick_ns[point]);
     timing_image = point_image[point];
     write_latency = int'(point_image[point][`KMC_T_WL]);
     read_latency = int'(point_image[point][`KMC_T_RL]);
-    freq_acked_at = cycle;
+    clock_changed_at = cycle;
     switches++;
   endfunction
 
@@ -588,7 +586,6 @@ module kmc_phy_model #(
         if (freq_count + 1 >= freq_latency) begin
           freq_ack   <= 1'b1;
           freq_count <= 0;
-          take_switch(freq_count == 0 ? freq_point : freq_point_held);
         end else begin
           freq_count <= freq_count + 1;
         end

@@ -1376,7 +1376,7 @@
              "live_changes", "live_cap_zero", "er1", "er2", "ref_ranks_same_cycle",
              "sr1_aimed", "sr6_interval", "pick_hazards", "forward_poison", "switch_debt",
              "live_rate_limit", "found_livelock", "found_uc_power", "found_uc_call", "found_pd_data",
-             "found_wrap", "found_switch_status",
+             "found_wrap", "found_switch_status", "found_switch_tset",
              "refresh_switch_first", "refresh_switch_early_pb", "refresh_switch_hits",
              "refresh_switch_ab_pb", "refresh_switch_ab_late", "refresh_switch_sre"};
     if (!(test_name inside {known})) begin

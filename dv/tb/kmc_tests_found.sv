@@ -472,9 +472,87 @@
     drain();
   endtask
 
+  // RELATIONS OF A SWITCH JUDGED BY THE NEW SET
+  // Set 0 is the fast point with all-bank refresh, set 1 the same times at half speed. Each
+  // switch back to set 0 places its SRX under set 0, so the SRX must wait for the longer
+  // tRFCab, tXSR and tSR of set 0 from commands placed under set 1: a REFAB just before the
+  // start, the SRX that ends self-refresh at the start, and the SRE of the switch itself.
+  // The tSR of set 0 is raised for the last switch, above the wait from SRE to SRX that the
+  // PHY lock and the refresh phase step give. A few reads at the end check the data path.
+  localparam int FOUND_LONG_SR = 160;
+  localparam int FOUND_PRE_MRWS = 3;  // a short pre routine, so the SRE follows the REFAB closely
+
+  longint found_refab_at;  // rank 0 of channel 0
+  longint found_sre_at;
+  longint found_srx_at;
+  longint found_srx_before;
+
+  always @(posedge clk)
+    if (rst_n && phy_cmd_valid[0] && !phy_cmd_rank[0])
+      case (phy_cmd_type[3:0])
+        `KMC_CMD_REFAB: found_refab_at = cycle;
+        `KMC_CMD_SRE: found_sre_at = cycle;
+        `KMC_CMD_SRX: begin
+          found_srx_before = found_srx_at;
+          found_srx_at = cycle;
+        end
+        default: ;
+      endcase
+
+  task automatic test_found_switch_tset();
+    switch_t sw;
+    longint  refab_at;
+    u_fw.defaults(1'b0);
+    u_fw.timing[0].xsr = 331;
+    u_fw.timing[0].sr = 18;
+    u_fw.timing[0].gran = `KMC_REFGRAN_AB;
+    u_fw.timing[1].rfcab = 161;
+    u_fw.timing[1].rfcpb = 81;
+    u_fw.timing[1].xsr = 166;
+    u_fw.timing[1].sr = 9;
+    u_fw.timing[1].gran = `KMC_REFGRAN_AB;
+    u_fw.ref0 = u_fw.ref_word(1'b1, 2, 0, 1'b1);
+    u_fw.ucode[u_fw.UC_SWITCH_PRE] = u_fw.uc_mrwtbl(0, FOUND_PRE_MRWS);
+    phy_freq_latency = 1;
+    pwr_boot();
+
+    // tRFCab from a REFAB under set 1
+    run_switch(sw, 1'b0, "to set 1");
+    refab_at = found_refab_at;
+    while (found_refab_at == refab_at) @(posedge clk);
+    refab_at = found_refab_at;
+    run_switch(sw, 1'b0, "to set 0 right after a REFAB");
+    if (2 * (found_sre_at - refab_at) >= u_fw.timing[0].rfcab)
+      tb_error($sformatf("SRE of the switch %0d ticks after the REFAB, tRFCab of set 0 not binding",
+                         2 * (found_sre_at - refab_at)));
+
+    // tXSR from the SRX that ends self-refresh under set 1
+    phy_freq_latency = 4;
+    run_switch(sw, 1'b0, "to set 1 again");
+    set_power(20, 40, 1'b0, 1'b1, 1'b0);
+    wait_every_rank(RANK_SELF_REFRESH, "self-refresh under set 1");
+    set_power(20, 40, 1'b0, 1'b0, 1'b0);
+    run_switch(sw, 1'b0, "to set 0 from self-refresh");
+    if (2 * (found_sre_at - found_srx_before) >= u_fw.timing[0].xsr)
+      tb_error($sformatf("SRE of the switch %0d ticks after the SRX before it, tXSR of set 0 not binding",
+                         2 * (found_sre_at - found_srx_before)));
+
+    // tSR from the SRE of the switch
+    phy_freq_latency = 2;
+    run_switch(sw, 1'b0, "to set 1 a third time");
+    u_fw.timing[0].sr = FOUND_LONG_SR;
+    u_fw.load_timing(0);
+    run_switch(sw, 1'b0, "to set 0 with a long tSR");
+    prefill(64'h1400_0000, 16);
+    /* verilator unroll_disable */
+    for (int i = 0; i < 16; i++) queue_read(i % NUM_PORTS, 1, 64'h1400_0000 + 64 * i, 2, 5, BURST_INCR);
+    drain();
+  endtask
+
   `KMC_TOP_TEST("found_livelock", test_found_livelock())
   `KMC_TOP_TEST("found_uc_power", test_found_uc_power(1'b0))
   `KMC_TOP_TEST("found_uc_call", test_found_uc_power(1'b1))
   `KMC_TOP_TEST("found_pd_data", test_found_pd_data())
   `KMC_TOP_TEST("found_wrap", test_found_wrap())
   `KMC_TOP_TEST("found_switch_status", test_found_switch_status())
+  `KMC_TOP_TEST("found_switch_tset", test_found_switch_tset())

@@ -195,6 +195,8 @@ module tb_top #(
   // The PHY models are reached through this event, because a generate block
   // cannot be indexed with a variable and the single build has one channel.
   event       phy_update;
+  event       clock_change;
+  bit [1:0]   clock_point;
   bit [511:0] phy_timing;
   int         phy_postpone = 8;
   int         phy_mr4[2] = '{0, 0};
@@ -314,6 +316,8 @@ module tb_top #(
         .*
     );
 
+    always @(clock_change) u_phy.change_clock(clock_point);
+
     always @(phy_update) begin
       u_phy.set_timing(phy_timing);
       u_phy.set_refresh_limits(phy_postpone);
@@ -377,8 +381,10 @@ module tb_top #(
   end
 
   // FREQUENCY CHANGE
-  // Once every channel's PHY has locked, the clock takes the new period and the checker the
-  // inactive set, which the switch makes active.
+  // Once every channel's PHY has locked, the clock takes the new period, and the checkers and
+  // the nets take the inactive set, which the switch makes active. Every rank is in
+  // self-refresh from the first acknowledge to the swap, so no command can issue between the
+  // clock change and the swap in the design.
   bit [NUM_CHANNELS-1:0] freq_locked;
   longint                clock_changed_at;
   always @(posedge clk) begin
@@ -407,6 +413,8 @@ module tb_top #(
         clock_period_ps = u_fw.period_ps(point);
         phy_tick_ns = real'(clock_period_ps) / 2000.0;
         clock_changed_at = cycle;
+        clock_point = 2'(point);
+        ->clock_change;
       end
     end
   end

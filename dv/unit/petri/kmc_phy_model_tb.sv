@@ -488,6 +488,9 @@ module kmc_phy_model_tb;
     int waited;
     int debt;
     logic [511:0] line;
+    logic [511:0] longer;
+    logic [511:0] shorter;
+    longint earlier_at;
 
     rst_n = 1'b0;
     dram_reset_n = 1'b0;
@@ -796,35 +799,53 @@ module kmc_phy_model_tb;
     check(debt == -4, $sformatf("three per-2-bank REFABs ended at debt %0d, not at the floor", debt));
     expect_quiet("REFAB under per-bank and per-2-bank refresh");
 
-    // RELATIONS ACROSS A CHANGE OF TIMING SET
-    // Each relation keeps the tRFCab in force at its REFAB. SRX and ACT after a change to a
-    // longer tRFCab are legal once the old one has run out, and an ACT after a change to a
-    // shorter one must still wait for the old one.
+    // RELATIONS ACROSS A SWITCH
+    // Every relation is judged by the set in force at its later command, and the set changes
+    // at the clock change. An SRX after a switch to a longer tRFCab must wait for it, although
+    // the REFAB's own tRFCab has run out. After a switch to a shorter tSR, an SRX that meets it
+    // is legal before the old tSR has run out.
     timing = timing_set(4000);
     phy.set_timing(timing);
+    longer = timing;
+    longer[`KMC_T_RFCAB] = 12'd300;
+    longer[`KMC_T_SR] = 12'd60;
+    longer[`KMC_T_POINT] = 2'd1;
+    shorter = longer;
+    shorter[`KMC_T_SR] = 12'd10;
+    shorter[`KMC_T_POINT] = 2'd2;
+    phy.set_point(1, longer, 1.0);
+    phy.set_point(2, shorter, 1.0);
     close_all();
     mark();
     put(command(`KMC_CMD_REFAB, 0));
+    earlier_at = now;
     idle(50);
     put(command(`KMC_CMD_SRE, 0));
-    timing[`KMC_T_RFCAB] = 12'd300;
-    phy.set_timing(timing);
-    idle(15);
+    put(command(`KMC_CMD_SRE, 1));
+    handshake_freq(2'd1);
+    phy.change_clock(2'd1);
+    timing = longer;
+    idle(30);
     put(command(`KMC_CMD_SRX, 0));
-    idle(55);
-    put(command(`KMC_CMD_ACT, 0, 0));
-    idle(2);
-    expect_quiet("SRX and ACT within the new tRFCab of a REFAB under the old set");
-
-    put(command(`KMC_CMD_REFAB, 1));
-    idle(1);
-    timing = timing_set(4000);
-    phy.set_timing(timing);
-    idle(59);
-    mark();
-    put(command(`KMC_CMD_ACT, 1, 0));
+    check(2 * (now - earlier_at) >= 100 && 2 * (now - earlier_at) < 300, $sformatf(
+          "SRX %0d ticks after the REFAB, not between the two tRFCab values", 2 * (now - earlier_at)));
     expect_flag("tRFCab", protocol.I_TRFCAB);
-    close_all();
+    put(command(`KMC_CMD_SRX, 1));
+    idle(120);
+
+    mark();
+    put(command(`KMC_CMD_SRE, 0));
+    earlier_at = now;
+    put(command(`KMC_CMD_SRE, 1));
+    handshake_freq(2'd2);
+    phy.change_clock(2'd2);
+    timing = shorter;
+    put(command(`KMC_CMD_SRX, 0));
+    check(2 * (now - earlier_at) >= 10 && 2 * (now - earlier_at) < 60, $sformatf(
+          "SRX %0d ticks after the SRE, not between the two tSR values", 2 * (now - earlier_at)));
+    put(command(`KMC_CMD_SRX, 1));
+    idle(60);
+    expect_quiet("SRX at the shorter tSR of the new set, before the old tSR");
 
     // Refresh deadline, net only
     mark();
