@@ -213,11 +213,10 @@ Slot rules:
   self-refresh.
 * ``train_phy_req`` stays high until the next training acknowledge.
 * ``dram_reset_n`` is low from reset until the initialization microcode
-  releases it. Refresh, MR4 polls, power-down and AXI traffic wait for
-  STATUS.init_done. The engine and the scrubber do not wait for
+  releases it. Refresh, MR4 polls, scrubbing, power-down and AXI traffic
+  wait for STATUS.init_done. The engine does not wait for
   ``dram_reset_n``, so a routine must place no command between RESET 0 and
-  RESET 1, RESET may appear only in the initialization routine, and the
-  firmware must enable scrubbing only after STATUS.init_done.
+  RESET 1, and RESET may appear only in the initialization routine.
 
 Protocol timing relations
 -------------------------
@@ -274,11 +273,11 @@ SRX -> any                         tXSR          same rank
 
 For tCCD and tWTR an MRR counts as a read in every bank group, so tCCD_L
 and tWTR_L apply to it. tWR and tWTR count from the WR command, so the
-firmware includes the write data, 2 * WL + 4 ticks, in both. The set in
-force changes at the swap of a frequency switch. A relation can span the
-swap, and a command after it must then meet the new set's value. For
-example, the SRX of a switch must meet tRFCab, tXSR and tSR of the new set
-from a REFAB, SRX or SRE placed under the old one.
+firmware includes the write data, 2 * WL + 4 ticks, in both. A swap of
+timing sets waits until every interval of the old set has run out and then,
+with no command placed, until every relation from a command before the swap
+also meets the new set's value, so the commands after the swap meet the new
+set's values from the commands before it.
 
 The firmware must program tCCD_S and tCCD_R of at least four ticks,
 because a line holds the data bus for two cycles, and tRC >= tRRD,
@@ -1019,8 +1018,8 @@ clock follows the DRAM clock. The sequence is:
    and ages stand still from SRE.
 #. ``freq_req`` with the target point on every channel, each held until
    that channel's ``freq_ack``.
-#. The timing sets swap once every timing counter has run out
-   (STATUS.timing_sel changes).
+#. The timing sets swap once every timing counter has run out and every
+   relation also meets the new set (STATUS.timing_sel changes).
 #. SRX to every rank, then tXSR of the new set.
 #. The switch post routine (UC_ENTRY bits 21:16) runs on every channel.
 #. Traffic resumes with every bank closed.
@@ -1164,7 +1163,7 @@ Scrubber
 
 With ECC enabled and ECC_CTRL.scrub_enable set, each channel reads every
 data line of the rows ECC_SCRUB0 to ECC_SCRUB1 in turn and writes corrected
-data back. All three registers are shadowed and take effect on COMMIT.
+data back, from STATUS.init_done on. All three registers are shadowed and take effect on COMMIT.
 
 We visit the lines in this order:
 
