@@ -64,18 +64,12 @@ module kmc_bank_tset (
 
   // QUIET TIME
   // Ticks since every interval of the set in force ran out with no command
-  // placed. Every command before that has then been apart from a later one
-  // by its old interval plus this time.
+  // placed, or since the last swap. Every command before that has then been
+  // apart from a later one by its interval in the set in force plus this
+  // time. It restarts at a swap, because a command before it may have run
+  // under a value of the other set that was rewritten since.
   reg [QUIET_W-1:0] quiet_reg;
   wire quiet_cycle = all_expired & ~row_cmd_valid & ~col_cmd_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n || !quiet_cycle) begin
-      quiet_reg <= {QUIET_W{1'b0}};
-    end else if (!quiet_reg[QUIET_W-1]) begin
-      quiet_reg <= quiet_reg + TICKS_PER_CYCLE;
-    end
-  end
 
   // NEW SET MARGIN
   // Commands after the swap are judged by the new set, also against those
@@ -114,6 +108,14 @@ module kmc_bank_tset (
       (&field_met);
   wire timing_sel_next = timing_sel_reg ^ swap_fire;
   wire [`KMC_TSET_W-1:0] timing_next = timing_sel_next ? timing_set1 : timing_set0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !quiet_cycle || swap_fire) begin
+      quiet_reg <= {QUIET_W{1'b0}};
+    end else if (!quiet_reg[QUIET_W-1]) begin
+      quiet_reg <= quiet_reg + TICKS_PER_CYCLE;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

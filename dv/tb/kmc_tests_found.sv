@@ -1002,6 +1002,9 @@
       void'(queue_write(i % NUM_PORTS, 1, line, 2, 5, BURST_INCR, STRB_RANDOM));
       queue_read((i + 1) % NUM_PORTS, 2, line, 2, 5, BURST_INCR);
     end
+    drain();
+  endtask
+
   // RELATIONS OF A SWITCH JUDGED BY THE NEW SET
   // Set 0 is the fast point with all-bank refresh, set 1 the same times at half speed. Each
   // switch back to set 0 places its SRX under set 0, so the SRX must wait for the longer
