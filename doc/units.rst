@@ -514,9 +514,10 @@ Timing set swap
 in which every bank of the channel is closed, every counter has run out and
 no pick is placed, and pulses ``swap_done`` in the cycle ``timing_sel``
 shows the new set. kmc_bank_tset counts the quiet time, the ticks since
-every counter ran out with no pick placed, and also waits until each
-relation field of the set in force plus the quiet time reaches the same
-field of the other set. Every command before the swap is then far enough
+every counter ran out with no pick placed or since the last swap, and also
+waits until each relation field of the set in force plus the quiet time
+reaches the same field of the other set. The count restarts at a swap,
+because the other set may be rewritten while it is not in force. Every command before the swap is then far enough
 from every command after it under the new set, without a second count per
 counter. A request still high in that cycle is ignored, and so is
 a request during reset. The switch sequencer closes every bank before it
