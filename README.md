@@ -404,6 +404,11 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - kmc_sched, kmc_cmdq_wr_cam, kmc_bank, kmc_init, kmc_ecc, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_cmdq_age and kmc_cmdq_rd_cam have no finished layout of their own with the port budgets (the last two kmc_axi_port units are inside the kmc_axi_port layout). kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob also failed two attempts each with the old port delays, and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout to show it is still needed.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - The microcode engine does not hold its commands while `dram_reset_n` is low, so a routine command between RESET 0 and RESET 1 is placed on the PHY. The specification makes it a firmware rule.
+- A timing set swap waits until the quiet time since every counter ran out covers each relation that the new set lengthens, rather than the time left per counter, so a switch to longer intervals can wait longer than its relations need (the REFAB case of top_found_switch_tset: a switch cost of 224 cycles, 188 without the wait).
+- A rewrite of the set not in force between two swaps is covered by the proofs of `make formal` at their reduced sizes only. The top-level test of it passes because a REFAB is then far older than any tRFCab that the refresh rule allows.
+- The transaction model judges every byte on its own and keeps no order between ports, so it accepts a line mixed from two writes. Whole-line order is checked only by top_found_wrap, top_found_wrap_order and the line counts of top_found_wrap_lines.
+- The read form of top_found_wrap_order met the race on the earlier RTL in only 3 of its 12 rounds (port 1 one to three cycles ahead), so a change of grant timing can move the race outside its sweep. Its write form met it in 12 of 24 rounds.
+- The protocol checker keeps open banks and timing stamps across a DRAM reset, which is right only while RESET appears in the initialization routine alone.
 - The testbench counts a REFab payment by the debt that its own count of elapsed intervals gives, and the C model keeps debt only in the tests that tell it L. Beyond the converted debt after the first switch of top_switch_debt, nothing compares the model's debt with the design's.
 - The unit test and the C model of kmc_ref compute the debt after a granularity conversion with the design's own formula, so only the testbench's per-bank age count checks the conversion independently.
 - At top level an SRE is checked against the age of its rank's targets only. An SRE placed while debt is at P is caught by pwr_unit alone.
