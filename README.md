@@ -221,7 +221,8 @@ delays are taken against a virtual clock (`clk_ports`) whose source latency
 is the unit's own insertion delay, and `clk` has the same ideal latency
 until clock tree synthesis. `syn/config.mk` sets the figure from the middle
 of the WC range of the unit's last layout (kmc_pwr 111 ps, kmc_arb 149 ps,
-kmc_init 216 ps, kmc_bank 283 ps), and every other unit keeps 130 ps.
+kmc_init 216 ps, kmc_bank 283 ps, kmc_axi_port 310 ps, kmc_axi_port_split
+119 ps), and every other unit keeps 130 ps.
 Worst slack is taken over the paths to flops and the paths to outputs.
 
 With the port budgets and the present constraints, on the present tree:
@@ -229,11 +230,11 @@ With the port budgets and the present constraints, on the present tree:
 | unit (`make synth UNIT=...`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold | worst setup endpoint |
 |---|---|---|---|---|---|---|---|---|
 | kmc_cmdq_count | 247 | 33 | 0 | +19.1 ps | +67.7 ps | +147.1 ps | +23.6 ps | `wr_count_reg` |
-| kmc_axi_port_split | 1,509 | 186 | 0 | +92.5 ps | +44.8 ps | +133.8 ps | +23.5 ps | `s_axi_axready` (55% share) |
+| kmc_axi_port_split | 1,530 | 190 | 0 | +45.3 ps | +44.8 ps | +133.8 ps | +23.5 ps | `run_offset` (WRAP window mux) |
 | kmc_pwr | 2,125 | 264 | 0 | +65.6 ps | +17.2 ps | +77.4 ps | +8.7 ps | `ref_freeze` (`rank_sr` passed through) |
 | kmc_ref | 13,568 | 1,531 | 0 | +138.8 ps | +2.6 ps | +204.7 ps | +12.1 ps | `ref_type` (from a flop) |
 | kmc_csr | 19,564 | 2,561 | 0 | +42.1 ps | +17.7 ps | +111.1 ps | +8.7 ps | `store_index` (40% share) |
-| kmc_axi_port | 70,235 | 10,002 | 12 | +36.6 ps | -30.0 ps | +198.5 ps | -30.0 ps | `u_rob/s1_id_reg` |
+| kmc_axi_port | 74,256 | 10,405 | 12 | +25.9 ps | -30.0 ps | +198.6 ps | -30.0 ps | `u_rob/s1_channel_reg` |
 | kmc_sched | 90,148 | 10,117 | 0 | -182.3 ps | +28.2 ps | +203.7 ps | +23.2 ps | `row_cmd_bank` (pick register) |
 
 kmc_axi_port contains both splitters, kmc_map, the W buffer and the read
@@ -250,7 +251,6 @@ figures were taken against the earlier minimum delays):
 |---|---|---|---|---|---|---|---|---|
 | kmc_arb | 6,309 | 805 | 0 | +157.6 ps | +89.2 ps | +213.6 ps | +49.1 ps | `grant_req` (from a flop) |
 | kmc_init | 20,807 | 2,868 | 0 | +160.5 ps | +98.2 ps | +215.0 ps | +51.1 ps | `mrr_result` (from a flop) |
-| kmc_bank | 26,993 | 3,591 | 0 | +23.1 ps | +85.6 ps | +204.7 ps | +57.3 ps | `act_ok_next` (65% share) |
 
 kmc_cmdq (99,125 cells, +0.2 ps WC) and kmc_ecc (59,011 cells with four
 fakeregfile_64x64 macros per channel cache, +1.3 ps WC) were last
@@ -283,22 +283,22 @@ With the port budgets and the present constraints, on the present tree
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | insertion WC / BC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | kmc_cmdq_count | 303 | 39 | 61% | +7.6 / 0 ps | +72.3 ps | +106.3 ps | +42.5 ps | 0 | 65 to 76 / 31 to 36 ps | 2 min |
-| kmc_axi_port_split | 1,530 | 196 | 53% | +62.7 / 0 ps | +58.7 ps | +121.8 ps | +34.7 ps | 0 | 110 to 128 / 52 to 61 ps | 5 min |
+| kmc_axi_port_split | 1,557 | 199 | 53% | +62.7 / 0 ps | +60.6 ps | +121.6 ps | +34.8 ps | 0 | 111 to 128 / 52 to 61 ps | 5 min |
 | kmc_pwr | 2,297 | 284 | 55% | +34.2 / 0 ps | +30.9 ps | +63.2 ps | +21.5 ps | 0 | 103 to 122 / 51 to 60 ps | 6 min |
 | kmc_ref | 12,677 | 1,510 | 50% | +90.1 / 0 ps | +34.0 ps | +242.5 ps | +21.3 ps | 0 | 120 to 144 / 67 to 84 ps | 41 min |
 | kmc_csr | 20,117 | 2,672 | 52% | +9.1 / 0 ps | +33.2 ps | +95.8 ps | +25.4 ps | 0 | 157 to 179 / 87 to 103 ps | 30 min |
-| kmc_axi_port (130 ps) | 70,947 | 10,665 | 52% | -98.5 / -20,968.5 ps | +55.1 ps | +111.0 ps | +10.2 ps | 0 | 233 to 388 / 145 to 271 ps | 87 min |
+| kmc_axi_port | 73,157 | 10,932 | 52% | +11.1 / 0 ps | +60.5 ps | +151.8 ps | +20.3 ps | 0 | 210 to 328 / 131 to 198 ps | 113 min |
 
 Reset paths of the same layouts, from `rst_n` through its tree:
 
 | unit | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|
 | kmc_cmdq_count | +1,040.9 ps | +72.3 ps | +1,101.5 ps | +44.4 ps |
-| kmc_axi_port_split | +139.0 ps (to `s_axi_axready`) | +88.5 ps | +303.5 ps | +51.9 ps |
+| kmc_axi_port_split | +241.7 ps (to `s_axi_axready`) | +93.7 ps | +344.8 ps | +53.5 ps |
 | kmc_pwr | +783.4 ps | +70.5 ps | +963.6 ps | +44.2 ps |
 | kmc_ref | +522.7 ps | +99.2 ps | +853.4 ps | +55.8 ps |
 | kmc_csr | +35.8 ps | +86.4 ps | +113.5 ps (to `apb_pready`) | +47.8 ps |
-| kmc_axi_port | +15.3 ps | +114.6 ps | +398.1 ps (to `s_axi_wready`) | +87.1 ps |
+| kmc_axi_port | +14.9 ps | +80.4 ps | +391.2 ps (to `s_axi_arready`) | +43.3 ps |
 
 Layouts with the port budgets and the earlier minimum delays of 5% of the
 cycle, on units whose RTL has not changed since (setup figures stand, hold
@@ -322,11 +322,9 @@ kmc_sched misses by 182.3 ps at floorplan and kmc_cmdq_wr_cam by 115.8 ps,
 so neither was laid out. kmc_bank, kmc_init, kmc_cmdq_age, kmc_cmdq_rd_cam
 and kmc_axi_port_rob were stopped before their layouts finished, and
 kmc_dp_read, kmc_dp_write, kmc_ecc and kmc_axi_port_wbuf have no layout
-with the port budgets. kmc_axi_port, which holds the reorder buffer and
-the W buffer, was laid out with the 130 ps port clock latency of a unit
-without a layout. Its own tree came out at 233 to 388 ps, so its setup
-misses are the flop outputs to the channels (`wrreq_data`, 15% share),
-which leave the unit that much later than the port clock assumes.
+with the port budgets. kmc_axi_port holds the reorder buffer and the W
+buffer, and its worst setup path ends at the read enable of a reorder
+buffer macro.
 
 Hold repair keeps the flow's default limit of 20% of the instances, except
 in kmc_axi_port_rob, kmc_dp_write and kmc_ecc (`syn/repair_limit.tcl`),
@@ -393,7 +391,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
 - kmc_sched misses setup at its own boundary after three attempts, by 182.3 ps on the present tree, on paths that end at the row pick register (`row_cmd_bank`, `row_cmd_mra`, `make synth UNIT=kmc_sched`). Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps with the old 30% port delays but placed a REFpb within tpbR2pbR of the rank's last one, so it was taken out again.
-- `make synth UNIT=kmc_axi_port` fails on -30.0 ps of hold before clock tree synthesis at the register-file write address of the reorder buffer, which an input reaches without logic. Its layout repairs it (+55.1 ps) but misses WC setup by 98.5 ps at the `wrreq_data` outputs, because it was laid out with 130 ps of port clock latency against its own insertion of 233 to 388 ps. It has not been laid out again with its own figure.
+- `make synth UNIT=kmc_axi_port` fails on -30.0 ps of hold before clock tree synthesis at the register-file write address of the reorder buffer, which an input reaches without logic. Its layout repairs it (+60.5 ps WC, +20.3 ps BC) and meets setup.
 - `make synth` of the full build (1,037,431 cells, on an earlier tree) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
 - The whole single build was last synthesized on an earlier tree and constraints (+1.5 ps WC setup, -2.3 ps BC hold before clock tree synthesis), and has no figure on the present tree.
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps, both with the old 30% port delays, and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
@@ -401,7 +399,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - The clock tree insertion figure of each unit assumes that the tree of the whole build balances every sink. Units without a layout keep 130 ps.
 - The combinational shares of `syn/port_budget.tsv` come from reading the RTL, and the flat 10% for wrapper logic likely understates the SEC-DED decoder into kmc_dp_read and kmc_map into kmc_axi_port_rob. The rows of kmc_cmdq, kmc_ecc and kmc_sched were written before their rework and have not been revisited. The `s_axi_axready` row of kmc_axi_port_split was raised from 50% to 55% after its layout missed by 15.5 ps, because a unit run puts an input and an output buffer on that feed-through, and kmc_axi_port_wbuf, whose `aw_fire` it drives, has no run with the port budgets.
 - The hold figures of kmc_arb, kmc_init, kmc_bank and the kmc_cmdq submodules were taken with the earlier 5% minimum port delays, which did not check hold across a unit boundary, and those units have not been run again with the present constraints.
-- kmc_sched, kmc_cmdq_wr_cam, kmc_bank, kmc_init, kmc_ecc, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_cmdq_age and kmc_cmdq_rd_cam have no finished layout of their own with the port budgets (the last two kmc_axi_port units are inside the kmc_axi_port layout). kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob also failed two attempts each with the old port delays, and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout to show it is still needed.
+- kmc_sched, kmc_cmdq_wr_cam, kmc_bank, kmc_init, kmc_ecc, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_cmdq_age and kmc_cmdq_rd_cam have no finished layout of their own with the port budgets (kmc_axi_port_rob and kmc_axi_port_wbuf are inside the kmc_axi_port layout, and kmc_bank_tset has a layout of its own). kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob also failed two attempts each with the old port delays, and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout to show it is still needed.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - The microcode engine does not hold its commands while `dram_reset_n` is low, so a routine command between RESET 0 and RESET 1 is placed on the PHY. The specification makes it a firmware rule.
 - A timing set swap waits until the quiet time since every counter ran out covers each relation that the new set lengthens, rather than the time left per counter, so a switch to longer intervals can wait longer than its relations need (the REFAB case of top_found_switch_tset: a switch cost of 224 cycles, 188 without the wait).
