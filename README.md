@@ -138,12 +138,12 @@ task fails the target.
 
 | make target | size | engine | properties | time |
 |---|---|---|---|---|
-| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed | 45 s |
-| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 29 s |
-| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 12 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 78 s |
-| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, a due refresh requested at any debt, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 9 s |
-| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, no PDE or SRE with a refresh of the rank about to turn urgent, an idle entry only once the channel's data has drained, no command of our own while a routine owns the ranks, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 14 cycles of quiet | 80 s |
+| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed, every relation judged by the timing set in force at its later command, also across a swap | 76 s |
+| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 53 s |
+| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 19 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 129 s |
+| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, a due refresh requested at any debt, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 11 s |
+| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, no PDE or SRE with a refresh of the rank about to turn urgent, an idle entry only once the channel's data has drained, no command of our own while a routine owns the ranks, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 14 cycles of quiet | 109 s |
 
 Times are wall times from the last `make ci`. Harnesses, assumptions and
 what the proofs leave out are in `doc/verification.rst`.
@@ -231,7 +231,9 @@ With the port budgets and the present constraints, on the present tree:
 |---|---|---|---|---|---|---|---|---|
 | kmc_cmdq_count | 247 | 33 | 0 | +19.1 ps | +67.7 ps | +147.1 ps | +23.6 ps | `wr_count_reg` |
 | kmc_axi_port_split | 1,530 | 190 | 0 | +45.3 ps | +44.8 ps | +133.8 ps | +23.5 ps | `run_offset` (WRAP window mux) |
+| kmc_bank_tset | 4,716 | 657 | 0 | +152.3 ps | +13.5 ps | +211.1 ps | +17.6 ps | `timing_active` (from a flop) |
 | kmc_pwr | 2,125 | 264 | 0 | +65.6 ps | +17.2 ps | +77.4 ps | +8.7 ps | `ref_freeze` (`rank_sr` passed through) |
+| kmc_bank | 29,656 | 3,878 | 0 | +23.7 ps | +21.2 ps | +204.7 ps | +21.1 ps | `act_ok_next` (65% share) |
 | kmc_ref | 13,568 | 1,531 | 0 | +138.8 ps | +2.6 ps | +204.7 ps | +12.1 ps | `ref_type` (from a flop) |
 | kmc_csr | 19,564 | 2,561 | 0 | +42.1 ps | +17.7 ps | +111.1 ps | +8.7 ps | `store_index` (40% share) |
 | kmc_axi_port | 74,256 | 10,405 | 12 | +25.9 ps | -30.0 ps | +198.6 ps | -30.0 ps | `u_rob/s1_channel_reg` |
@@ -284,6 +286,7 @@ With the port budgets and the present constraints, on the present tree
 |---|---|---|---|---|---|---|---|---|---|---|
 | kmc_cmdq_count | 303 | 39 | 61% | +7.6 / 0 ps | +72.3 ps | +106.3 ps | +42.5 ps | 0 | 65 to 76 / 31 to 36 ps | 2 min |
 | kmc_axi_port_split | 1,557 | 199 | 53% | +62.7 / 0 ps | +60.6 ps | +121.6 ps | +34.8 ps | 0 | 111 to 128 / 52 to 61 ps | 5 min |
+| kmc_bank_tset | 6,110 | 771 | 59% | +72.4 / 0 ps | +35.0 ps | +240.8 ps | +27.6 ps | 0 | 131 to 151 / 66 to 77 ps | 24 min |
 | kmc_pwr | 2,297 | 284 | 55% | +34.2 / 0 ps | +30.9 ps | +63.2 ps | +21.5 ps | 0 | 103 to 122 / 51 to 60 ps | 6 min |
 | kmc_ref | 12,677 | 1,510 | 50% | +90.1 / 0 ps | +34.0 ps | +242.5 ps | +21.3 ps | 0 | 120 to 144 / 67 to 84 ps | 41 min |
 | kmc_csr | 20,117 | 2,672 | 52% | +9.1 / 0 ps | +33.2 ps | +95.8 ps | +25.4 ps | 0 | 157 to 179 / 87 to 103 ps | 30 min |
@@ -295,6 +298,7 @@ Reset paths of the same layouts, from `rst_n` through its tree:
 |---|---|---|---|---|
 | kmc_cmdq_count | +1,040.9 ps | +72.3 ps | +1,101.5 ps | +44.4 ps |
 | kmc_axi_port_split | +241.7 ps (to `s_axi_axready`) | +93.7 ps | +344.8 ps | +53.5 ps |
+| kmc_bank_tset | +271.5 ps | +41.6 ps | +707.4 ps | +31.1 ps |
 | kmc_pwr | +783.4 ps | +70.5 ps | +963.6 ps | +44.2 ps |
 | kmc_ref | +522.7 ps | +99.2 ps | +853.4 ps | +55.8 ps |
 | kmc_csr | +35.8 ps | +86.4 ps | +113.5 ps (to `apb_pready`) | +47.8 ps |
@@ -359,8 +363,8 @@ the counts of a listed one are left out.
 
 | build | lines | branches | lowest modules | cover points not hit |
 |---|---|---|---|---|
-| full | 551/553 (99.6%) | 1049/1050 (99.9%) | kmc_ecc_scrub 90.0% of lines, kmc_dp_rmw 93.8% of lines, kmc_pwr_channel 97.5% of branches | `kmc_cmdq_cover.read_cam_full` is excluded (see Known issues) |
-| single | 481/481 (100%) | 825/827 (99.8%) | kmc_pwr_channel 97.5% and kmc_axi_port_wbuf 98.1% of branches | none |
+| full | 552/554 (99.6%) | 1057/1058 (99.9%) | kmc_ecc_scrub 90.0% of lines, kmc_dp_rmw 93.8% of lines, kmc_pwr_channel 97.5% of branches | `kmc_cmdq_cover.read_cam_full` is excluded (see Known issues) |
+| single | 482/482 (100%) | 834/835 (99.9%) | kmc_pwr_channel 97.5% of branches | none |
 
 `make coverage` runs the tests of `make perf` as well and adds toggle
 counts, which have no target and slow a test six to seven times.
@@ -368,17 +372,17 @@ counts, which have no target and slow a test six to seven times.
 ### CI time
 
 A clean-clone `.ci/run` (`make ci JOBS=8`) with an empty HOME passed every
-stage in 986 s and 5,712 s of CPU time, while a layout and `make perf`
-shared the machine. Pinned to two cores, on the tree before the splitter
-registers, it took 3,193 s.
+stage in 1,194 s and 6,447 s of CPU time, while a layout, a synthesis and
+`make gls` shared the machine. Pinned to two cores, on an earlier tree with
+5,712 s of CPU time in `make ci`, it took 3,193 s.
 
 | stage | wall | CPU | wall on two cores |
 |---|---|---|---|
-| static (`lint`, `elab`) | 59 s | 111 s | 82 s |
-| `test` (163 passed) | 578 s | 3,680 s | 2,085 s |
-| `coverage-check` | 1 s | 1 s | 1 s |
-| `formal` | 80 s | 317 s | 179 s |
-| `mutants` (48 killed, 7 proved equivalent, 1 waived) | 268 s | 1,603 s | 846 s |
+| static (`lint`, `elab`) | 75 s | 145 s | 82 s |
+| `test` (169 passed) | 673 s | 3,889 s | 2,085 s |
+| `coverage-check` | 2 s | 2 s | 1 s |
+| `formal` | 129 s | 489 s | 179 s |
+| `mutants` (48 killed, 7 proved equivalent, 1 waived) | 315 s | 1,922 s | 846 s |
 
 ## Known issues
 
@@ -398,7 +402,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
 - The clock tree insertion figure of each unit assumes that the tree of the whole build balances every sink. Units without a layout keep 130 ps.
 - The combinational shares of `syn/port_budget.tsv` come from reading the RTL, and the flat 10% for wrapper logic likely understates the SEC-DED decoder into kmc_dp_read and kmc_map into kmc_axi_port_rob. The rows of kmc_cmdq, kmc_ecc and kmc_sched were written before their rework and have not been revisited. The `s_axi_axready` row of kmc_axi_port_split was raised from 50% to 55% after its layout missed by 15.5 ps, because a unit run puts an input and an output buffer on that feed-through, and kmc_axi_port_wbuf, whose `aw_fire` it drives, has no run with the port budgets.
-- The hold figures of kmc_arb, kmc_init, kmc_bank and the kmc_cmdq submodules were taken with the earlier 5% minimum port delays, which did not check hold across a unit boundary, and those units have not been run again with the present constraints.
+- The hold figures of kmc_arb, kmc_init and the kmc_cmdq submodules were taken with the earlier 5% minimum port delays, which did not check hold across a unit boundary, and those units have not been run again with the present constraints.
 - kmc_sched, kmc_cmdq_wr_cam, kmc_bank, kmc_init, kmc_ecc, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_cmdq_age and kmc_cmdq_rd_cam have no finished layout of their own with the port budgets (kmc_axi_port_rob and kmc_axi_port_wbuf are inside the kmc_axi_port layout, and kmc_bank_tset has a layout of its own). kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob also failed two attempts each with the old port delays, and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout to show it is still needed.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - The microcode engine does not hold its commands while `dram_reset_n` is low, so a routine command between RESET 0 and RESET 1 is placed on the PHY. The specification makes it a firmware rule.
@@ -412,7 +416,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - At top level an SRE is checked against the age of its rank's targets only. An SRE placed while debt is at P is caught by pwr_unit alone.
 - Of the partial-write livelock with ECC only the page cause was changed. The direction logic and `wr_wait_rd` are as before, on an argument that holds on reading, and top_found_livelock (20,000 cycles in `make test`) and top_found_livelock_long (120,000 cycles in `make perf`) drain every burst.
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
-- The proof `formal-kmc_sched` takes 78 s in `make ci` but took 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
+- The proof `formal-kmc_sched` takes 129 s in `make ci` but took 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - Mutant rows 10, 15 and 20 are still proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name. Row 15 holds only under the APB protocol, which eqy cannot assume, and at a load of about 30 eqy proved row 20 in 460 s and did not finish row 10 in 600 s, against 10 s and 64 s for their miters.
