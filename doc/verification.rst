@@ -1007,7 +1007,7 @@ A flop that is still unmatched is counted apart and is never taken as
 having a reset. When reset is released every flop with a reset must be
 known, and the testbench names the register of any that is not.
 
-The netlist of the present tree has 46,569 flops. Reset is released in
+The netlist of the present tree has 46,828 flops. Reset is released in
 cycle 10.
 
 .. list-table::
@@ -1018,12 +1018,12 @@ cycle 10.
      - flops
      - at reset release
    * - with a reset
-     - 19,619
+     - 19,878
      - Control state. None is unknown in any replay.
    * - without a reset
      - 26,935
      - Payload, queue entry fields and register arrays. 25,138 are unknown
-       in the first replay, and 768, 1,024 and 512 in the replays with
+       in the first replay, and 512, 768 and 1,024 in the replays with
        seeds 1, 2 and 3.
    * - unmatched
      - 15
@@ -1057,7 +1057,7 @@ Results
 ~~~~~~~
 
 On the netlist of the present tree the replays from unknown flops and
-with seeds 1, 2 and 3 match the RTL recording in all 3,152 cycles of
+with seeds 1, 2 and 3 match the RTL recording in all 3,223 cycles of
 top_gls_single and end in ``GLS PASSED`` (``make gls``).
 
 Testbench build

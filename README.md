@@ -341,11 +341,11 @@ last layouts.
 top_gls_single and replays the inputs on the synthesized netlist in Icarus
 with the ASAP7 cell models, once from unknown flops and with seeds 1, 2
 and 3 for the start values of the flops that have no reset. The outputs are
-compared in every cycle. On the netlist of the present tree (46,569 flops)
-all four replays match the RTL recording in all 3,152 cycles and end in
-`GLS PASSED`. At reset release in cycle 10 none of the 19,619 flops with a
+compared in every cycle. On the netlist of the present tree (46,828 flops)
+all four replays match the RTL recording in all 3,223 cycles and end in
+`GLS PASSED`. At reset release in cycle 10 none of the 19,878 flops with a
 reset is unknown. Of the 26,935 flops without a reset, 25,138 are unknown
-when every flop starts unknown, and 768, 1,024 and 512 with seeds 1, 2
+when every flop starts unknown, and 512, 768 and 1,024 with seeds 1, 2
 and 3. The flop classes and the unknowns traced are in
 `doc/verification.rst`.
 
