@@ -224,46 +224,84 @@ equiv:
 	  MAKEFLAGS= BUILD=$(BUILD) dv/mutants/equiv/run_equiv.sh $$id || exit 1; done
 
 # SYNTHESIS AND FLOORPLAN TIMING, OUTSIDE CONTINUOUS INTEGRATION
-# The whole full build by default, or one module with UNIT=<module>.
-UNIT        ?= kmc_full
+# Plain make synth takes both builds whole, one after the other. UNIT=<module>
+# takes one module with the parameters and port budgets of the full build,
+# and BLOCK=single with those of the single build.
+UNIT        ?=
+BLOCK       ?= full
 SYNTH_CORES ?= 4
-SYNTH_DIR   := $(BUILD)/syn/$(UNIT)
-SYNTH_LIST  := $(if $(filter kmc_single,$(UNIT)),kmc_single.f,kmc_full.f)
+SYNTH_LIST  := $(if $(filter kmc_single,$(UNIT))$(filter single,$(BLOCK)),kmc_single.f,kmc_full.f)
+SYNTH_DIR   := $(BUILD)/syn/$(if $(filter single,$(BLOCK)),single/)$(UNIT)
 SYNTH_FLOW   = cd $(SYNTH_DIR) && TMPDIR=/tmp KMC_ROOT=$(CURDIR) DESIGN_NAME=$(UNIT) KMC_FILE_LIST=$(SYNTH_LIST) \
-	  KMC_PORT_SHARES=$(CURDIR)/$(SYNTH_DIR)/port_shares.tcl \
+	  KMC_BLOCK=$(BLOCK) KMC_PORT_SHARES=$(CURDIR)/$(SYNTH_DIR)/port_shares.tcl \
 	  NUM_CORES=$(SYNTH_CORES) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(SYNTH_DIR)
 
 # PORT BUDGETS
-# Every unit input takes the share of the unit output that drives it in the
-# full build, so the hierarchy is read again whenever the RTL changes. Runs
-# side by side may both rebuild it, hence the rename.
-HIERARCHY := $(BUILD)/syn/hierarchy.json
-$(HIERARCHY): rtl/kmc_full.f $(wildcard rtl/*.v rtl/*.vh)
+# Every unit input takes the share of the unit output that drives it in its
+# build, so the hierarchy is read again whenever the RTL changes. Runs side
+# by side may both rebuild it, hence the rename.
+$(BUILD)/syn/hierarchy-%.json: rtl/kmc_%.f $(wildcard rtl/*.v rtl/*.vh)
 	@mkdir -p $(dir $@)
 	yosys -q -l $@.$$$$.log -p "read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-	  --unroll-limit=1000000 --top kmc_full $(foreach macro,$(filter rtl/fake%,$(shell cat rtl/kmc_full.f)), \
-	  --blackboxed-module $(basename $(notdir $(macro)))) -f rtl/kmc_full.f; \
-	  hierarchy -top kmc_full; proc; opt; write_json $@.$$$$" && mv $@.$$$$ $@ && rm -f $@.$$$$.log
+	  --unroll-limit=1000000 --top kmc_$* $(foreach macro,$(filter rtl/fake%,$(shell cat rtl/kmc_$*.f)), \
+	  --blackboxed-module $(basename $(notdir $(macro)))) -f rtl/kmc_$*.f; \
+	  hierarchy -top kmc_$*; proc; opt; write_json $@.$$$$" && mv $@.$$$$ $@ && rm -f $@.$$$$.log
 
-port-shares: $(HIERARCHY)
+port-shares: $(BUILD)/syn/hierarchy-$(BLOCK).json
 	@mkdir -p $(SYNTH_DIR)
-	syn/port_budget.py $(HIERARCHY) syn/port_budget.tsv $(UNIT) $(SYNTH_DIR)/port_shares.tcl
+	syn/port_budget.py $< syn/port_budget.tsv $(UNIT) $(SYNTH_DIR)/port_shares.tcl
 
+# Both builds whole, each to its end
+SYNTH_BLOCKS := kmc_full kmc_single
+
+ifeq ($(UNIT),)
+synth:
+	@status=0; for block in $(SYNTH_BLOCKS); do \
+	  $(MAKE) --no-print-directory synth UNIT=$$block || status=1; done; exit $$status
+else
 synth: port-shares
 	$(SYNTH_FLOW) floorplan
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl > $(CURDIR)/$(SYNTH_DIR)/corners.txt
 	syn/report.sh $(SYNTH_DIR) $(UNIT)
+endif
 
 # LAYOUT, OUTSIDE CONTINUOUS INTEGRATION
 # Placement, clock tree, routing and final reports of one module, from the
-# same config and SDC. About 60,000 cells take 18 GB to route, so large
-# builds are laid out unit by unit.
-PNR_CORES   ?= 2
+# same config, SDC and port budgets. About 60,000 cells take 18 GB to route,
+# so neither build is laid out whole. Plain make pnr lays out every unit of
+# PNR_UNITS with the full build's parameters, and every unit of
+# PNR_UNITS_SINGLE again with the single build's, PNR_JOBS at a time and
+# the largest first. Each unit runs to its end and leaves its report in
+# build/syn/pnr, and the target fails if any unit fails or has no report.
+PNR_CORES        ?= 2
+PNR_JOBS         ?= 1
+PNR_UNITS        := kmc_axi_port kmc_ecc kmc_sched kmc_bank kmc_dp kmc_init kmc_csr kmc_ref kmc_arb kmc_pwr \
+	kmc_cmdq_rd_cam kmc_cmdq_wr_cam kmc_cmdq_age kmc_cmdq_hazard kmc_cmdq_hit kmc_cmdq_issue kmc_cmdq_count
+PNR_UNITS_SINGLE := kmc_axi_port kmc_dp kmc_init kmc_csr kmc_arb kmc_pwr kmc_cmdq_count
+PNR_RUNS         := $(addprefix full/,$(PNR_UNITS)) $(addprefix single/,$(PNR_UNITS_SINGLE))
+
+ifeq ($(UNIT),)
+pnr: $(BUILD)/syn/hierarchy-full.json $(BUILD)/syn/hierarchy-single.json
+	@mkdir -p $(BUILD)/syn/pnr
+	@rm -f $(BUILD)/syn/pnr/*.result
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-run/,$(PNR_RUNS))
+	@status=0; for run in $(PNR_RUNS); do \
+	  name=$$(echo $$run | tr / -); result=$$(cat $(BUILD)/syn/pnr/$$name.result 2>/dev/null || echo NORUN); \
+	  echo "$$run: $$result"; [ "$$result" = PASS ] || status=1; done; exit $$status
+
+.PHONY: $(addprefix pnr-run/,$(PNR_RUNS))
+$(addprefix pnr-run/,$(PNR_RUNS)): pnr-run/%:
+	@name=$$(echo $* | tr / -); log=$(BUILD)/syn/pnr/$$name.log; \
+	  if $(MAKE) --no-print-directory pnr BLOCK=$(patsubst %/,%,$(dir $*)) UNIT=$(notdir $*) > $$log 2>&1; \
+	  then result=PASS; else result=FAIL; fi; echo $$result > $(BUILD)/syn/pnr/$$name.result; \
+	  echo "$*: $$result"; sed -n '/^design /,$$p' $$log
+else
 pnr: port-shares
 	$(SYNTH_FLOW) NUM_CORES=$(PNR_CORES) finish
 	$(SYNTH_FLOW) NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl > $(CURDIR)/$(SYNTH_DIR)/pnr.txt
 	syn/pnr_report.sh $(SYNTH_DIR) $(UNIT)
+endif
 
 # GATE-LEVEL REPLAY, OUTSIDE CONTINUOUS INTEGRATION
 # The single build runs top_gls_single in RTL with its ports recorded,

@@ -15,6 +15,20 @@ export SYNTH_SLANG_ARGS    = --unroll-limit=1000000
 export ADDER_MAP_FILE      =
 export SYNTH_HIERARCHICAL  = 1
 
+# SINGLE BUILD
+# A unit of the single build whose parameters differ from the full build's
+# is laid out again with its own values (make pnr BLOCK=single).
+KMC_SINGLE_PARAMS_kmc_axi_port   = NUM_CHANNELS 1 ECC_PRESENT 0
+KMC_SINGLE_PARAMS_kmc_arb        = NUM_PORTS 1 NUM_CHANNELS 1
+KMC_SINGLE_PARAMS_kmc_dp         = NUM_PORTS 1 ECC_PRESENT 0
+KMC_SINGLE_PARAMS_kmc_init       = NUM_CHANNELS 1
+KMC_SINGLE_PARAMS_kmc_csr        = NUM_PORTS 1 NUM_CHANNELS 1 ECC_PRESENT 0
+KMC_SINGLE_PARAMS_kmc_pwr        = NUM_CHANNELS 1
+KMC_SINGLE_PARAMS_kmc_cmdq_count = ECC_PRESENT 0
+ifeq ($(KMC_BLOCK),single)
+export VERILOG_TOP_PARAMS  = $(KMC_SINGLE_PARAMS_$(DESIGN_NAME))
+endif
+
 # RAM MACROS
 KMC_MACROS                 = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS     = $(foreach macro,$(KMC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
