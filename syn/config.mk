@@ -76,6 +76,7 @@ export KMC_PORT_HOLD       = 20
 
 # Reset timing and the port hold reference change at clock tree synthesis
 export PRE_CTS_TCL         = $(KMC_ROOT)/syn/cts.tcl
+export POST_FLOORPLAN_TCL  = $(KMC_ROOT)/syn/floorplan_hold.tcl
 
 # PER-UNIT FLOORPLANS
 # kmc_bank has 2,513 pins. Packed one track apart they crowded one stretch
@@ -120,6 +121,13 @@ endif
 ifeq ($(DESIGN_NAME),kmc_cmdq_hit)
 export CORE_UTILIZATION    = 7
 export PLACE_PINS_ARGS     = -min_distance 3 -min_distance_in_tracks
+endif
+
+# The single build's kmc_pwr routed with two metal spacing faults between
+# clk and the pins one track beside it on the core edge, so its pins keep
+# the flow's default spacing of two tracks.
+ifeq ($(KMC_BLOCK)-$(DESIGN_NAME),single-kmc_pwr)
+export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks
 endif
 
 # HOLD BUFFER LIMIT
