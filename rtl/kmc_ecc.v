@@ -393,6 +393,7 @@ module kmc_ecc #(
   wire [LINE_BYTES-1:0] upd_bytes = {{(LINE_BYTES - WORDS) {1'b0}}, upd_words} << (upd_sub * WORDS);
   wire [LINE_BYTES-1:0] snap_bytes = {{HALF_BYTES{snap_half}}, {HALF_BYTES{~snap_half}}};
 
+  reg [ENTRIES*LINE_BYTES-1:0] valid_kept;  // without an allocation
   reg [ENTRIES*LINE_BYTES-1:0] valid_next;
   reg [ENTRIES*LINE_BYTES-1:0] dirty_next;
   reg [ENTRIES*PIN_W-1:0] pin_next;
@@ -400,9 +401,9 @@ module kmc_ecc #(
   reg [ENTRIES-1:0] cleanable;
   always @(*) begin
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      valid_next[k*LINE_BYTES+:LINE_BYTES] = alloc_vec[k] ? {LINE_BYTES{1'b0}} :
-          valid_reg[k*LINE_BYTES+:LINE_BYTES] | ({LINE_BYTES{fill_vec[k]}} & fill_bytes) |
-          ({LINE_BYTES{upd_vec[k]}} & upd_bytes);
+      valid_kept[k*LINE_BYTES+:LINE_BYTES] = valid_reg[k*LINE_BYTES+:LINE_BYTES] |
+          ({LINE_BYTES{fill_vec[k]}} & fill_bytes) | ({LINE_BYTES{upd_vec[k]}} & upd_bytes);
+      valid_next[k*LINE_BYTES+:LINE_BYTES] = alloc_vec[k] ? {LINE_BYTES{1'b0}} : valid_kept[k*LINE_BYTES+:LINE_BYTES];
       dirty_next[k*LINE_BYTES+:LINE_BYTES] = alloc_vec[k] ? {LINE_BYTES{1'b0}} :
           (dirty_reg[k*LINE_BYTES+:LINE_BYTES] & ~({LINE_BYTES{snap_vec[k]}} & snap_bytes)) |
           ({LINE_BYTES{upd_vec[k]}} & upd_bytes);
@@ -435,8 +436,19 @@ module kmc_ecc #(
   // state bit is taken as it will be registered now. A fill already picked
   // reaches the cache before the read's data, and fills every byte still
   // invalid when it arrives, so the read neither waits nor fills.
+  //
+  // The lookup of this cycle settles late and changes two entries at most:
+  // the victim, which it allocates on a miss, and the entry whose fill it
+  // queues. Every candidate is therefore matched against the other entries
+  // first, the victim is taken both as it is and as allocated, and the
+  // grant only picks among the results at the end.
   wire [CANDIDATES*LINE_W-1:0] cand_line = {scrub_look_line, arb_head_line};
-  reg [ENTRIES*SUBS-1:0] sub_valid_next;  // all check bytes of one data line
+  wire [ENTRIES-1:0] victim_vec = {{(ENTRIES - 1) {1'b0}}, 1'b1} << victim_reg;
+  wire [ENTRIES-1:0] queued_kept = (fill_queued_reg | rmw_fill_vec) & ~fill_pick_vec;
+  wire victim_queued = queued_kept[victim_reg];
+  wire victim_flight = fill_flight_next[victim_reg];
+  wire victim_fill = fill_new & ~fill_pick_vec[victim_reg];
+  reg [ENTRIES*SUBS-1:0] sub_valid_kept;  // all check bytes of one data line
   reg [CANDIDATES-1:0] cand_hit_next;
   reg [CANDIDATES*CIDX_W-1:0] cand_index_next;
   reg [CANDIDATES-1:0] cand_wait_next;
@@ -444,36 +456,88 @@ module kmc_ecc #(
   always @(*) begin : b_candidates
     integer cand;
     integer entry;
+    integer other;
     reg [TAG_W-1:0] cand_tag;
     reg [SUB_W-1:0] cand_sub;
-    reg [ENTRIES-1:0] match;
-    reg sub_ok;
-    reg queued;
-    reg flight;
+    reg [ENTRIES-1:0] match;  // against the tags of this cycle
+    reg new_match;  // against the tag of this cycle's lookup
+    reg victim_match;
+    reg rest_hit;  // every entry but the victim
+    reg [CIDX_W-1:0] rest_index;
+    reg rest_sub;
+    reg rest_queued;
+    reg rest_flight;
+    reg hit_fill;  // fill that a hit queues on a matching entry
+    reg kept_sub;
+    reg kept_queued;
+    reg kept_flight;
+    reg kept_wait;
+    reg kept_fill;
+    reg new_queued;
+    reg new_flight;
+    reg new_wait;
+    reg new_fill;
+    reg rest_wait;
+    reg rest_fill;
     for (entry = 0; entry < ENTRIES * SUBS; entry = entry + 1) begin
-      sub_valid_next[entry] = &valid_next[entry*WORDS+:WORDS];
+      sub_valid_kept[entry] = &valid_kept[entry*WORDS+:WORDS];
     end
     for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
       cand_tag = {
         cand_line[cand*LINE_W+LCOL_W+:LINE_W-LCOL_W], cand_line[cand*LINE_W+SUB_W+:GROUP_W]
       };
       cand_sub = cand_line[cand*LINE_W+:SUB_W];
-      cand_index_next[cand*CIDX_W+:CIDX_W] = {CIDX_W{1'b0}};
-      sub_ok = 1'b0;
-      queued = 1'b0;
-      flight = 1'b0;
+      new_match = cand_tag == req_tag;
+
+      // Entries as they are
+      rest_hit = 1'b0;
+      rest_index = {CIDX_W{1'b0}};
+      rest_sub = 1'b0;
+      rest_queued = 1'b0;
+      rest_flight = 1'b0;
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        match[entry] = alloc_vec[entry] ? (cand_tag == req_tag) :
-            (tag_valid_reg[entry] & (tag_reg[entry*TAG_W+:TAG_W] == cand_tag));
-        if (match[entry])
-          cand_index_next[cand*CIDX_W+:CIDX_W] = cand_index_next[cand*CIDX_W+:CIDX_W] | entry[CIDX_W-1:0];
-        sub_ok = sub_ok | (match[entry] & sub_valid_next[{entry[CIDX_W-1:0], cand_sub}]);
-        queued = queued | (match[entry] & fill_queued_next[entry]);
-        flight = flight | (match[entry] & fill_flight_next[entry]);
+        match[entry] = tag_valid_reg[entry] & (tag_reg[entry*TAG_W+:TAG_W] == cand_tag);
+        if (match[entry] && !victim_vec[entry]) begin
+          rest_hit = 1'b1;
+          rest_index = rest_index | entry[CIDX_W-1:0];
+          rest_sub = rest_sub | sub_valid_kept[{entry[CIDX_W-1:0], cand_sub}];
+          rest_queued = rest_queued | queued_kept[entry];
+          rest_flight = rest_flight | fill_flight_next[entry];
+        end
       end
-      cand_hit_next[cand]  = |match;
-      cand_wait_next[cand] = (cand < NUM_PORTS) & (~|match | queued | (~sub_ok & ~flight));
-      cand_fill_next[cand] = (cand < NUM_PORTS) & (~|match | (~sub_ok & ~queued & ~flight));
+      victim_match = match[victim_reg];
+
+      // A hit queues a fill at the entry of its own candidate
+      hit_fill = 1'b0;
+      for (other = 0; other < CANDIDATES; other = other + 1) begin
+        hit_fill = hit_fill | (cand_select[other] & cand_fill_reg[other] &
+            match[cand_index_reg[other*CIDX_W+:CIDX_W]] &
+            ~fill_pick_vec[cand_index_reg[other*CIDX_W+:CIDX_W]]);
+      end
+
+      // Victim kept
+      kept_sub = rest_sub | (victim_match & sub_valid_kept[{victim_reg, cand_sub}]);
+      kept_queued = rest_queued | (victim_match & victim_queued) | (lookup & hit_fill);
+      kept_flight = rest_flight | (victim_match & victim_flight);
+      kept_wait = ~(rest_hit | victim_match) | kept_queued | (~kept_sub & ~kept_flight);
+      kept_fill = ~(rest_hit | victim_match) | (~kept_sub & ~kept_queued & ~kept_flight);
+
+      // Victim allocated with the candidate's own tag
+      new_queued = rest_queued | victim_queued | victim_fill;
+      new_flight = rest_flight | victim_flight;
+      new_wait = new_queued | (~rest_sub & ~new_flight);
+      new_fill = ~rest_sub & ~new_queued & ~new_flight;
+
+      // Victim allocated with another tag
+      rest_wait = ~rest_hit | rest_queued | (~rest_sub & ~rest_flight);
+      rest_fill = ~rest_hit | (~rest_sub & ~rest_queued & ~rest_flight);
+
+      // Final pick by the lookup of this cycle
+      cand_hit_next[cand] = rest_hit | (alloc ? new_match : victim_match);
+      cand_index_next[cand*CIDX_W+:CIDX_W] = rest_index |
+          ({CIDX_W{alloc ? new_match : victim_match}} & victim_reg);
+      cand_wait_next[cand] = (cand < NUM_PORTS) & (alloc ? (new_match ? new_wait : rest_wait) : kept_wait);
+      cand_fill_next[cand] = (cand < NUM_PORTS) & (alloc ? (new_match ? new_fill : rest_fill) : kept_fill);
     end
   end
 
