@@ -120,7 +120,7 @@ module kmc_dp #(
   wire [HALVES*BEAT_W-1:0] ram_rd_data;
   wire [HALVES-1:0] wo_read;
   wire [HALVES-1:0] merge_read;
-  wire [HALVES-1:0] fwd_read;
+  wire [HALVES-1:0] fwd_want;
   wire [SLOT_W-1:0] fwd_head_slot;
   wire [HALVES-1:0] rmw_read;
   wire [HALVES-1:0] rmw_write;
@@ -202,7 +202,7 @@ module kmc_dp #(
       .rmw_slot        (rmw_slot),
       .rmw_data        (rmw_data),
       .rmw_mask        (rmw_mask),
-      .fwd_read        (fwd_read),
+      .fwd_want        (fwd_want),
       .fwd_head_slot   (fwd_head_slot),
       .upd_slot        (upd_slot),
       .wo_read         (wo_read),
@@ -265,7 +265,7 @@ module kmc_dp #(
       .fwd_done_entry(fwd_done_entry),
       .port_busy     (wo_read | merge_read | rmw_read),
       .ram_rd_data   (ram_rd_data),
-      .fwd_read      (fwd_read),
+      .fwd_want      (fwd_want),
       .fwd_head_slot (fwd_head_slot),
       .ret_fwd_second(ret_fwd_second),
       .ret_fwd_slot  (ret_fwd_slot),

@@ -42,7 +42,7 @@ module kmc_dp_read #(
     output wire [                 `KMC_RDQ_IDX_W-1:0] fwd_done_entry,
     input  wire [            `KMC_BEATS_PER_LINE-1:0] port_busy,
     input  wire [`KMC_BEATS_PER_LINE*`KMC_DATA_W-1:0] ram_rd_data,
-    output wire [            `KMC_BEATS_PER_LINE-1:0] fwd_read,
+    output wire [            `KMC_BEATS_PER_LINE-1:0] fwd_want,
     output wire [                 `KMC_WRQ_IDX_W-1:0] fwd_head_slot,
     output wire                                       ret_fwd_second,
     output wire [                 `KMC_WRQ_IDX_W-1:0] ret_fwd_slot,
@@ -194,10 +194,13 @@ module kmc_dp_read #(
   // data takes the return register in each of the next cycles
   wire fwd_room = (~fwd_hold_valid_reg & ~fwd_flight_valid_reg) |
         (~phy_takes_ret & ~(fwd_hold_valid_reg & fwd_flight_valid_reg));
-  wire fwd_issue = ~fwdq_empty & fwd_room & ~port_busy[fwd_head_second_reg];
+  wire fwd_ready = ~fwdq_empty & fwd_room;
+  wire fwd_issue = fwd_ready & ~port_busy[fwd_head_second_reg];
   wire fwdq_pop = fwd_issue & fwd_head_second_reg;
 
-  assign fwd_read = {fwd_issue & fwd_head_second_reg, fwd_issue & ~fwd_head_second_reg};
+  // The read port of the buffer serves every other reader first, so the
+  // request leaves without port_busy, which arrives late from the write side
+  assign fwd_want = {fwd_ready & fwd_head_second_reg, fwd_ready & ~fwd_head_second_reg};
 
   wire fwd_hold_load = fwd_flight_valid_reg & (phy_takes_ret | fwd_hold_valid_reg);
 

@@ -44,7 +44,7 @@ module kmc_dp_write #(
     input  wire [                    `KMC_WRQ_IDX_W-1:0] rmw_slot,
     input  wire [                       `KMC_DATA_W-1:0] rmw_data,
     input  wire [                       `KMC_STRB_W-1:0] rmw_mask,
-    input  wire [               `KMC_BEATS_PER_LINE-1:0] fwd_read,
+    input  wire [               `KMC_BEATS_PER_LINE-1:0] fwd_want,
     input  wire [                    `KMC_WRQ_IDX_W-1:0] fwd_head_slot,
     input  wire [                    `KMC_WRQ_IDX_W-1:0] upd_slot,
     output wire [               `KMC_BEATS_PER_LINE-1:0] wo_read,
@@ -73,7 +73,6 @@ module kmc_dp_write #(
   localparam WL_MIN = 2;
   localparam WL_MAX = 63;
   localparam WO_DEPTH = WL_MAX - WL_MIN;
-  localparam [LAT_W-1:0] WL_MIN_LAT = WL_MIN;
 
   // BUFFER PORTS PER HALF
   wire [HALVES-1:0] ram_rd_en;
@@ -88,15 +87,21 @@ module kmc_dp_write #(
 
   // Delay line of WRs waiting for the read of their first half. Stage 0
   // is read in the current cycle. A WR is inserted at stage WL - 3, or is
-  // read at once when WL is 2.
-  wire [LAT_W-1:0] wo_delay = write_latency - WL_MIN_LAT;
-  wire [WO_DEPTH:0] wo_insert = {{WO_DEPTH{1'b0}}, wr_issue_valid} << wo_delay;
+  // read at once when WL is 2. The stage is decoded from WL by one compare
+  // each rather than by a shifter, because a WR of WL 2 reads the buffer in
+  // its own cycle.
+  wire [WO_DEPTH:0] wo_insert;
 
   reg [WO_DEPTH-1:0] wo_wait_valid_reg;
   reg [SLOT_W-1:0] wo_wait_slot_reg[0:WO_DEPTH-1];
 
   genvar stage;
   generate
+    for (stage = 0; stage <= WO_DEPTH; stage = stage + 1) begin : g_wo_insert
+      localparam [LAT_W-1:0] STAGE_LAT = WL_MIN + stage;
+      assign wo_insert[stage] = wr_issue_valid & (write_latency == STAGE_LAT);
+    end
+
     for (stage = 0; stage < WO_DEPTH; stage = stage + 1) begin : g_wo_wait
       wire shift_valid;
       wire [SLOT_W-1:0] shift_slot;
@@ -209,8 +214,9 @@ module kmc_dp_write #(
       // Beat waiting for its buffer write. A merge beat whose read
       // collides with a write-out read waits one more cycle. The next
       // cycle is always free because write-outs and beats of one half
-      // are at least two cycles apart.
-      reg beat_valid_reg;
+      // are at least two cycles apart. The write of a held beat has a
+      // register of its own, so port_write leaves the unit from a flop.
+      reg beat_write_reg;
       reg beat_wait_reg;
       reg beat_merge_reg;
       reg [SLOT_W-1:0] beat_slot_reg;
@@ -229,9 +235,9 @@ module kmc_dp_write #(
 
       wire arrive = beat_in & (in_second_reg == half);
       wire read_now = arrive & wbuf_merge & ~wo_read[half];
-      wire read_late = beat_valid_reg & beat_wait_reg & ~lost;
+      wire read_late = beat_wait_reg & ~lost;
       wire [SLOT_W-1:0] merge_slot = read_late ? beat_slot_reg : wbuf_slot;
-      wire write = beat_valid_reg & ~beat_wait_reg;
+      wire write = beat_write_reg;
       wire [BEAT_W-1:0] old_data = bypass_valid_reg ? bypass_data_reg :
                 ram_rd_data[half*BEAT_W+:BEAT_W];
       reg [BEAT_W-1:0] merged;
@@ -248,7 +254,7 @@ module kmc_dp_write #(
       assign merge_write[half] = write & write_merge;
 
       // Read port, write-out first
-      assign ram_rd_en[half] = wo_read[half] | merge_read[half] | rmw_read[half] | fwd_read[half];
+      assign ram_rd_en[half] = wo_read[half] | merge_read[half] | rmw_read[half] | fwd_want[half];
       assign ram_rd_addr[half*SLOT_W+:SLOT_W] = wo_read[half] ?
                 wo_read_slot[half*SLOT_W+:SLOT_W] : merge_read[half] ? merge_slot :
                 rmw_read[half] ? rmw_slot : fwd_head_slot;
@@ -267,11 +273,11 @@ module kmc_dp_write #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          beat_valid_reg   <= 1'b0;
+          beat_write_reg   <= 1'b0;
           beat_wait_reg    <= 1'b0;
           bypass_valid_reg <= 1'b0;
         end else begin
-          beat_valid_reg   <= arrive | (beat_valid_reg & beat_wait_reg);
+          beat_write_reg   <= (arrive | beat_wait_reg) & ~(arrive & wbuf_merge & wo_read[half]);
           beat_wait_reg    <= arrive & wbuf_merge & wo_read[half];
           bypass_valid_reg <= merge_read[half] & write & (write_slot == merge_slot);
         end

@@ -186,6 +186,8 @@ bind kmc_dp kmc_dp_chk #(
     .NUM_PORTS(NUM_PORTS),
     .LAT_W    (LAT_W)
 ) u_kmc_dp_chk (
+    .fwd_read            ({u_read.fwd_issue & u_read.fwd_head_second_reg,
+                           u_read.fwd_issue & ~u_read.fwd_head_second_reg}),
     .fwd_hold_valid_reg  (u_read.fwd_hold_valid_reg),
     .fwd_flight_valid_reg(u_read.fwd_flight_valid_reg),
     .phy_takes_ret       (u_read.phy_takes_ret),
