@@ -462,7 +462,6 @@ module kmc_sched (
           .maint_bank   (maint_bank),
           .mrr_urgent   (mrr_urgent),
           .mrr_rank     (ref_mrr_rank),
-          .traffic_hold (traffic_hold),
           .dir_match    (queue_dir_match[q]),
           .col_any      (queue_col_any[q]),
           .col_capped   (queue_col_capped[q]),
@@ -540,8 +539,9 @@ module kmc_sched (
   wire [ROW_W-1:0] entry_row = entry_from_write ? wr_row_row : rd_row_row;
 
   // An ACT fills both slots, so it gives way to a column pick. The column
-  // mask leaves the next cycle free for it.
-  wire entry_go = (rd_row_any | wr_row_any) & ~(entry_is_act & col_next_valid);
+  // mask leaves the next cycle free for it. The traffic hold stops every
+  // entry pick, so it is applied once here, behind the queue picks.
+  wire entry_go = (rd_row_any | wr_row_any) & ~traffic_hold & ~(entry_is_act & col_next_valid);
 
   // IDLE BANK BYPASS
   // A new entry has no lookup yet. When it is alone in an idle bank its ACT

@@ -40,7 +40,6 @@ module kmc_sched_entry #(
     input wire [           `KMC_BANK_W-1:0] maint_bank,
     input wire                              mrr_urgent,
     input wire [           `KMC_RANK_W-1:0] mrr_rank,
-    input wire                              traffic_hold,
     input wire                              dir_match,
 
     // CANDIDATES
@@ -149,8 +148,8 @@ module kmc_sched_entry #(
                 (maint_rankwide | (maint_pre & (maint_bank == seen_bank)));
       wire mrr_block = mrr_urgent & (mrr_rank == seen_rank);
       wire col_block = bank_mask | urgent_block | maint_block;
-      wire act_block = bank_mask | actref_mask | urgent_block | maint_block | mrr_block | traffic_hold;
-      wire pre_block = bank_mask | mrr_block | traffic_hold;
+      wire act_block = bank_mask | actref_mask | urgent_block | maint_block | mrr_block;
+      wire pre_block = bank_mask | mrr_block;
 
       // Candidates
       wire live = valid[i] & ready[i] & settled;

@@ -86,9 +86,7 @@ module kmc_sched_order #(
       .DEPTH(RDQ)
   ) u_rd_pick (
       .candidate(rd_stamped),
-      .capped   (rd_stamped),
-      .urgent   ({RDQ{1'b0}}),
-      .older    (rdq_older),
+      .beats    (rdq_older),
       .winner   (rd_oldest)
   );
 
@@ -96,9 +94,7 @@ module kmc_sched_order #(
       .DEPTH(WRQ)
   ) u_wr_pick (
       .candidate(wr_stamped),
-      .capped   (wr_stamped),
-      .urgent   ({WRQ{1'b0}}),
-      .older    (wrq_older),
+      .beats    (wrq_older),
       .winner   (wr_oldest)
   );
 

@@ -45,7 +45,6 @@ module kmc_sched_queue #(
     input wire [           `KMC_BANK_W-1:0] maint_bank,
     input wire                              mrr_urgent,
     input wire [           `KMC_RANK_W-1:0] mrr_rank,
-    input wire                              traffic_hold,
     input wire                              dir_match,
 
     // COLUMN PICK
@@ -84,41 +83,65 @@ module kmc_sched_queue #(
   kmc_sched_entry #(
       .DEPTH(DEPTH)
   ) u_entry (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .valid       (valid),
-      .ready       (ready),
-      .hit         (hit),
-      .capped      (capped),
-      .rank        (rank),
-      .bank        (bank),
-      .col_ok_next (col_ok_next),
-      .act_ok_next (act_ok_next),
-      .pre_ok_next (pre_ok_next),
-      .cap_block   (cap_block),
-      .row_valid   (row_valid),
-      .row_type    (row_type),
-      .row_rank    (row_rank),
-      .row_bank    (row_bank),
-      .col_valid   (col_valid),
-      .col_rank    (col_rank),
-      .col_bank    (col_bank),
-      .urgent_live (urgent_live),
-      .ref_type    (ref_type),
-      .ref_bank    (ref_bank),
-      .maint_valid (maint_valid),
-      .maint_type  (maint_type),
-      .maint_rank  (maint_rank),
-      .maint_bank  (maint_bank),
-      .mrr_urgent  (mrr_urgent),
-      .mrr_rank    (mrr_rank),
-      .traffic_hold(traffic_hold),
-      .dir_match   (dir_match),
-      .col_cand    (col_cand),
-      .act_cand    (act_cand),
-      .row_cand    (row_cand),
-      .fresh       (fresh)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (valid),
+      .ready      (ready),
+      .hit        (hit),
+      .capped     (capped),
+      .rank       (rank),
+      .bank       (bank),
+      .col_ok_next(col_ok_next),
+      .act_ok_next(act_ok_next),
+      .pre_ok_next(pre_ok_next),
+      .cap_block  (cap_block),
+      .row_valid  (row_valid),
+      .row_type   (row_type),
+      .row_rank   (row_rank),
+      .row_bank   (row_bank),
+      .col_valid  (col_valid),
+      .col_rank   (col_rank),
+      .col_bank   (col_bank),
+      .urgent_live(urgent_live),
+      .ref_type   (ref_type),
+      .ref_bank   (ref_bank),
+      .maint_valid(maint_valid),
+      .maint_type (maint_type),
+      .maint_rank (maint_rank),
+      .maint_bank (maint_bank),
+      .mrr_urgent (mrr_urgent),
+      .mrr_rank   (mrr_rank),
+      .dir_match  (dir_match),
+      .col_cand   (col_cand),
+      .act_cand   (act_cand),
+      .row_cand   (row_cand),
+      .fresh      (fresh)
   );
+
+  // ORDER BETWEEN ENTRIES
+  // Entry j beats entry i when its {capped, urgent} class is higher, or
+  // when both classes are equal and j is older. Each class bit then
+  // decides by a majority, so the classes never wait for the candidates.
+  function automatic majority;
+    input first;
+    input second;
+    input third;
+    begin
+      majority = (first & second) | (first & third) | (second & third);
+    end
+  endfunction
+
+  wire [DEPTH*DEPTH-1:0] beats;
+
+  genvar i, j;
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_beaten
+      for (j = 0; j < DEPTH; j = j + 1) begin : g_by
+        wire urgent_first = majority(urgent[j], older[i*DEPTH+j], ~urgent[i]);
+        assign beats[i*DEPTH+j] = majority(capped[j], urgent_first, ~capped[i]);
+      end
+    end
+  endgenerate
 
   // AGE PICKS
   wire [DEPTH-1:0] row_win;
@@ -127,9 +150,7 @@ module kmc_sched_queue #(
       .DEPTH(DEPTH)
   ) u_col_pick (
       .candidate(col_cand),
-      .capped   (capped),
-      .urgent   (urgent),
-      .older    (older),
+      .beats    (beats),
       .winner   (col_win)
   );
 
@@ -137,9 +158,7 @@ module kmc_sched_queue #(
       .DEPTH(DEPTH)
   ) u_row_pick (
       .candidate(row_cand),
-      .capped   (capped),
-      .urgent   (urgent),
-      .older    (older),
+      .beats    (beats),
       .winner   (row_win)
   );
 
@@ -147,7 +166,6 @@ module kmc_sched_queue #(
   wire [DEPTH*COL_FIELD_W-1:0] col_field;
   wire [DEPTH*ROW_FIELD_W-1:0] row_field;
 
-  genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_field
       localparam [INDEX_W-1:0] ENTRY = i;
