@@ -234,13 +234,21 @@ port               direction  meaning
 In cycle t the registered lookups are combined with the entry's valid,
 ready, hit and capped bits of cycle t, the direction, the masks of the pick
 in the register and the blocks of cycle t (urgent refresh, maintenance, an
-urgent MR4 poll, traffic hold). Each of these is found by comparing the
+urgent MR4 poll). Each of these is found by comparing the
 rank and bank registered with the lookup with the one request behind it, so
 no per-bank vector is indexed by entry in the pick cycle and the rank and
 bank inputs of the queue stay off the pick path. The registered rank and
 bank equal those of every candidate, because a candidate must be settled
-(below). The class filter and age pick follow, then the winner fields and
-the select of the row sources. Every field and flag of an entry is masked
+(below). The age pick follows, then the winner fields and the select of
+the row sources. The pick does not filter the candidates by class. Instead
+kmc_sched_queue precomputes from the entry fields alone, for every pair of
+entries, whether one beats the other (a higher {capped, urgent} class, or
+the same class and older), and a candidate wins when no other candidate
+beats it. This is the same winner as the oldest candidate of the highest
+class present, and the candidates enter only the last AND-OR of the pick.
+The traffic hold stops every entry pick and every bypass, so it is applied
+once behind the queue picks. The bypass checks the idle flag and the
+maintenance block of each new entry beside the select of the new entries. Every field and flag of an entry is masked
 with its valid bit before it reaches the picks, so the unknown fields of
 empty entries cannot make a pick unknown on gates.
 Maintenance, refresh, the MR4 poll, miss and idle precharges and the bypass
@@ -290,9 +298,10 @@ module                   contents
 =======================  ==================================================
 ``kmc_sched``            pick registers, masks, field masks, maintenance,
                          MR4 poll, column and row selects
-``kmc_sched_queue``      candidates, age picks and winner fields of a queue
+``kmc_sched_queue``      candidates, the beats matrix, age picks and winner
+                         fields of a queue
 ``kmc_sched_entry``      per-entry lookup registers and candidate bits
-``kmc_sched_pick``       class filter and age order of one pick
+``kmc_sched_pick``       candidates that no other candidate beats
 ``kmc_sched_select``     fields of a one-hot winner
 ``kmc_sched_summary``    hits, busy banks and cap blocks per bank
 ``kmc_sched_refresh``    refresh targets and the refresh step per rank

@@ -304,16 +304,10 @@ module kmc_sched (
   wire maint_go = maint_valid & ~maint_ready_reg & maint_flag;
 
   // A rank-wide maintenance command keeps ACTs and column picks off its
-  // rank until it is placed, so closed banks stay closed for it.
-  wire [NB-1:0] maint_block;
-
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_maint_block
-      localparam [INDEX_W-1:0] INDEX = b;
-      assign maint_block[b] = maint_valid & ((maint_rankwide & (maint_rank == INDEX[INDEX_W-1:BANK_W])) |
-                ((maint_type == `KMC_CMD_PRE) & (maint_index == INDEX)));
-    end
-  endgenerate
+  // rank until it is placed, so closed banks stay closed for it. The queue
+  // picks and the bypass compare each entry with the command.
+  wire maint_rank_hold = maint_valid & maint_rankwide;
+  wire maint_bank_hold = maint_valid & (maint_type == `KMC_CMD_PRE);
 
   // MR4 POLL
   // A poll that has waited MRR_URGENT_WAIT cycles stops every column pick,
@@ -555,31 +549,34 @@ module kmc_sched (
   generate
     for (b = 0; b < NB; b = b + 1) begin : g_act_go
       localparam integer RANK = b >> BANK_W;
-      assign act_go[b] = act_ok[b] & ~bank_mask[b] & ~actref_mask[RANK] & ~urgent_block[b] &
-                ~maint_block[b] & ~mrr_block[b] & ~traffic_hold;
+      assign act_go[b] = act_ok[b] & ~bank_mask[b] & ~actref_mask[RANK] & ~urgent_block[b] & ~mrr_block[b];
     end
   endgenerate
 
   kmc_sched_bypass u_bypass (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rd_fresh  (rd_fresh),
-      .rdq_rank  (queue_rank[0+:RDQ*RANK_W]),
-      .rdq_bank  (queue_bank[0+:RDQ*BANK_W]),
-      .rdq_row   (queue_row[0+:RDQ*ROW_W]),
-      .wr_fresh  (wr_fresh),
-      .wrq_rank  (queue_rank[RDQ*RANK_W+:WRQ*RANK_W]),
-      .wrq_bank  (queue_bank[RDQ*BANK_W+:WRQ*BANK_W]),
-      .wrq_row   (queue_row[RDQ*ROW_W+:WRQ*ROW_W]),
-      .ready_busy(ready_busy),
-      .act_go    (act_go),
-      .go        (bypass_ready),
-      .rank      (bypass_rank),
-      .bank      (bypass_bank),
-      .row       (bypass_row)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_fresh       (rd_fresh),
+      .rdq_rank       (queue_rank[0+:RDQ*RANK_W]),
+      .rdq_bank       (queue_bank[0+:RDQ*BANK_W]),
+      .rdq_row        (queue_row[0+:RDQ*ROW_W]),
+      .wr_fresh       (wr_fresh),
+      .wrq_rank       (queue_rank[RDQ*RANK_W+:WRQ*RANK_W]),
+      .wrq_bank       (queue_bank[RDQ*BANK_W+:WRQ*BANK_W]),
+      .wrq_row        (queue_row[RDQ*ROW_W+:WRQ*ROW_W]),
+      .ready_busy     (ready_busy),
+      .act_go         (act_go),
+      .maint_rank_hold(maint_rank_hold),
+      .maint_bank_hold(maint_bank_hold),
+      .maint_rank     (maint_rank),
+      .maint_bank     (maint_bank),
+      .go             (bypass_ready),
+      .rank           (bypass_rank),
+      .bank           (bypass_bank),
+      .row            (bypass_row)
   );
 
-  wire bypass_go = bypass_ready & ~col_next_valid;
+  wire bypass_go = bypass_ready & ~traffic_hold & ~col_next_valid;
 
   // PRECHARGE FOR ROW MISSES AND IDLE CLOSE
   wire miss_any;

@@ -19,6 +19,12 @@ module kmc_sched_bypass (
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] ready_busy,
     input wire [`KMC_RANKS*`KMC_BANKS-1:0] act_go,
 
+    // MAINTENANCE COMMAND WAITING
+    input wire                   maint_rank_hold,
+    input wire                   maint_bank_hold,
+    input wire [`KMC_RANK_W-1:0] maint_rank,
+    input wire [`KMC_BANK_W-1:0] maint_bank,
+
     // ACT
     output wire                   go,
     output wire [`KMC_RANK_W-1:0] rank,
@@ -109,10 +115,31 @@ module kmc_sched_bypass (
   wire wr_single = (|wr_fresh) & (wr_common == wr_selected);
 
   // IDLE BANK CHECK
-  wire [INDEX_W-1:0] rd_index = rd_selected[FIELD_W-1:ROW_W];
-  wire [INDEX_W-1:0] wr_index = wr_selected[FIELD_W-1:ROW_W];
-  wire rd_go = rd_single & act_go[rd_index] & ~busy_reg[rd_index];
-  wire wr_go = wr_single & act_go[wr_index] & ~busy_reg[wr_index];
+  // Each entry looks up its own bank, beside the select of the new entries
+  // and not behind it. While every new entry names one bank, the OR over
+  // them is the flag of that bank. The maintenance block arrives late, so
+  // each entry compares with the command instead of indexing a bank vector.
+  wire [NB-1:0] idle_go = act_go & ~busy_reg;
+  wire [RDQ-1:0] rd_idle;
+  wire [WRQ-1:0] wr_idle;
+
+  generate
+    for (i = 0; i < RDQ; i = i + 1) begin : g_rd_idle
+      wire [INDEX_W-1:0] index = rd_field[i*FIELD_W+ROW_W+:INDEX_W];
+      wire held = (maint_rank == index[BANK_W+:RANK_W]) &
+                (maint_rank_hold | (maint_bank_hold & (maint_bank == index[BANK_W-1:0])));
+      assign rd_idle[i] = idle_go[index] & ~held;
+    end
+    for (i = 0; i < WRQ; i = i + 1) begin : g_wr_idle
+      wire [INDEX_W-1:0] index = wr_field[i*FIELD_W+ROW_W+:INDEX_W];
+      wire held = (maint_rank == index[BANK_W+:RANK_W]) &
+                (maint_rank_hold | (maint_bank_hold & (maint_bank == index[BANK_W-1:0])));
+      assign wr_idle[i] = idle_go[index] & ~held;
+    end
+  endgenerate
+
+  wire rd_go = rd_single & (|(rd_fresh & rd_idle));
+  wire wr_go = wr_single & (|(wr_fresh & wr_idle));
   wire [FIELD_W-1:0] taken = rd_go ? rd_selected : wr_selected;
 
   assign go = rd_go | wr_go;

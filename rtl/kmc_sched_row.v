@@ -214,24 +214,31 @@ module kmc_sched_row (
   end
 
   // FINAL SELECT
-  reg [SOURCE_W-1:0] row_source;
+  // The source is an AND-OR of one-hot takes, because the entry and bypass
+  // picks arrive last and a priority chain would put them at its far end.
+  wire high_take = high_source[SOURCE_W-1];
+  wire entry_take = ~high_take & entry_go;
+  wire bypass_won = ~high_take & ~entry_go & bypass_go;
+  wire low_take = ~high_take & ~entry_go & ~bypass_go;
+  wire [SOURCE_W-1:0] entry_source = command_source(
+      entry_is_act ? `KMC_CMD_ACT : `KMC_CMD_PRE, entry_rank, entry_bank
+  );
+  wire [SOURCE_W-1:0] bypass_source = command_source(`KMC_CMD_ACT, bypass_rank, bypass_bank);
+  wire [SOURCE_W-1:0] row_source = ({SOURCE_W{high_take}} & high_source) |
+      ({SOURCE_W{entry_take}} & entry_source) | ({SOURCE_W{bypass_won}} & bypass_source) |
+      ({SOURCE_W{low_take}} & low_source);
 
   always @* begin
-    row_source   = low_source;
     row_next_row = {ROW_W{1'b0}};
     row_next_mrd = {MRD_W{1'b0}};
     maint_take   = 1'b0;
     bypass_take  = 1'b0;
-    if (high_source[SOURCE_W-1]) begin
-      row_source   = high_source;
+    if (high_take) begin
       row_next_mrd = high_mrd;
       maint_take   = high_maint;
     end else if (entry_go) begin
-      row_source =
-          command_source(entry_is_act ? `KMC_CMD_ACT : `KMC_CMD_PRE, entry_rank, entry_bank);
       row_next_row = entry_is_act ? entry_row : {ROW_W{1'b0}};
     end else if (bypass_go) begin
-      row_source   = command_source(`KMC_CMD_ACT, bypass_rank, bypass_bank);
       row_next_row = bypass_row;
       bypass_take  = 1'b1;
     end
