@@ -237,7 +237,7 @@ With the port budgets and the present constraints, on the present tree:
 | kmc_ref | 13,568 | 1,531 | 0 | +138.8 ps | +2.6 ps | +204.7 ps | +12.1 ps | `ref_type` (from a flop) |
 | kmc_csr | 19,564 | 2,561 | 0 | +42.1 ps | +17.7 ps | +111.1 ps | +8.7 ps | `store_index` (40% share) |
 | kmc_axi_port | 74,256 | 10,405 | 12 | +25.9 ps | -30.0 ps | +198.6 ps | -30.0 ps | `u_rob/s1_channel_reg` |
-| kmc_sched | 90,148 | 10,117 | 0 | -182.3 ps | +28.2 ps | +203.7 ps | +23.2 ps | `row_cmd_bank` (pick register) |
+| kmc_sched | 104,477 | 11,946 | 0 | +47.5 ps | +27.2 ps | +203.7 ps | +23.2 ps | `row_cmd_*` (pick register) |
 
 kmc_axi_port contains both splitters, kmc_map, the W buffer and the read
 reorder buffer, so the path from the read splitter through the map into the
@@ -322,8 +322,8 @@ fan-out, the line compares and the hazard decisions behind them), which
 cross four unit boundaries. The sparse cores of kmc_cmdq_hazard and
 kmc_cmdq_hit, sized by their pins, add wire delay.
 
-kmc_sched misses by 182.3 ps at floorplan and kmc_cmdq_wr_cam by 115.8 ps,
-so neither was laid out. kmc_bank, kmc_init, kmc_cmdq_age, kmc_cmdq_rd_cam
+kmc_sched has not been laid out, and kmc_cmdq_wr_cam misses by 115.8 ps at
+floorplan, so it was not laid out either. kmc_bank, kmc_init, kmc_cmdq_age, kmc_cmdq_rd_cam
 and kmc_axi_port_rob were stopped before their layouts finished, and
 kmc_dp_read, kmc_dp_write, kmc_ecc and kmc_axi_port_wbuf have no layout
 with the port budgets. kmc_axi_port holds the reorder buffer and the W
@@ -394,7 +394,6 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
-- kmc_sched misses setup at its own boundary after three attempts, by 182.3 ps on the present tree, on paths that end at the row pick register (`row_cmd_bank`, `row_cmd_mra`, `make synth UNIT=kmc_sched`). Registering the refresh, maintenance and MR4 poll requests reached -248.5 ps with the old 30% port delays but placed a REFpb within tpbR2pbR of the rank's last one, so it was taken out again.
 - `make synth UNIT=kmc_axi_port` fails on -30.0 ps of hold before clock tree synthesis at the register-file write address of the reorder buffer, which an input reaches without logic. Its layout repairs it (+60.5 ps WC, +20.3 ps BC) and meets setup.
 - `make synth` of the full build (1,037,431 cells, on an earlier tree) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
 - The whole single build was last synthesized on an earlier tree and constraints (+1.5 ps WC setup, -2.3 ps BC hold before clock tree synthesis), and has no figure on the present tree.
