@@ -176,8 +176,8 @@ module kmc_cmdq #(
   wire [RDQ-1:0] rd_match;
   wire [RDQ-1:0] rd_fwd_live;
   wire [RDQ-1:0] rd_valid_next;
-  wire rd_wait_any;
-  wire [NB-1:0] rd_bank_live;
+  wire [NB-1:0] bank_busy_reg;
+  wire rd_wait_wr_reg;
   wire [1:0] rd_pick_kind;
   wire [CIDX_W-1:0] rd_pick_cidx;
   wire [RANK_W-1:0] rd_pick_rank;
@@ -208,8 +208,7 @@ module kmc_cmdq #(
   wire [WRQ-1:0] wr_merge_full;
   wire [WRQ-1:0] wr_release;
   wire [WRQ-1:0] wr_valid_kept;
-  wire wr_war_any;
-  wire [NB-1:0] wr_bank_live;
+  wire wr_wait_rd_reg;
   wire wr_pick_ecc;
   wire [CIDX_W-1:0] wr_pick_cidx;
   wire [2:0] wr_pick_sub;
@@ -220,7 +219,6 @@ module kmc_cmdq #(
   wire [WI-1:0] rmw_waw_slot;
 
   // B SELECT
-  wire [WRQ-1:0] bsend_select;
   wire bsend_fire;
 
   // HAZARD DECISIONS AND THE MERGE AWAITING ITS CHECK IN G + 1
@@ -245,7 +243,6 @@ module kmc_cmdq #(
   wire [LCOL_W-1:0] pm_lcol_reg;
   wire [MASK_W-1:0] pm_mask_reg;
   wire pm_urgent_reg;
-  wire pm_hit_reg;
   wire [RDQ-1:0] pm_war_reg;
   wire [CIDX_W-1:0] pm_cidx_reg;
   wire race_lost;
@@ -253,14 +250,11 @@ module kmc_cmdq #(
   wire [RDQ-1:0] rd_fwd_cancel;
   wire [WRQ-1:0] wr_hold_cancel;
 
-  // COUNTS, WAIT FLAGS AND CAPS
+  // COUNTS AND CAPS
   wire [RI:0] rd_free_reg;
   wire [WI:0] wr_free_reg;
   wire [RI:0] rd_count_reg;
   wire [WI:0] wr_count_reg;
-  reg rd_wait_wr_reg;
-  reg wr_wait_rd_reg;
-  reg [NB-1:0] bank_busy_reg;
   reg [CAP_STEP_W-1:0] cap_prescale_reg;
   reg [CAP_CNT_W-1:0] rd_cap_threshold_reg;
   reg [CAP_CNT_W-1:0] wr_cap_threshold_reg;
@@ -332,7 +326,6 @@ module kmc_cmdq #(
   wire [WRQ-1:0] wr_int_done = int_done_valid ? ({{(WRQ - 1) {1'b0}}, 1'b1} << int_done_slot) : {WRQ{1'b0}};
   wire [WRQ-1:0] wr_rmw_done = rmw_done_valid ? ({{(WRQ - 1) {1'b0}}, 1'b1} << rmw_done_slot) : {WRQ{1'b0}};
   wire [WRQ-1:0] pm_target_select = {{(WRQ - 1) {1'b0}}, 1'b1} << pm_target_reg;
-  wire [WRQ-1:0] int_target_select = {{(WRQ - 1) {1'b0}}, 1'b1} << int_target;
 
   // RETIRE
   // An internal write whose read-modify-write ends with poison set is a
@@ -454,8 +447,8 @@ module kmc_cmdq #(
   wire [WRQ-1:0] wr_alloc = wr_claim & {WRQ{wr_alloc_any}};
 
   // ROW HIT AT INSERT
-  // bank_open covers the commands placed before this cycle, and the row
-  // pick register is overlaid for the one placed now.
+  // bank_open covers the commands placed before this cycle. The hazard unit
+  // overlays the row command placed now.
   wire [NB-1:0] ins_rb_select = {{(NB - 1) {1'b0}}, 1'b1} << ins_rb;
   reg [ROW_W-1:0] ins_bank_row;
   always @(*) begin
@@ -468,20 +461,10 @@ module kmc_cmdq #(
   wire ins_hit;
   wire pm_hit_now;
 
-  kmc_cmdq_hit #(
-      .DEPTH(2)
-  ) u_ins_hit (
-      .hit      ({pm_hit_reg, ins_bank_hit}),
-      .rank     ({pm_rank_reg, ins_rank}),
-      .bank     ({pm_bank_reg, ins_bank}),
-      .row      ({pm_row_reg, ins_row}),
-      .cmd_valid(row_cmd_valid),
-      .cmd_type (row_cmd_type),
-      .cmd_rank (row_cmd_rank),
-      .cmd_bank (row_cmd_bank),
-      .cmd_row  (row_cmd_row),
-      .hit_next ({pm_hit_now, ins_hit})
-  );
+  // BANK BUSY
+  // The read CAM keeps the register, and the insert is added here
+  wire [NB-1:0] busy_add = (ins_rb_select & {NB{ins_valid}}) |
+        (({{(NB - 1) {1'b0}}, 1'b1} << {pm_rank_reg, pm_bank_reg}) & {NB{race_lost}});
 
   // HAZARDS
   kmc_cmdq_hazard #(
@@ -501,7 +484,7 @@ module kmc_cmdq #(
       .ins_lcol         (ins_lcol),
       .ins_mask         (ins_mask),
       .ins_urgent       (ins_req[`KMC_REQ_URGENT]),
-      .ins_hit          (ins_hit),
+      .ins_bank_hit     (ins_bank_hit),
       .ins_ctag         (ins_ctag),
       .ecc_on           (ecc_on),
       .ecc_index        (ecc_index),
@@ -524,12 +507,19 @@ module kmc_cmdq #(
       .rmw_waw_reg      (rmw_waw_reg),
       .rmw_waw_slot     (rmw_waw_slot),
       .rd_picked        (rd_picked),
-      .wr_picked        (wr_picked),
-      .wr_pick_valid    (wr_pick_valid),
-      .wr_pick_slot     (col_pick_index[WI-1:0]),
+      .col_pick_valid   (col_pick_valid),
+      .col_pick_write   (col_pick_write),
+      .col_pick_index   (col_pick_index),
+      .row_cmd_valid    (row_cmd_valid),
+      .row_cmd_type     (row_cmd_type),
+      .row_cmd_rank     (row_cmd_rank),
+      .row_cmd_bank     (row_cmd_bank),
+      .row_cmd_row      (row_cmd_row),
       .wr_retire        (wr_retire),
       .retire_now       (retire_now),
       .retire_slot      (rmw_done_slot),
+      .ins_hit          (ins_hit),
+      .pm_hit_now       (pm_hit_now),
       .wr_cand          (wr_cand),
       .cand_slot        (cand_slot),
       .rd_do_fwd        (rd_do_fwd),
@@ -551,7 +541,6 @@ module kmc_cmdq #(
       .pm_lcol_reg      (pm_lcol_reg),
       .pm_mask_reg      (pm_mask_reg),
       .pm_urgent_reg    (pm_urgent_reg),
-      .pm_hit_reg       (pm_hit_reg),
       .pm_war_reg       (pm_war_reg),
       .pm_cidx_reg      (pm_cidx_reg),
       .race_lost        (race_lost),
@@ -620,8 +609,12 @@ module kmc_cmdq #(
       .rd_match       (rd_match),
       .rd_fwd_live    (rd_fwd_live),
       .rd_valid_next  (rd_valid_next),
-      .rd_wait_any    (rd_wait_any),
-      .bank_live      (rd_bank_live),
+      .wr_valid_kept  (wr_valid_kept),
+      .wr_rank        (wr_rank_reg),
+      .wr_bank        (wr_bank_reg),
+      .busy_add       (busy_add),
+      .bank_busy_reg  (bank_busy_reg),
+      .rd_wait_wr_reg (rd_wait_wr_reg),
       .pick_select    (rd_pick_select),
       .pick_kind      (rd_pick_kind),
       .pick_cidx      (rd_pick_cidx),
@@ -658,6 +651,7 @@ module kmc_cmdq #(
       .ins_internal     (ins_internal),
       .ins_scrub_wb     (ins_scrub_wb),
       .ins_rmw          (ins_rmw),
+      .ins_alloc        (wr_ins_alloc),
       .ins_waw          (wr_do_waw),
       .ins_waw_slot     (cand_slot),
       .ins_war          (war_new),
@@ -672,7 +666,9 @@ module kmc_cmdq #(
       .pm_hit           (pm_hit_now),
       .pm_war           (pm_war_reg),
       .hold_add         (wr_hold_add),
-      .hold_drop        (wr_hold_drop | wr_hold_cancel),
+      .fwd_done_valid   (fwd_done_valid),
+      .fwd_done_slot    (fwd_done_slot),
+      .hold_cancel      (wr_hold_cancel),
       .merge_add        (wr_merge_add),
       .merge_done       (wr_merge_done),
       .merge_commit     (pm_target_select & {WRQ{pm_commit}}),
@@ -684,7 +680,7 @@ module kmc_cmdq #(
       .rmw_done         (wr_rmw_done),
       .rmw_done_poison  (rmw_done_poison),
       .retire           (wr_retire),
-      .bsend_take       (bsend_select & {WRQ{bsend_fire}}),
+      .bsend_fire       (bsend_fire),
       .rd_picked        (rd_picked),
       .wr_pick_valid    (wr_pick_valid),
       .wr_pick_slot     (col_pick_index[WI-1:0]),
@@ -716,17 +712,15 @@ module kmc_cmdq #(
       .wr_merge_full    (wr_merge_full),
       .wr_release       (wr_release),
       .wr_valid_kept    (wr_valid_kept),
-      .wr_war_any       (wr_war_any),
-      .bank_live        (wr_bank_live),
+      .wr_wait_rd_reg   (wr_wait_rd_reg),
       .pick_select      (wr_pick_select),
       .pick_ecc         (wr_pick_ecc),
       .pick_cidx        (wr_pick_cidx),
       .pick_sub         (wr_pick_sub),
-      .bsend_select     (bsend_select),
       .bsend_port       (bsend_port),
       .bsend_tag        (bsend_tag),
       .bsend_poison     (bsend_poison),
-      .target_select    (int_target_select),
+      .target_slot      (int_target),
       .target_waw       (rmw_waw_reg),
       .target_waw_slot  (rmw_waw_slot)
   );
@@ -765,23 +759,6 @@ module kmc_cmdq #(
       .wr_count_reg   (wr_count_reg)
   );
 
-  // BANK BUSY
-  wire [NB-1:0] bank_busy_next = rd_bank_live | wr_bank_live | (ins_rb_select & {NB{ins_valid}}) |
-        (({{(NB - 1) {1'b0}}, 1'b1} << {pm_rank_reg, pm_bank_reg}) & {NB{race_lost}});
-
-  // WAIT FLAGS AND BANK BUSY
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_wait_wr_reg <= 1'b0;
-      wr_wait_rd_reg <= 1'b0;
-      bank_busy_reg  <= {NB{1'b0}};
-    end else begin
-      rd_wait_wr_reg <= rd_wait_any | (ins_read & rd_wait_all) | (fill_companion & |fill_cand);
-      wr_wait_rd_reg      <= wr_war_any | (wr_ins_alloc & (|war_new)) | (race_lost & (|(pm_war_reg & ~rd_picked)));
-      bank_busy_reg <= bank_busy_next;
-    end
-  end
-
   // ISSUE AND ECC SIDE OUTPUTS
   kmc_cmdq_issue #(
       .CIDX_W(CIDX_W)
@@ -814,7 +791,6 @@ module kmc_cmdq #(
       .wr_pick_cidx   (wr_pick_cidx),
       .wr_pick_sub    (wr_pick_sub),
       .wr_bsend_reg   (wr_bsend_reg),
-      .bsend_select   (bsend_select),
       .bsend_fire     (bsend_fire),
       .bsend_port     (bsend_port),
       .bsend_tag      (bsend_tag),

@@ -20,7 +20,7 @@ module kmc_cmdq_hazard #(
     input wire [     `KMC_LCOL_W-1:0] ins_lcol,
     input wire [`KMC_LINE_MASK_W-1:0] ins_mask,
     input wire                        ins_urgent,
-    input wire                        ins_hit,
+    input wire                        ins_bank_hit,
     input wire [     `KMC_CTAG_W-1:0] ins_ctag,
     input wire                        ecc_on,
     input wire [          CIDX_W-1:0] ecc_index,
@@ -45,16 +45,23 @@ module kmc_cmdq_hazard #(
     input wire                      rmw_waw_reg,
     input wire [`KMC_WRQ_IDX_W-1:0] rmw_waw_slot,
 
-    // PICKS AND RETIRE
+    // PICKS, ROW COMMAND AND RETIRE
     input wire [`KMC_RDQ_DEPTH-1:0] rd_picked,
-    input wire [`KMC_WRQ_DEPTH-1:0] wr_picked,
-    input wire                      wr_pick_valid,
-    input wire [`KMC_WRQ_IDX_W-1:0] wr_pick_slot,
+    input wire                      col_pick_valid,
+    input wire                      col_pick_write,
+    input wire [`KMC_RDQ_IDX_W-1:0] col_pick_index,
+    input wire                      row_cmd_valid,
+    input wire [    `KMC_CMD_W-1:0] row_cmd_type,
+    input wire [   `KMC_RANK_W-1:0] row_cmd_rank,
+    input wire [   `KMC_BANK_W-1:0] row_cmd_bank,
+    input wire [    `KMC_ROW_W-1:0] row_cmd_row,
     input wire [`KMC_WRQ_DEPTH-1:0] wr_retire,
     input wire                      retire_now,
     input wire [`KMC_WRQ_IDX_W-1:0] retire_slot,
 
     // DECISIONS
+    output wire                      ins_hit,
+    output wire                      pm_hit_now,
     output wire [`KMC_WRQ_DEPTH-1:0] wr_cand,
     output reg  [`KMC_WRQ_IDX_W-1:0] cand_slot,
     output wire                      rd_do_fwd,
@@ -78,7 +85,6 @@ module kmc_cmdq_hazard #(
     output reg  [     `KMC_LCOL_W-1:0] pm_lcol_reg,
     output reg  [`KMC_LINE_MASK_W-1:0] pm_mask_reg,
     output reg                         pm_urgent_reg,
-    output reg                         pm_hit_reg,
     output reg  [  `KMC_RDQ_DEPTH-1:0] pm_war_reg,
     output reg  [          CIDX_W-1:0] pm_cidx_reg,
     output wire                        race_lost,
@@ -104,14 +110,20 @@ module kmc_cmdq_hazard #(
   localparam RI = `KMC_RDQ_IDX_W;
   localparam WI = `KMC_WRQ_IDX_W;
   localparam CTAG_W = `KMC_CTAG_W;
+  localparam RANK_W = `KMC_RANK_W;
+  localparam BANK_W = `KMC_BANK_W;
+  localparam ROW_W = `KMC_ROW_W;
+  localparam PAIR_W = BANK_W - 1;
 
   reg wb_first_reg;
   reg wbuf_valid_reg;
   reg [WI-1:0] wbuf_slot_reg;
   reg wbuf_merge_reg;
   reg wbuf_lost_reg;
+  reg pm_hit_reg;
   reg fwd_pend_valid_reg;  // forward decided in G, checked in G + 1
   reg [WI-1:0] fwd_pend_slot_reg;
+  reg [WRQ-1:0] fwd_pend_source_reg;  // the same source, one-hot
   reg [RI-1:0] fwd_pend_entry_reg;
   reg [CTAG_W-1:0] fwd_pend_ctag_reg;
   reg fwd_valid_reg;
@@ -120,6 +132,46 @@ module kmc_cmdq_hazard #(
   reg [CTAG_W-1:0] fwd_ctag_reg;
 
   integer j;
+
+  // COLUMN PICK
+  // The pick register of kmc_sched is decoded here rather than in kmc_cmdq,
+  // because the merge and forward checks of G + 1 start from it.
+  wire pick_write = col_pick_valid & col_pick_write;
+  wire wr_pick_valid = pick_write & (col_pick_index[RI-1:WI] == {(RI - WI) {1'b0}});
+  wire [WI-1:0] wr_pick_slot = col_pick_index[WI-1:0];
+  wire [WRQ-1:0] wr_pick_select = {{(WRQ - 1) {1'b0}}, 1'b1} << wr_pick_slot;
+  wire [WRQ-1:0] wr_picked = wr_pick_select & {WRQ{pick_write}};
+
+  // ROW HIT OF THE INSERT AND OF THE PENDING MERGE
+  // The row command placed now is overlaid on the bank state that the
+  // insert saw, as kmc_cmdq_hit does for the entries. It is done here and
+  // not by an instance of kmc_cmdq_hit, which then sees only the entry
+  // registers at its inputs.
+  wire is_act = row_cmd_valid && row_cmd_type == `KMC_CMD_ACT;
+  wire close_bank = row_cmd_valid && (row_cmd_type == `KMC_CMD_PRE || row_cmd_type == `KMC_CMD_REFPB);
+  wire close_pair = row_cmd_valid && row_cmd_type == `KMC_CMD_REFP2B;
+  wire close_rank = row_cmd_valid && (row_cmd_type == `KMC_CMD_PREA || row_cmd_type == `KMC_CMD_REFAB ||
+      row_cmd_type == `KMC_CMD_SRE);
+
+  function hit_after;
+    input hit;
+    input [RANK_W-1:0] rank;
+    input [BANK_W-1:0] bank;
+    input [ROW_W-1:0] row;
+    reg same_rank;
+    reg same_bank;
+    reg same_pair;
+    begin
+      same_rank = rank == row_cmd_rank;
+      same_bank = same_rank && bank == row_cmd_bank;
+      same_pair = same_rank && bank[PAIR_W-1:0] == row_cmd_bank[PAIR_W-1:0];
+      hit_after = (is_act && same_bank) ? row == row_cmd_row :
+          ((close_bank && same_bank) || (close_pair && same_pair) || (close_rank && same_rank)) ? 1'b0 : hit;
+    end
+  endfunction
+
+  assign ins_hit = hit_after(ins_bank_hit, ins_rank, ins_bank, ins_row);
+  assign pm_hit_now = hit_after(pm_hit_reg, pm_rank_reg, pm_bank_reg, pm_row_reg);
 
   // HAZARD COMPARE
   // At most one unissued write per line is not superseded. An entry whose
@@ -163,7 +215,7 @@ module kmc_cmdq_hazard #(
   // is sent. The survivor goes out in G + 2 from a register.
   wire fwd_cancel = fwd_pend_valid_reg & wr_pick_valid & (wr_pick_slot == fwd_pend_slot_reg);
   assign rd_fwd_cancel = fwd_cancel ? ({{(RDQ - 1) {1'b0}}, 1'b1} << fwd_pend_entry_reg) : {RDQ{1'b0}};
-  assign wr_hold_cancel = fwd_cancel ? wr_picked : {WRQ{1'b0}};
+  assign wr_hold_cancel = fwd_pend_source_reg & wr_pick_select & {WRQ{wr_pick_valid}};
 
   // READ DECISION
   // A merge-pending source is not forwarded because its merged bytes may
@@ -204,19 +256,21 @@ module kmc_cmdq_hazard #(
   // REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      pm_valid_reg       <= 1'b0;
-      wb_first_reg       <= 1'b0;
-      wbuf_valid_reg     <= 1'b0;
-      wbuf_lost_reg      <= 1'b0;
-      fwd_pend_valid_reg <= 1'b0;
-      fwd_valid_reg      <= 1'b0;
+      pm_valid_reg        <= 1'b0;
+      wb_first_reg        <= 1'b0;
+      wbuf_valid_reg      <= 1'b0;
+      wbuf_lost_reg       <= 1'b0;
+      fwd_pend_valid_reg  <= 1'b0;
+      fwd_pend_source_reg <= {WRQ{1'b0}};
+      fwd_valid_reg       <= 1'b0;
     end else begin
-      pm_valid_reg       <= ins_write & wr_do_merge;
-      wb_first_reg       <= ins_port_write;
-      wbuf_valid_reg     <= ins_port_write | wb_first_reg;
-      wbuf_lost_reg      <= race_lost;
+      pm_valid_reg <= ins_write & wr_do_merge;
+      wb_first_reg <= ins_port_write;
+      wbuf_valid_reg <= ins_port_write | wb_first_reg;
+      wbuf_lost_reg <= race_lost;
       fwd_pend_valid_reg <= ins_read & rd_do_fwd;
-      fwd_valid_reg      <= fwd_pend_valid_reg & ~fwd_cancel;
+      fwd_pend_source_reg <= ({{(WRQ - 1) {1'b0}}, 1'b1} << cand_slot) & {WRQ{ins_read & rd_do_fwd}};
+      fwd_valid_reg <= fwd_pend_valid_reg & ~fwd_cancel;
     end
     pm_target_reg <= cand_slot;
     pm_new_reg <= wr_open_index;

@@ -38,7 +38,6 @@ module kmc_cmdq_issue #(
 
     // B OF READ-MODIFY-WRITE WRITES
     input  wire [`KMC_WRQ_DEPTH-1:0] wr_bsend_reg,
-    output wire [`KMC_WRQ_DEPTH-1:0] bsend_select,
     output wire                      bsend_fire,
     input  wire [   `KMC_PORT_W-1:0] bsend_port,
     input  wire [    `KMC_TAG_W-1:0] bsend_tag,
@@ -74,54 +73,42 @@ module kmc_cmdq_issue #(
     output wire [               2:0] wr_issue_sub
 );
 
-  localparam WRQ = `KMC_WRQ_DEPTH;
   localparam [1:0] KIND_PLAIN = 2'd0;
 
-  reg                          wdone_valid_reg;
-  reg     [   `KMC_PORT_W-1:0] wdone_port_reg;
-  reg     [    `KMC_TAG_W-1:0] wdone_tag_reg;
-  reg     [   `KMC_RESP_W-1:0] wdone_resp_reg;
-  reg                          pin_wr_valid_reg;
-  reg     [        CIDX_W-1:0] pin_wr_index_reg;
-  reg                          pin_drop_valid_reg;
-  reg     [        CIDX_W-1:0] pin_drop_index_reg;
-  reg                          fill_pick_valid_reg;
-  reg     [        CIDX_W-1:0] fill_pick_index_reg;
-  reg                          rmw_req_valid_reg;
-  reg     [`KMC_WRQ_IDX_W-1:0] rmw_req_slot_reg;
-  reg     [        CIDX_W-1:0] rmw_req_index_reg;
-  reg     [   `KMC_RANK_W-1:0] rmw_req_rank_reg;
-  reg     [   `KMC_BANK_W-1:0] rmw_req_bank_reg;
-  reg     [    `KMC_ROW_W-1:0] rmw_req_row_reg;
-  reg     [   `KMC_LCOL_W-1:0] rmw_req_lcol_reg;
-  reg     [               1:0] rd_issue_kind_reg;
-  reg     [        CIDX_W-1:0] rd_issue_index_reg;
-  reg     [   `KMC_RANK_W-1:0] rd_issue_rank_reg;
-  reg     [   `KMC_BANK_W-1:0] rd_issue_bank_reg;
-  reg     [    `KMC_ROW_W-1:0] rd_issue_row_reg;
-  reg     [   `KMC_LCOL_W-1:0] rd_issue_lcol_reg;
-  reg     [`KMC_WRQ_IDX_W-1:0] rd_issue_target_reg;
-  reg                          wr_issue_ecc_reg;
-  reg     [        CIDX_W-1:0] wr_issue_index_reg;
-  reg     [               2:0] wr_issue_sub_reg;
+  reg                       wdone_valid_reg;
+  reg  [   `KMC_PORT_W-1:0] wdone_port_reg;
+  reg  [    `KMC_TAG_W-1:0] wdone_tag_reg;
+  reg  [   `KMC_RESP_W-1:0] wdone_resp_reg;
+  reg                       pin_wr_valid_reg;
+  reg  [        CIDX_W-1:0] pin_wr_index_reg;
+  reg                       pin_drop_valid_reg;
+  reg  [        CIDX_W-1:0] pin_drop_index_reg;
+  reg                       fill_pick_valid_reg;
+  reg  [        CIDX_W-1:0] fill_pick_index_reg;
+  reg                       rmw_req_valid_reg;
+  reg  [`KMC_WRQ_IDX_W-1:0] rmw_req_slot_reg;
+  reg  [        CIDX_W-1:0] rmw_req_index_reg;
+  reg  [   `KMC_RANK_W-1:0] rmw_req_rank_reg;
+  reg  [   `KMC_BANK_W-1:0] rmw_req_bank_reg;
+  reg  [    `KMC_ROW_W-1:0] rmw_req_row_reg;
+  reg  [   `KMC_LCOL_W-1:0] rmw_req_lcol_reg;
+  reg  [               1:0] rd_issue_kind_reg;
+  reg  [        CIDX_W-1:0] rd_issue_index_reg;
+  reg  [   `KMC_RANK_W-1:0] rd_issue_rank_reg;
+  reg  [   `KMC_BANK_W-1:0] rd_issue_bank_reg;
+  reg  [    `KMC_ROW_W-1:0] rd_issue_row_reg;
+  reg  [   `KMC_LCOL_W-1:0] rd_issue_lcol_reg;
+  reg  [`KMC_WRQ_IDX_W-1:0] rd_issue_target_reg;
+  reg                       wr_issue_ecc_reg;
+  reg  [        CIDX_W-1:0] wr_issue_index_reg;
+  reg  [               2:0] wr_issue_sub_reg;
 
   // B RESPONSES
   // A plain write is done in G + 1. The B of a read-modify-write write goes
   // once its merge is done, in a cycle without a plain one, lowest entry
-  // first. With none pending, entry 0 is selected.
-  reg     [           WRQ-1:0] bsend_below;
-  integer                      step;
-  always @(*) begin
-    bsend_below = wr_bsend_reg;
-    for (step = 1; step < WRQ; step = step * 2) begin
-      bsend_below = bsend_below | (bsend_below << step);
-    end
-  end
-
-  wire wdone_now = ins_port_write & ~ins_rmw;
-  wire [WRQ-1:0] bsend_first = wr_bsend_reg & ~(bsend_below << 1);
-  assign bsend_select = {bsend_first[WRQ-1:1], bsend_first[0] | ~|wr_bsend_reg};
-  assign bsend_fire   = ~wdone_now & |wr_bsend_reg;
+  // first, as the write CAM selects it.
+  wire                      wdone_now = ins_port_write & ~ins_rmw;
+  assign bsend_fire = ~wdone_now & |wr_bsend_reg;
 
   // REGISTERS
   // Every port write pins its check-byte line in G + 1, a merging one too,

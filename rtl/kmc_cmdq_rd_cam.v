@@ -60,8 +60,14 @@ module kmc_cmdq_rd_cam #(
     output wire [            `KMC_RDQ_DEPTH-1:0] rd_match,
     output wire [            `KMC_RDQ_DEPTH-1:0] rd_fwd_live,
     output wire [            `KMC_RDQ_DEPTH-1:0] rd_valid_next,
-    output wire                                  rd_wait_any,
-    output wire [     `KMC_RANKS*`KMC_BANKS-1:0] bank_live,
+
+    // QUEUE SUMMARY
+    input  wire [            `KMC_WRQ_DEPTH-1:0] wr_valid_kept,
+    input  wire [`KMC_WRQ_DEPTH*`KMC_RANK_W-1:0] wr_rank,
+    input  wire [`KMC_WRQ_DEPTH*`KMC_BANK_W-1:0] wr_bank,
+    input  wire [     `KMC_RANKS*`KMC_BANKS-1:0] busy_add,
+    output reg  [     `KMC_RANKS*`KMC_BANKS-1:0] bank_busy_reg,
+    output reg                                   rd_wait_wr_reg,
 
     // SELECTED ENTRIES
     input  wire [`KMC_RDQ_DEPTH-1:0] pick_select,
@@ -78,6 +84,7 @@ module kmc_cmdq_rd_cam #(
 );
 
   localparam RDQ = `KMC_RDQ_DEPTH;
+  localparam WRQ = `KMC_WRQ_DEPTH;
   localparam WI = `KMC_WRQ_IDX_W;
   localparam RANK_W = `KMC_RANK_W;
   localparam BANK_W = `KMC_BANK_W;
@@ -104,6 +111,7 @@ module kmc_cmdq_rd_cam #(
   wire [RDQ-1:0] wait_kept;
   wire [RDQ-1:0] fill_wait_kept;
   wire [NB*RDQ-1:0] bank_live_oh;  // bank-major
+  wire [NB*WRQ-1:0] wr_bank_live_oh;  // bank-major
 
   assign rd_fwd_live = rd_fwd_reg & ~fwd_cancel;
 
@@ -143,12 +151,39 @@ module kmc_cmdq_rd_cam #(
       end
     end
 
-    for (b = 0; b < NB; b = b + 1) begin : g_bank_live
-      assign bank_live[b] = |bank_live_oh[b*RDQ+:RDQ];
+    for (i = 0; i < WRQ; i = i + 1) begin : g_write
+      wire [RB_W-1:0] entry_rb = {wr_rank[i*RANK_W+:RANK_W], wr_bank[i*BANK_W+:BANK_W]};
+
+      for (b = 0; b < NB; b = b + 1) begin : g_bank
+        assign wr_bank_live_oh[b*WRQ+i] = wr_valid_kept[i] & (entry_rb == b[RB_W-1:0]);
+      end
     end
   endgenerate
 
-  assign rd_wait_any = |wait_kept;
+  // QUEUE SUMMARY
+  // The bank-busy flags of both CAMs and the read wait on older writes are
+  // registered here rather than in kmc_cmdq, because the release of an entry
+  // settles too late to leave its CAM in the same cycle. The write CAM sends
+  // the entries it keeps, and the insert and a lost merge add their banks by
+  // busy_add. An alloc or extra strobe is set exactly when its insert is.
+  reg [NB-1:0] bank_busy_next;
+  integer n;
+  always @(*) begin
+    for (n = 0; n < NB; n = n + 1) begin
+      bank_busy_next[n] = |bank_live_oh[n*RDQ+:RDQ] | |wr_bank_live_oh[n*WRQ+:WRQ] | busy_add[n];
+    end
+  end
+  wire rd_wait_wr_next = |wait_kept | (|alloc & ins_wait) | (|extra & extra_wait);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_busy_reg  <= {NB{1'b0}};
+      rd_wait_wr_reg <= 1'b0;
+    end else begin
+      bank_busy_reg  <= bank_busy_next;
+      rd_wait_wr_reg <= rd_wait_wr_next;
+    end
+  end
 
   // NEXT STATE
   wire [RDQ-1:0] wait_next = (alloc & {RDQ{ins_wait}}) | (extra & {RDQ{extra_wait}}) | (~insert & wait_kept);

@@ -25,6 +25,7 @@ module kmc_cmdq_wr_cam #(
     input wire                        ins_internal,
     input wire                        ins_scrub_wb,
     input wire                        ins_rmw,
+    input wire                        ins_alloc,
     input wire                        ins_waw,
     input wire [  `KMC_WRQ_IDX_W-1:0] ins_waw_slot,
     input wire [  `KMC_RDQ_DEPTH-1:0] ins_war,
@@ -41,7 +42,9 @@ module kmc_cmdq_wr_cam #(
 
     // EVENTS ON EXISTING ENTRIES
     input wire [`KMC_WRQ_DEPTH-1:0] hold_add,
-    input wire [`KMC_WRQ_DEPTH-1:0] hold_drop,
+    input wire                      fwd_done_valid,
+    input wire [`KMC_WRQ_IDX_W-1:0] fwd_done_slot,
+    input wire [`KMC_WRQ_DEPTH-1:0] hold_cancel,
     input wire [`KMC_WRQ_DEPTH-1:0] merge_add,
     input wire [`KMC_WRQ_DEPTH-1:0] merge_done,
     input wire [`KMC_WRQ_DEPTH-1:0] merge_commit,
@@ -53,7 +56,7 @@ module kmc_cmdq_wr_cam #(
     input wire [`KMC_WRQ_DEPTH-1:0] rmw_done,
     input wire                      rmw_done_poison,
     input wire [`KMC_WRQ_DEPTH-1:0] retire,
-    input wire [`KMC_WRQ_DEPTH-1:0] bsend_take,
+    input wire                      bsend_fire,
     input wire [`KMC_RDQ_DEPTH-1:0] rd_picked,
     input wire                      wr_pick_valid,
     input wire [`KMC_WRQ_IDX_W-1:0] wr_pick_slot,
@@ -89,19 +92,17 @@ module kmc_cmdq_wr_cam #(
     output wire [            `KMC_WRQ_DEPTH-1:0] wr_merge_full,
     output wire [            `KMC_WRQ_DEPTH-1:0] wr_release,
     output wire [            `KMC_WRQ_DEPTH-1:0] wr_valid_kept,
-    output wire                                  wr_war_any,
-    output wire [     `KMC_RANKS*`KMC_BANKS-1:0] bank_live,
+    output reg                                   wr_wait_rd_reg,
 
     // SELECTED ENTRIES
     input  wire [`KMC_WRQ_DEPTH-1:0] pick_select,
     output wire                      pick_ecc,
     output wire [        CIDX_W-1:0] pick_cidx,
     output wire [               2:0] pick_sub,
-    input  wire [`KMC_WRQ_DEPTH-1:0] bsend_select,
     output wire [   `KMC_PORT_W-1:0] bsend_port,
     output wire [    `KMC_TAG_W-1:0] bsend_tag,
     output wire                      bsend_poison,
-    input  wire [`KMC_WRQ_DEPTH-1:0] target_select,
+    input  wire [`KMC_WRQ_IDX_W-1:0] target_slot,
     output wire                      target_waw,
     output wire [`KMC_WRQ_IDX_W-1:0] target_waw_slot
 );
@@ -117,7 +118,6 @@ module kmc_cmdq_wr_cam #(
   localparam PORT_W = `KMC_PORT_W;
   localparam TAG_W = `KMC_TAG_W;
   localparam RB_W = RANK_W + BANK_W;
-  localparam NB = `KMC_RANKS * `KMC_BANKS;
   localparam HOLD_W = `KMC_RDQ_IDX_W + 1;  // one hold per read entry at most
   localparam MERGE_W = 2;
   localparam SELECT_W = 1 + CIDX_W + 3 + PORT_W + TAG_W + 1 + 1 + WI;
@@ -147,11 +147,14 @@ module kmc_cmdq_wr_cam #(
   wire [WRQ-1:0] rmw_port = ~claim & rmw_done & ~wr_internal_reg;
   wire [WRQ-1:0] merge_in = ~claim & ~rmw_done & merge_commit;
 
+  wire [WRQ-1:0] hold_drop = (fwd_done_valid ? ({{(WRQ - 1) {1'b0}}, 1'b1} << fwd_done_slot) : {WRQ{1'b0}}) |
+      hold_cancel;
+  wire [WRQ-1:0] bsend_take;
   wire [WRQ-1:0] hit_kept;
+  wire [WRQ-1:0] holds_clear;
   wire [WRQ-1:0] ready_next;
   wire [WRQ-1:0] war_kept;
   wire [WRQ-1:0] war_left_any;
-  wire [NB*WRQ-1:0] bank_live_oh;  // bank-major
   wire [WRQ-1:0] written_next = wr_written_reg | data_done;
   wire [WRQ-1:0] issued_next = ~claim & (wr_issued_reg | picked);
   wire [        WRQ-1:0] nodata_next = (take_ins & {WRQ{ins_internal & ecc_on & ~ins_scrub_wb}}) |
@@ -214,7 +217,6 @@ module kmc_cmdq_wr_cam #(
 
   // PER ENTRY
   genvar i;
-  genvar b;
   genvar w;
   generate
     for (i = 0; i < WRQ; i = i + 1) begin : g_entry
@@ -227,8 +229,12 @@ module kmc_cmdq_wr_cam #(
       assign wr_held[i] = |wr_holds_reg[i*HOLD_W+:HOLD_W];
       assign wr_merging[i] = |wr_merges_reg[i*MERGE_W+:MERGE_W];
       assign wr_merge_full[i] = &wr_merges_reg[i*MERGE_W+:MERGE_W];
-      assign wr_release[i] = wr_valid_reg[i] &
-          ((written_next[i] & ~|holds_kept[i*HOLD_W+:HOLD_W] & ~wr_bsend_reg[i]) | retire[i]);
+      // The zero test of the kept holds is formed from the register before
+      // the drop arrives, because release and ready wait on it.
+      wire [HOLD_W-1:0] holds = wr_holds_reg[i*HOLD_W+:HOLD_W];
+      assign holds_clear[i] = ((holds == {HOLD_W{1'b0}}) & ~hold_drop[i]) |
+          ((holds == {{(HOLD_W - 1) {1'b0}}, 1'b1}) & hold_drop[i]);
+      assign wr_release[i] = wr_valid_reg[i] & ((written_next[i] & holds_clear[i] & ~wr_bsend_reg[i]) | retire[i]);
       assign war_left_any[i] = |(wr_war_reg[i*RDQ+:RDQ] & ~rd_picked);
       assign war_kept[i] = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] & war_left_any[i];
 
@@ -238,16 +244,8 @@ module kmc_cmdq_wr_cam #(
       // registers, because the line compare and the merge decision are too
       // late in G to reach its ready bit.
       wire ready_kept = wr_valid_reg[i] & ~wr_release[i] & ~issued_next[i] & ~waw_next[i] & ~war_left_any[i] &
-          ~|merges_kept[i*MERGE_W+:MERGE_W] & ~|holds_kept[i*HOLD_W+:HOLD_W] & ~nodata_next[i] & ~rmw_next[i];
+          ~|merges_kept[i*MERGE_W+:MERGE_W] & holds_clear[i] & ~nodata_next[i] & ~rmw_next[i];
       assign ready_next[i] = ~claim[i] & ready_kept & ~merge_add[i] & ~hold_add[i];
-
-      for (b = 0; b < NB; b = b + 1) begin : g_bank
-        assign bank_live_oh[b*WRQ+i] = wr_valid_reg[i] & ~wr_release[i] & (entry_rb == b[RB_W-1:0]);
-      end
-    end
-
-    for (b = 0; b < NB; b = b + 1) begin : g_bank_live
-      assign bank_live[b] = |bank_live_oh[b*WRQ+:WRQ];
     end
   endgenerate
 
@@ -256,7 +254,20 @@ module kmc_cmdq_wr_cam #(
   // left out of its cap path.
   assign wr_valid_kept = wr_valid_reg & ~wr_release;
   wire [WRQ-1:0] wr_valid_next = alloc | wr_valid_kept;
-  assign wr_war_any = |war_kept;
+
+  // WAIT ON OLDER READS
+  // The flag is registered here rather than in kmc_cmdq, because the
+  // release of a write entry settles too late to leave the CAM in the same
+  // cycle.
+  wire wr_wait_rd_next = |war_kept | (ins_alloc & |ins_war) | (race_lost & |(pm_war & ~rd_picked));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_wait_rd_reg <= 1'b0;
+    end else begin
+      wr_wait_rd_reg <= wr_wait_rd_next;
+    end
+  end
 
   // CONTROL STATE
   always @(posedge clk) begin
@@ -347,6 +358,22 @@ module kmc_cmdq_wr_cam #(
   endgenerate
 
   // SELECTED ENTRIES
+  // The lowest pending B (entry 0 with none pending) is found here from the
+  // bsend flags and the internal target is decoded here, so that neither
+  // select crosses the boundary before its fields are read.
+  reg [WRQ-1:0] bsend_below;
+  integer step;
+  always @(*) begin
+    bsend_below = wr_bsend_reg;
+    for (step = 1; step < WRQ; step = step * 2) begin
+      bsend_below = bsend_below | (bsend_below << step);
+    end
+  end
+  wire [WRQ-1:0] bsend_first = wr_bsend_reg & ~(bsend_below << 1);
+  wire [WRQ-1:0] bsend_select = {bsend_first[WRQ-1:1], bsend_first[0] | ~|wr_bsend_reg};
+  wire [WRQ-1:0] target_select = {{(WRQ - 1) {1'b0}}, 1'b1} << target_slot;
+  assign bsend_take = bsend_select & {WRQ{bsend_fire}};
+
   reg [SELECT_W-1:0] selected;
   integer k;
   always @(*) begin
