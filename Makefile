@@ -276,9 +276,11 @@ endif
 # build/syn/pnr, and the target fails if any unit fails or has no report.
 PNR_CORES        ?= 2
 PNR_JOBS         ?= 1
-PNR_UNITS        := kmc_axi_port kmc_ecc kmc_sched kmc_bank kmc_dp kmc_init kmc_csr kmc_ref kmc_arb kmc_pwr \
-	kmc_cmdq_rd_cam kmc_cmdq_wr_cam kmc_cmdq_age kmc_cmdq_hazard kmc_cmdq_hit kmc_cmdq_issue kmc_cmdq_count
-PNR_UNITS_SINGLE := kmc_axi_port kmc_dp kmc_init kmc_csr kmc_arb kmc_pwr kmc_cmdq_count
+PNR_UNITS        := kmc_axi_port kmc_ecc kmc_sched_queue kmc_bank kmc_dp_write kmc_init kmc_csr \
+	kmc_cmdq_wr_cam kmc_cmdq_rd_cam kmc_cmdq_age kmc_dp_ecc kmc_sched_summary kmc_dp_read kmc_dp_rmw \
+	kmc_ref kmc_sched_direction kmc_sched_bypass kmc_arb kmc_sched_close kmc_sched_row kmc_pwr \
+	kmc_cmdq_hazard kmc_cmdq_issue kmc_sched_refresh kmc_cmdq_count
+PNR_UNITS_SINGLE := kmc_axi_port kmc_init kmc_csr kmc_dp_read kmc_arb kmc_pwr kmc_cmdq_count
 PNR_RUNS         := $(addprefix full/,$(PNR_UNITS)) $(addprefix single/,$(PNR_UNITS_SINGLE))
 
 ifeq ($(UNIT),)

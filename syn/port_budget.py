@@ -8,8 +8,10 @@ import traceback
 UNITS = {
     "kmc_axi_port_split", "kmc_axi_port_rob", "kmc_axi_port_wbuf", "kmc_arb",
     "kmc_cmdq", "kmc_cmdq_hit", "kmc_cmdq_age", "kmc_cmdq_rd_cam", "kmc_cmdq_wr_cam",
-    "kmc_cmdq_count", "kmc_cmdq_hazard", "kmc_cmdq_issue", "kmc_sched", "kmc_bank",
-    "kmc_dp_read", "kmc_dp_write", "kmc_ecc", "kmc_ref", "kmc_pwr", "kmc_init", "kmc_csr",
+    "kmc_cmdq_count", "kmc_cmdq_hazard", "kmc_cmdq_issue", "kmc_sched", "kmc_sched_queue",
+    "kmc_sched_summary", "kmc_sched_bypass", "kmc_sched_close", "kmc_sched_refresh",
+    "kmc_sched_row", "kmc_sched_direction", "kmc_bank", "kmc_dp_read", "kmc_dp_write",
+    "kmc_ecc", "kmc_ref", "kmc_pwr", "kmc_init", "kmc_csr",
 }
 
 FLOPS = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe",
