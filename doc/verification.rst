@@ -936,22 +936,23 @@ Flow
        eight runs of an older rule finds its expected counterexample
    * - full-size synthesis and timing
      - ``make synth``
-     - outside ``make ci``. The target fails on a negative worst setup or
-       hold slack at WC or BC at floorplan, and on a missing or unparsable
-       report. The full build got through Yosys and ABC on an earlier tree,
-       but its floorplan timing repair ran out of memory, so it has no
-       timing figure. kmc_sched misses setup at its own boundary
+     - outside ``make ci``. ``make synth`` takes kmc_full and then
+       kmc_single whole, and fails on a negative worst setup or hold slack
+       at WC or BC at floorplan, and on a missing or unparsable report.
+       Hold is repaired at floorplan before it is reported. kmc_single
+       passes on the present tree. kmc_full SYNTH_FULL_STATE
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
-     - outside ``make ci``. ``make pnr`` fails on a negative worst setup
-       or hold slack at WC or BC on the final database, on a router DRC
-       count above zero, on any unrouted signal net of the final database,
-       on a design with ``rst_n`` whose reset paths are not timed, and on a
-       missing or unparsable report. With the port budgets, kmc_pwr,
-       kmc_arb and the kmc_cmdq submodules count, issue, hazard and hit
-       have finished layouts (kmc_cmdq_issue, hazard and hit miss setup),
-       and the README lists the stage every other layout reached. ``make
-       gls`` passes on the netlist of the present tree (see below)
+     - outside ``make ci``. ``make pnr`` lays out every unit of both
+       builds, each run failing on a negative worst setup or hold slack at
+       WC or BC on the final database, on a router DRC count above zero, on
+       any unrouted signal net of the final database, on a design with
+       ``rst_n`` whose reset paths are not timed, and on a missing or
+       unparsable report, and fails if any run fails. Twelve of its 32
+       runs have a layout on the present tree and flow, and three of them
+       miss setup. The README lists the runs and the units not laid out.
+       ``make gls`` passes on the netlist of the tree before the timing
+       changes of kmc_ecc, kmc_sched, kmc_cmdq and kmc_dp (see below)
 
 Gate-level simulation
 ---------------------
@@ -1507,10 +1508,9 @@ Design review rows
 Without a passing test
 ----------------------
 
-* Timing of the whole full build has no floorplan figure, and kmc_sched
-  misses setup at its own boundary by 182.3 ps, so its ``make synth``
-  fails. ``make synth UNIT=kmc_axi_port`` fails on -30.0 ps of hold before
-  clock tree synthesis at a register-file write address.
+* ``make synth`` fails on the whole full build (SYNTH_FULL_SHORT), and
+  ``make pnr`` fails with three of its twelve present layouts missing setup
+  and twenty runs without a layout on the present tree.
 * A REF0 COMMIT that lowers P while a switch closes the ranks is paid by
   REFAB before SRE and can take the switch past 600 cycles. No test aims
   at it.

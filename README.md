@@ -82,7 +82,7 @@ side by side.
 | `perf` | the long top-level tests (the `_ab` and `_ecc` utilization variants and eight long corner tests) | no |
 | `coverage` | every test of `make test` and `make perf` again, with toggle counts as well | no |
 | `model` | the Murphi ordering models (Debian package rumur) | no |
-| `synth`, `pnr`, `gls` | ASAP7 synthesis to floorplan timing, layout of one unit, gate-level replay | no |
+| `synth`, `pnr`, `gls` | ASAP7 synthesis of both builds to floorplan timing, layout of every unit of both builds, gate-level replay | no |
 
 Every test is also a make target of its own (`make top_perf_seq`). Each
 requirement checked by a test of `make perf` keeps a test in `make test`,
@@ -173,12 +173,21 @@ top_bursts_single, each on a single-build testbench of its own, in 200 to
 
 ### Synthesis
 
-`make synth UNIT=<module>` takes one module through the OpenROAD flow on
-ASAP7 to floorplan timing at 1739 ps with the WC and BC corners, from
-`syn/config.mk` and `syn/constraint.sdc`. `make synth UNIT=kmc_single` runs
-the whole single build and `make synth` the whole full build. The target
-fails on a negative worst setup or hold slack at either corner, and on a
-missing or unreadable report.
+`make synth` takes both builds whole through the OpenROAD flow on ASAP7 to
+floorplan timing at 1739 ps with the WC and BC corners, from
+`syn/config.mk` and `syn/constraint.sdc`, first kmc_full and then
+kmc_single. `make synth UNIT=<module>` takes one module with the
+parameters and port budgets of the full build, and `BLOCK=single` with
+those of the single build. The target fails on a negative worst setup or
+hold slack at either corner, and on a missing or unreadable report. Hold is
+repaired at floorplan (`syn/floorplan_hold.tcl`) as well as after clock
+tree synthesis, because register-file write pins loaded straight from a
+flop or an input miss hold by a few ps there with ideal clocks.
+
+| build (`make synth`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold | worst setup endpoint |
+|---|---|---|---|---|---|---|---|---|
+FULL_ROW
+| kmc_single | 393,378 | 53,428 | 16 | +122.5 ps | +2.6 ps | +872.3 ps | +7.5 ps | `u_sched/row_cmd_bank` |
 
 Every net between two units splits the cycle between its driver and its
 receiver, and both unit runs check their own side. The driver's output must
@@ -237,50 +246,67 @@ With the port budgets and the present constraints, on the present tree:
 | kmc_ref | 13,568 | 1,531 | 0 | +138.8 ps | +2.6 ps | +204.7 ps | +12.1 ps | `ref_type` (from a flop) |
 | kmc_csr | 19,564 | 2,561 | 0 | +42.1 ps | +17.7 ps | +111.1 ps | +8.7 ps | `store_index` (40% share) |
 | kmc_axi_port | 74,256 | 10,405 | 12 | +25.9 ps | -30.0 ps | +198.6 ps | -30.0 ps | `u_rob/s1_channel_reg` |
-| kmc_sched | 104,477 | 11,946 | 0 | +47.5 ps | +27.2 ps | +203.7 ps | +23.2 ps | `row_cmd_*` (pick register) |
+| kmc_sched | 104,477 | 11,946 | 0 | +47.5 ps | +27.2 ps | +203.7 ps | +23.5 ps | `row_cmd_*` (pick register) |
+| kmc_arb | 6,309 | 805 | 0 | +157.6 ps | +22.3 ps | +213.6 ps | +22.8 ps | `grant_req` (from a flop) |
+| kmc_init | 20,807 | 2,868 | 0 | +160.5 ps | +31.3 ps | +215.0 ps | +23.2 ps | `mrr_result` (from a flop) |
+| kmc_dp | 84,065 | 12,461 | 13 | +120.8 ps | -30.0 ps | +204.1 ps | -30.0 ps | `upd_words` (70% share, no row) |
+| kmc_dp_read | 16,335 | 2,271 | 0 | +1.1 ps | +2.6 ps | +77.4 ps | +9.0 ps | `fwd_want` (35% share) |
+| kmc_dp_write | 33,503 | 5,153 | 12 | -166.2 ps | +2.6 ps | +7.8 ps | +5.8 ps | `slot_mask_of_rmw` (35% share) |
 
 kmc_axi_port contains both splitters, kmc_map, the W buffer and the read
 reorder buffer, so the path from the read splitter through the map into the
-channel FIFOs and the reorder buffer is timed whole there. Its hold figure
-is the register-file write address of the reorder buffer, which an input
-reaches without logic before clock tree synthesis has run.
-
-With the port budgets and the earlier minimum delays of 5% of the cycle on
-every port, on the present RTL of each unit (setup figures stand, hold
-figures were taken against the earlier minimum delays):
-
-| unit (`make synth UNIT=...`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold | worst setup endpoint |
-|---|---|---|---|---|---|---|---|---|
-| kmc_arb | 6,309 | 805 | 0 | +157.6 ps | +89.2 ps | +213.6 ps | +49.1 ps | `grant_req` (from a flop) |
-| kmc_init | 20,807 | 2,868 | 0 | +160.5 ps | +98.2 ps | +215.0 ps | +51.1 ps | `mrr_result` (from a flop) |
+channel FIFOs and the reorder buffer is timed whole there. The hold figures
+of kmc_axi_port and kmc_dp (the register-file write address of the reorder
+buffer, and `rd_issue_lcol` into a register file of kmc_dp_ecc, each reached
+from an input without logic) were taken before hold was repaired at
+floorplan, and neither was run again since.
 
 kmc_cmdq (99,125 cells, +0.2 ps WC) and kmc_ecc (59,011 cells with four
 fakeregfile_64x64 macros per channel cache, +1.3 ps WC) were last
 synthesized with 30% port delays on every port and are not rerun with the
-port budgets. The whole single build and the whole full build have no
-figure on the present tree (see Known issues).
+port budgets.
 
 ### Layout
 
 `make pnr UNIT=<module>` continues one module through placement, clock
 tree, routing and the final reports, from the same config, SDC and port
-budgets. Neither build fits the memory of our machine as one layout, so the
-design is laid out unit by unit. Slack is on the final database with
-extracted parasitics, over the paths to flops and to outputs, and reset
-paths are reported apart. The target fails on a negative worst setup or
-hold slack at either corner, on a router DRC count above zero, on a signal
-net without a wire in the final database and on a design with `rst_n` but
-no timed reset path. Cells include the buffers and clock tree that the flow
-adds and leave out fill and tap cells.
+budgets, and `BLOCK=single` takes it with the single build's parameters.
+Slack is on the final database with extracted parasitics, over the paths to
+flops and to outputs, and reset paths are reported apart. A unit run fails
+on a negative worst setup or hold slack at either corner, on a router DRC
+count above zero, on a signal net without a wire in the final database and
+on a design with `rst_n` but no timed reset path. Cells include the buffers
+and clock tree that the flow adds and leave out fill and tap cells.
+
+About 60,000 cells take 18 GB to route, so neither build is laid out whole.
+Plain `make pnr` lays out every unit of both builds, one after another
+(`PNR_JOBS` runs several at once where memory allows), prints the result of
+each and fails if any unit fails. The units and the modules they contain:
+
+| laid out as | contains |
+|---|---|
+| kmc_axi_port, kmc_ecc, kmc_bank, kmc_ref, kmc_arb, kmc_pwr, kmc_init, kmc_csr | the whole unit |
+| kmc_cmdq_rd_cam, kmc_cmdq_wr_cam, kmc_cmdq_age, kmc_cmdq_hazard, kmc_cmdq_issue, kmc_cmdq_count | kmc_cmdq (98,000 cells) but its own logic |
+| kmc_sched_queue, kmc_sched_summary, kmc_sched_direction, kmc_sched_bypass, kmc_sched_close, kmc_sched_row, kmc_sched_refresh | kmc_sched (104,000 cells) but its own logic |
+| kmc_dp_read, kmc_dp_write, kmc_dp_rmw, kmc_dp_ecc | kmc_dp (84,000 cells) |
+| kmc_axi_port, kmc_arb, kmc_pwr, kmc_init, kmc_csr, kmc_dp_read, kmc_cmdq_count with `BLOCK=single` | the units whose parameters differ in the single build |
+
+The own logic of kmc_cmdq (about 4,000 cells) and kmc_sched (about 5,000)
+and the wrappers (kmc_top, kmc_top_ports, kmc_top_channels, kmc_channel,
+kmc_channel_queues) lie in no unit layout and are timed by `make synth`
+only. The write side of kmc_sched_queue (32 entries) and of kmc_cmdq_age
+are laid out at the read side's 64 entries.
 
 Units with thousands of pins have their own floorplans in `syn/config.mk`.
 Their pins are placed three tracks apart on a core whose utilization is
 lowered until the pins reach every side (kmc_bank 35%, kmc_cmdq_rd_cam 20%,
 kmc_cmdq_wr_cam 45%, kmc_cmdq_age 10%, kmc_cmdq_hit 7%, kmc_cmdq_hazard
-5%). The clock tree insertion is reported on the final database.
+5%). The single build's kmc_pwr keeps the flow's two-track spacing, because
+one track apart its pins met `clk` with two metal spacing faults. The clock
+tree insertion is reported on the final database.
 
-With the port budgets and the present constraints, on the present tree
-(every run has 0 unrouted nets):
+Layouts with the port budgets and the present constraints, on the present
+RTL of each unit (every run has 0 unrouted nets):
 
 | unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | insertion WC / BC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -291,6 +317,21 @@ With the port budgets and the present constraints, on the present tree
 | kmc_ref | 12,677 | 1,510 | 50% | +90.1 / 0 ps | +34.0 ps | +242.5 ps | +21.3 ps | 0 | 120 to 144 / 67 to 84 ps | 41 min |
 | kmc_csr | 20,117 | 2,672 | 52% | +9.1 / 0 ps | +33.2 ps | +95.8 ps | +25.4 ps | 0 | 157 to 179 / 87 to 103 ps | 30 min |
 | kmc_axi_port | 73,157 | 10,932 | 52% | +11.1 / 0 ps | +60.5 ps | +151.8 ps | +20.3 ps | 0 | 210 to 328 / 131 to 198 ps | 113 min |
+| kmc_bank | 29,720 | 4,062 | 37% | +0.7 / 0 ps | +33.6 ps | +300.1 ps | +22.2 ps | 0 | 205 to 236 / 123 to 143 ps | 152 min |
+| kmc_init | 19,543 | 2,901 | 51% | +8.9 / 0 ps | +40.5 ps | +297.7 ps | +29.1 ps | 0 | 168 to 193 / 96 to 112 ps | 193 min |
+| kmc_arb | 8,071 | 957 | 60% | +3.4 / 0 ps | +35.8 ps | +269.3 ps | +27.0 ps | 0 | 126 to 146 / 65 to 76 ps | 72 min |
+| kmc_sched_close | 4,079 | 549 | 53% | -716.1 / -4,134.7 ps | +76.3 ps | -428.6 / -2,488.4 ps | +46.5 ps | 0 | 120 to 138 / 61 to 73 ps | 28 min |
+| kmc_sched_refresh | 676 | 62 | 69% | -538.2 / -2,040.9 ps | +80.3 ps | -338.5 / -1,315.6 ps | +37.0 ps | 0 | none | 4 min |
+| kmc_arb, `BLOCK=single` | 1,330 | 178 | 61% | +142.2 / 0 ps | +31.2 ps | +286.6 ps | +24.8 ps | 0 | 108 to 126 / 51 to 60 ps | 15 min |
+| kmc_pwr, `BLOCK=single` | 1,437 | 181 | 57% | +34.5 / 0 ps | +29.5 ps | +63.3 ps | +21.6 ps | 0 | 111 to 127 / 52 to 60 ps | 7 min |
+| kmc_cmdq_count, `BLOCK=single` | 301 | 39 | 57% | -2.0 / -2.0 ps | +70.3 ps | +103.2 ps | +41.8 ps | 0 | 66 to 77 / 31 to 37 ps | 4 min |
+
+kmc_axi_port was laid out before hold was repaired at floorplan, which now
+adds hold buffers at its reorder buffer's write address, and it has not been
+laid out since. On every other unit of the table the floorplan repair finds
+no hold to fix. kmc_sched_close and kmc_sched_refresh miss because their
+outputs have no rows in `syn/port_budget.tsv`, so each takes 70% of the
+cycle on top of the share of its driver. kmc_sched_refresh has no flops.
 
 Reset paths of the same layouts, from `rst_n` through its tree:
 
@@ -303,32 +344,19 @@ Reset paths of the same layouts, from `rst_n` through its tree:
 | kmc_ref | +522.7 ps | +99.2 ps | +853.4 ps | +55.8 ps |
 | kmc_csr | +35.8 ps | +86.4 ps | +113.5 ps (to `apb_pready`) | +47.8 ps |
 | kmc_axi_port | +14.9 ps | +80.4 ps | +391.2 ps (to `s_axi_arready`) | +43.3 ps |
+| kmc_bank | +0.7 ps (to `u_tset/timing_active`) | +82.7 ps | +454.4 ps | +52.4 ps |
+| kmc_init | +8.9 ps | +126.4 ps | +514.3 ps | +66.0 ps |
+| kmc_arb | +3.4 ps (to `wrreq_ready`) | +55.5 ps | +351.1 ps (to `rdreq_ready`) | +37.5 ps |
+| kmc_sched_close | +597.5 ps | +76.3 ps | +869.5 ps | +46.5 ps |
+| kmc_arb, `BLOCK=single` | +243.5 ps (to `wrreq_ready`) | +79.4 ps | +493.2 ps | +49.8 ps |
+| kmc_pwr, `BLOCK=single` | +750.2 ps | +71.9 ps | +960.8 ps | +44.6 ps |
+| kmc_cmdq_count, `BLOCK=single` | +997.0 ps | +70.3 ps | +1,084.4 ps | +42.5 ps |
 
-Layouts with the port budgets and the earlier minimum delays of 5% of the
-cycle, on units whose RTL has not changed since (setup figures stand, hold
-was not checked across the unit boundary):
-
-| unit (`make pnr UNIT=...`) | cells | area (um2) | utilization | WC setup (worst / total) | WC hold | BC setup | BC hold | DRC | insertion WC / BC | wall time |
-|---|---|---|---|---|---|---|---|---|---|---|
-| kmc_cmdq_issue (130 ps) | 549 | 77 | 81% | -68.2 / -1,259.9 ps | +68.3 ps | +40.6 ps | +35.2 ps | 0 | 88 to 107 / 41 to 49 ps | 12 min |
-| kmc_cmdq_hazard (130 ps) | 2,769 | 354 | 11% | -174.4 / -22,671.2 ps | +59.9 ps | -48.9 / -1,382.6 ps | +24.9 ps | 0 | 106 to 128 / 58 to 76 ps | 49 min |
-| kmc_cmdq_hit (no clock) | 4,119 | 515 | 11% | -114.9 / -4,356.4 ps | +245.7 ps | +75.9 ps | +209.6 ps | 0 | none | 14 min |
-| kmc_arb (130 ps) | 8,020 | 952 | 59% | +100.5 / 0 ps | +99.5 ps | +249.6 ps | +49.6 ps | 0 | 139 to 158 ps (WC) | 30 min |
-
-kmc_arb, kmc_cmdq_issue and kmc_cmdq_hazard were laid out with 130 ps of
-port clock latency, not their own insertion. The setup failures of the
-kmc_cmdq submodules are the paths of the read and write CAMs (the insert
-fan-out, the line compares and the hazard decisions behind them), which
-cross four unit boundaries. The sparse cores of kmc_cmdq_hazard and
-kmc_cmdq_hit, sized by their pins, add wire delay.
-
-kmc_sched has not been laid out, and kmc_cmdq_wr_cam misses by 115.8 ps at
-floorplan, so it was not laid out either. kmc_bank, kmc_init, kmc_cmdq_age, kmc_cmdq_rd_cam
-and kmc_axi_port_rob were stopped before their layouts finished, and
-kmc_dp_read, kmc_dp_write, kmc_ecc and kmc_axi_port_wbuf have no layout
-with the port budgets. kmc_axi_port holds the reorder buffer and the W
-buffer, and its worst setup path ends at the read enable of a reorder
-buffer macro.
+No unit of kmc_cmdq, kmc_dp, the other units of kmc_sched, kmc_ecc and the
+single build's kmc_axi_port, kmc_init, kmc_csr and kmc_dp_read has a layout
+on the present tree (see Known issues). The earlier layouts of
+kmc_cmdq_issue (-68.2 ps WC), kmc_cmdq_hazard (-174.4 ps) and kmc_cmdq_hit
+(-114.9 ps) were taken on older RTL and constraints.
 
 Hold repair keeps the flow's default limit of 20% of the instances, except
 in kmc_axi_port_rob, kmc_dp_write and kmc_ecc (`syn/repair_limit.tcl`),
@@ -371,7 +399,7 @@ counts, which have no target and slow a test six to seven times.
 
 ### CI time
 
-A clean-clone `.ci/run` (`make ci JOBS=8`) with an empty HOME passed every
+On an earlier tree, a clean-clone `.ci/run` (`make ci JOBS=8`) with an empty HOME passed every
 stage in 1,194 s and 6,447 s of CPU time, while a layout, a synthesis and
 `make gls` shared the machine. Pinned to two cores, on an earlier tree with
 5,712 s of CPU time in `make ci`, it took 3,193 s.
@@ -394,15 +422,18 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
-- `make synth UNIT=kmc_axi_port` fails on -30.0 ps of hold before clock tree synthesis at the register-file write address of the reorder buffer, which an input reaches without logic. Its layout repairs it (+60.5 ps WC, +20.3 ps BC) and meets setup.
-- `make synth` of the full build (1,037,431 cells, on an earlier tree) has no floorplan timing. Its floorplan timing repair was killed by the kernel for memory, and a floorplan without repair leaves nets of fanout up to 2,925 unbuffered. Its worst path runs from kmc_dp_ecc through kmc_dp_rmw to the check-byte RAM write data of kmc_ecc in 12 logic levels.
-- The whole single build was last synthesized on an earlier tree and constraints (+1.5 ps WC setup, -2.3 ps BC hold before clock tree synthesis), and has no figure on the present tree.
+- `make synth UNIT=kmc_axi_port` and `make synth UNIT=kmc_dp` failed on -30.0 ps of hold before clock tree synthesis at register-file write pins that an input reaches without logic. Hold is now repaired at floorplan, and neither run was repeated, nor was kmc_axi_port laid out again. Its last layout, without the floorplan repair, met setup and hold (+11.1 ps and +60.5 ps WC).
+- `make synth` fails on the full build: FULL_MISS
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps, both with the old 30% port delays, and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
 - Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
 - The clock tree insertion figure of each unit assumes that the tree of the whole build balances every sink. Units without a layout keep 130 ps.
 - The combinational shares of `syn/port_budget.tsv` come from reading the RTL, and the flat 10% for wrapper logic likely understates the SEC-DED decoder into kmc_dp_read and kmc_map into kmc_axi_port_rob. The rows of kmc_cmdq, kmc_ecc and kmc_sched were written before their rework and have not been revisited. The `s_axi_axready` row of kmc_axi_port_split was raised from 50% to 55% after its layout missed by 15.5 ps, because a unit run puts an input and an output buffer on that feed-through, and kmc_axi_port_wbuf, whose `aw_fire` it drives, has no run with the port budgets.
-- The hold figures of kmc_arb, kmc_init and the kmc_cmdq submodules were taken with the earlier 5% minimum port delays, which did not check hold across a unit boundary, and those units have not been run again with the present constraints.
-- kmc_sched, kmc_cmdq_wr_cam, kmc_bank, kmc_init, kmc_ecc, kmc_dp_read, kmc_dp_write, kmc_axi_port_rob, kmc_axi_port_wbuf, kmc_cmdq_age and kmc_cmdq_rd_cam have no finished layout of their own with the port budgets (kmc_axi_port_rob and kmc_axi_port_wbuf are inside the kmc_axi_port layout, and kmc_bank_tset has a layout of its own). kmc_dp_write, kmc_dp_read, kmc_axi_port_wbuf and kmc_axi_port_rob also failed two attempts each with the old port delays, and the raised hold buffer limit stays for kmc_axi_port_rob, kmc_dp_write and kmc_ecc without a layout to show it is still needed.
+- The hold figures of the kmc_cmdq submodules were taken with the earlier 5% minimum port delays, which did not check hold across a unit boundary, and those units have not been run again with the present constraints.
+- `make pnr` fails. Of its 32 unit runs, 12 have a layout on the present tree and flow: 9 pass, and kmc_sched_close (-716.1 ps WC), kmc_sched_refresh (-538.2 ps WC) and the single build's kmc_cmdq_count (-2.0 ps WC) miss setup. kmc_ecc, kmc_sched_queue, kmc_sched_summary, kmc_sched_direction, kmc_sched_bypass, kmc_sched_row, kmc_dp_read, kmc_dp_write, kmc_dp_rmw, kmc_dp_ecc, kmc_cmdq_rd_cam, kmc_cmdq_wr_cam, kmc_cmdq_age, kmc_cmdq_hazard and kmc_cmdq_issue, and the single build's kmc_axi_port, kmc_init, kmc_csr and kmc_dp_read, were not laid out on the present tree for lack of time and memory. kmc_axi_port was not laid out again after the floorplan hold repair. A layout of kmc_ecc with the new candidate lookup was stopped in clock tree synthesis, where its repair started from -264.5 ps at the `int_req` outputs.
+- The submodules of kmc_sched and kmc_dp that are laid out alone have no rows in `syn/port_budget.tsv` for their combinational outputs. In kmc_sched every such output takes 70% of the cycle, which its receiver inside kmc_sched also assumes, so kmc_sched_close and kmc_sched_refresh miss by design of the default rather than by their logic. kmc_dp_rmw and kmc_dp_ecc are not units of `syn/port_budget.py`, so the receivers of their outputs take the glue share of the flops behind them while their own runs give those outputs 70%, and the two sides of those nets do not add up.
+- kmc_dp_write misses at its own boundary by 166.2 ps WC (`make synth UNIT=kmc_dp_write`), on `slot_mask_of_rmw` and `slot_mask_of_upd`, whose slot inputs arrive at 25% and pass a 32-way select. kmc_dp_read meets by only +1.1 ps on `fwd_want`. kmc_dp whole meets with +120.8 ps but has 84,000 cells.
+- The own logic of kmc_cmdq and kmc_sched and the logic of the wrappers are timed only in the whole builds at floorplan and have no layout.
+- kmc_bank (+0.7 ps), kmc_arb (+3.4 ps) and kmc_init (+8.9 ps) meet setup in layout by a few ps, on reset and ready paths. Their layouts measured 205 to 236, 126 to 146 and 168 to 193 ps of WC clock tree, while `syn/config.mk` keeps 283, 149 and 216 ps from their earlier layouts.
 - 15 flops of the kmc_single netlist are named only by number and match no RTL register, so `make gls` does not check them for reset.
 - The microcode engine does not hold its commands while `dram_reset_n` is low, so a routine command between RESET 0 and RESET 1 is placed on the PHY. The specification makes it a firmware rule.
 - A timing set swap waits until the quiet time since every counter ran out covers each relation that the new set lengthens, rather than the time left per counter, so a switch to longer intervals can wait longer than its relations need (the REFAB case of top_found_switch_tset: a switch cost of 224 cycles, 188 without the wait).
