@@ -940,7 +940,8 @@ Flow
        kmc_single whole, and fails on a negative worst setup or hold slack
        at WC or BC at floorplan, and on a missing or unparsable report.
        Hold is repaired at floorplan before it is reported. kmc_single
-       passes on the present tree. kmc_full SYNTH_FULL_STATE
+       passes on the present tree. kmc_full misses setup at the candidate lookup of kmc_ecc
+       (see the README)
    * - layout at the stated clock and gate-level simulation
      - ``make pnr``, ``make gls``
      - outside ``make ci``. ``make pnr`` lays out every unit of both
@@ -1508,7 +1509,8 @@ Design review rows
 Without a passing test
 ----------------------
 
-* ``make synth`` fails on the whole full build (SYNTH_FULL_SHORT), and
+* ``make synth`` fails on the whole full build (-174.2 ps WC setup while its floorplan
+  repair was still running), and
   ``make pnr`` fails with three of its twelve present layouts missing setup
   and twenty runs without a layout on the present tree.
 * A REF0 COMMIT that lowers P while a switch closes the ranks is paid by

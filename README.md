@@ -186,7 +186,7 @@ flop or an input miss hold by a few ps there with ideal clocks.
 
 | build (`make synth`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold | worst setup endpoint |
 |---|---|---|---|---|---|---|---|---|
-FULL_ROW
+| kmc_full | 1,129,204 | 155,725 | 82 | -174.2 ps, repair unfinished | none | none | none | `u_ecc/cand_wait_reg` of channel 1 |
 | kmc_single | 393,378 | 53,428 | 16 | +122.5 ps | +2.6 ps | +872.3 ps | +7.5 ps | `u_sched/row_cmd_bank` |
 
 Every net between two units splits the cycle between its driver and its
@@ -423,7 +423,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
 - `make synth UNIT=kmc_axi_port` and `make synth UNIT=kmc_dp` failed on -30.0 ps of hold before clock tree synthesis at register-file write pins that an input reaches without logic. Hold is now repaired at floorplan, and neither run was repeated, nor was kmc_axi_port laid out again. Its last layout, without the floorplan repair, met setup and hold (+11.1 ps and +60.5 ps WC).
-- `make synth` fails on the full build: FULL_MISS
+- `make synth` fails on the full build: -174.2 ps WC setup at `u_ecc/cand_wait_reg` of channel 1 while the floorplan timing repair was still running, from -217.3 ps before it (at `u_rob/head_reg` of port 3), so the run has no finished figure and no hold figure. The path starts at the update queue head of kmc_dp_ecc, selects the slot mask of kmc_dp_write (`upd_words`), sets the check-byte valid bits of the entry in kmc_ecc and ends in the next-cycle candidate lookup, about 40 cells. Before the candidate lookup of kmc_ecc was split around the grant, the whole full build reached -4.3 ps at the same register in channel 0. The whole single build passes (+122.5 ps WC setup, +7.5 ps BC hold).
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps, both with the old 30% port delays, and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
 - Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
 - The clock tree insertion figure of each unit assumes that the tree of the whole build balances every sink. Units without a layout keep 130 ps.
@@ -453,7 +453,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - Rows 6, 10, 14 and 38 are equivalent only where the consumer reads the mutated field, with its valid (row 6 also with an MRW or MRR in the slot, row 10 with an MRW). In the cycle after a reset the raw port differs, so eqy proves rows 6, 14 and 38 with that port replaced by the field as a bound observer passes it on.
 - `make coverage`, which adds the tests of `make perf` and toggle counts, was last run on an earlier tree and takes about two hours at `JOBS=3`, because toggle counts slow a test six to seven times.
 - kmc_cmdq.v is 939 lines, of which about 250 are logic and the rest ports, declarations and instance connections.
-- The duplicates scan still finds 467 pairs in rtl/ and 289 in dv/. In rtl/ they are port lists that Verilog-2005 makes every module declare, the connections of sibling instances that share nets, and per-slot register code for different state in kmc_axi_port_rob and kmc_axi_port_wbuf. In dv/ they are mostly port declarations and test steps of the same shape on other signals, plus a few exact repeats not yet shared: stimulus pulses on different signals, end-of-test lines, the PHY slot decode loop of tb_kmc_bank and tb_kmc_sched, the kmc_dp instance of its two testbenches, and the reset and configuration steps of boot() that top_found_uc_power and top_found_scrub_init each repeat with their own routine.
+- The duplicates scan still finds 465 pairs in rtl/ and 289 in dv/. In rtl/ they are port lists that Verilog-2005 makes every module declare, the connections of sibling instances that share nets, and per-slot register code for different state in kmc_axi_port_rob and kmc_axi_port_wbuf. In dv/ they are mostly port declarations and test steps of the same shape on other signals, plus a few exact repeats not yet shared: stimulus pulses on different signals, end-of-test lines, the PHY slot decode loop of tb_kmc_bank and tb_kmc_sched, the kmc_dp instance of its two testbenches, and the reset and configuration steps of boot() that top_found_uc_power and top_found_scrub_init each repeat with their own routine.
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
