@@ -952,8 +952,7 @@ Flow
        unparsable report, and fails if any run fails. Twelve of its 32
        runs have a layout on the present tree and flow, and three of them
        miss setup. The README lists the runs and the units not laid out.
-       ``make gls`` passes on the netlist of the tree before the timing
-       changes of kmc_ecc, kmc_sched, kmc_cmdq and kmc_dp (see below)
+       ``make gls`` passes on the netlist of the present tree (see below)
 
 Gate-level simulation
 ---------------------
@@ -1009,7 +1008,7 @@ A flop that is still unmatched is counted apart and is never taken as
 having a reset. When reset is released every flop with a reset must be
 known, and the testbench names the register of any that is not.
 
-The netlist of the present tree has 46,828 flops. Reset is released in
+The netlist of the present tree has 46,860 flops. Reset is released in
 cycle 10.
 
 .. list-table::
@@ -1020,13 +1019,13 @@ cycle 10.
      - flops
      - at reset release
    * - with a reset
-     - 19,878
+     - 19,910
      - Control state. None is unknown in any replay.
    * - without a reset
      - 26,935
      - Payload, queue entry fields and register arrays. 25,138 are unknown
-       in the first replay, and 512, 768 and 1,024 in the replays with
-       seeds 1, 2 and 3.
+       in the first replay, and 768 in each replay with seeds 1, 2
+       and 3.
    * - unmatched
      - 15
      - Flops named only by number that match no RTL register, so reset is

@@ -369,11 +369,11 @@ last layouts.
 top_gls_single and replays the inputs on the synthesized netlist in Icarus
 with the ASAP7 cell models, once from unknown flops and with seeds 1, 2
 and 3 for the start values of the flops that have no reset. The outputs are
-compared in every cycle. On the netlist of the present tree (46,828 flops)
+compared in every cycle. On the netlist of the present tree (46,860 flops)
 all four replays match the RTL recording in all 3,223 cycles and end in
-`GLS PASSED`. At reset release in cycle 10 none of the 19,878 flops with a
+`GLS PASSED`. At reset release in cycle 10 none of the 19,910 flops with a
 reset is unknown. Of the 26,935 flops without a reset, 25,138 are unknown
-when every flop starts unknown, and 512, 768 and 1,024 with seeds 1, 2
+when every flop starts unknown, and 768 with each of seeds 1, 2
 and 3. The flop classes and the unknowns traced are in
 `doc/verification.rst`.
 
@@ -391,8 +391,8 @@ the counts of a listed one are left out.
 
 | build | lines | branches | lowest modules | cover points not hit |
 |---|---|---|---|---|
-| full | 552/554 (99.6%) | 1057/1058 (99.9%) | kmc_ecc_scrub 90.0% of lines, kmc_dp_rmw 93.8% of lines, kmc_pwr_channel 97.5% of branches | `kmc_cmdq_cover.read_cam_full` is excluded (see Known issues) |
-| single | 482/482 (100%) | 834/835 (99.9%) | kmc_pwr_channel 97.5% of branches | none |
+| full | 553/555 (99.6%) | 1047/1048 (99.9%) | kmc_ecc_scrub 90.0% of lines, kmc_dp_rmw 93.8% of lines, kmc_pwr_channel 97.5% of branches | `kmc_cmdq_cover.read_cam_full` is excluded (see Known issues) |
+| single | 483/483 (100%) | 829/830 (99.9%) | kmc_pwr_channel 97.5% of branches | none |
 
 `make coverage` runs the tests of `make perf` as well and adds toggle
 counts, which have no target and slow a test six to seven times.
