@@ -399,18 +399,19 @@ counts, which have no target and slow a test six to seven times.
 
 ### CI time
 
-On an earlier tree, a clean-clone `.ci/run` (`make ci JOBS=8`) with an empty HOME passed every
-stage in 1,194 s and 6,447 s of CPU time, while a layout, a synthesis and
-`make gls` shared the machine. Pinned to two cores, on an earlier tree with
-5,712 s of CPU time in `make ci`, it took 3,193 s.
+A clean-clone `.ci/run` (`make ci JOBS=8`) with an empty HOME passed every
+stage in 1,725 s and 10,710 s of CPU time, while a floorplan run of the
+full build shared the machine. Pinned to two cores, on an earlier tree with
+5,712 s of CPU time in `make ci`, it took 3,193 s. The present tree has not
+been run on two cores.
 
-| stage | wall | CPU | wall on two cores |
+| stage | wall | CPU | wall on two cores, earlier tree |
 |---|---|---|---|
-| static (`lint`, `elab`) | 75 s | 145 s | 82 s |
-| `test` (169 passed) | 673 s | 3,889 s | 2,085 s |
+| static (`lint`, `elab`) | 125 s | 320 s | 82 s |
+| `test` (169 passed) | 852 s | 5,908 s | 2,085 s |
 | `coverage-check` | 2 s | 2 s | 1 s |
-| `formal` | 129 s | 489 s | 179 s |
-| `mutants` (48 killed, 7 proved equivalent, 1 waived) | 315 s | 1,922 s | 846 s |
+| `formal` | 186 s | 762 s | 179 s |
+| `mutants` (48 killed, 7 proved equivalent, 1 waived) | 560 s | 3,718 s | 846 s |
 
 ## Known issues
 
@@ -423,6 +424,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
 - `make synth UNIT=kmc_axi_port` and `make synth UNIT=kmc_dp` failed on -30.0 ps of hold before clock tree synthesis at register-file write pins that an input reaches without logic. Hold is now repaired at floorplan, and neither run was repeated, nor was kmc_axi_port laid out again. Its last layout, without the floorplan repair, met setup and hold (+11.1 ps and +60.5 ps WC).
+- The CPU time of `make ci` rose from 6,447 s to 10,710 s with the timing changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp (the 64 by 64 order matrix of the scheduler queue builds and runs slower in Verilator), measured on a shared machine. At the ratio of the last two-core run, a two-core machine would take about 100 minutes, close to the 120-minute limit (estimated, not run).
 - `make synth` fails on the full build: -174.2 ps WC setup at `u_ecc/cand_wait_reg` of channel 1 while the floorplan timing repair was still running, from -217.3 ps before it (at `u_rob/head_reg` of port 3), so the run has no finished figure and no hold figure. The path starts at the update queue head of kmc_dp_ecc, selects the slot mask of kmc_dp_write (`upd_words`), sets the check-byte valid bits of the entry in kmc_ecc and ends in the next-cycle candidate lookup, about 40 cells. On the tree before the timing changes of kmc_ecc, kmc_sched, kmc_cmdq and kmc_dp, the finished repair left -4.3 ps WC setup at the same register in channel 0 and -2.3 ps BC hold, now repaired at floorplan. The whole single build passes (+122.5 ps WC setup, +7.5 ps BC hold).
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps, both with the old 30% port delays, and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
 - Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
