@@ -138,12 +138,12 @@ task fails the target.
 
 | make target | size | engine | properties | time |
 |---|---|---|---|---|
-| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed, every relation judged by the timing set in force at its later command, also across a swap | 76 s |
-| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 53 s |
-| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 19 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 129 s |
-| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, a due refresh requested at any debt, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 11 s |
-| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, no PDE or SRE with a refresh of the rank about to turn urgent, an idle entry only once the channel's data has drained, no command of our own while a routine owns the ranks, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 14 cycles of quiet | 109 s |
+| `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed, every relation judged by the timing set in force at its later command, also across a swap | 111 s |
+| `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 55 s |
+| `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 24 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 185 s |
+| `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, a due refresh requested at any debt, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 16 s |
+| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, no PDE or SRE with a refresh of the rank about to turn urgent, an idle entry only once the channel's data has drained, no command of our own while a routine owns the ranks, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 14 cycles of quiet | 162 s |
 
 Times are wall times from the last `make ci`. Harnesses, assumptions and
 what the proofs leave out are in `doc/verification.rst`.
@@ -448,7 +448,7 @@ Every test of `make test` and all 14 tests of `make perf` pass on the present tr
 - At top level an SRE is checked against the age of its rank's targets only. An SRE placed while debt is at P is caught by pwr_unit alone.
 - Of the partial-write livelock with ECC only the page cause was changed. The direction logic and `wr_wait_rd` are as before, on an argument that holds on reading, and top_found_livelock (20,000 cycles in `make test`) and top_found_livelock_long (120,000 cycles in `make perf`) drain every burst.
 - The capped-wait bound of the specification grows by 2 x Tcol for every MR4 poll, so the seven sched_unit seeds pass it with the old scheduler as well; only the directed case of capped reads beside a capped write stream fails without the capped order.
-- The proof `formal-kmc_sched` takes 129 s in `make ci` but took 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
+- The proof `formal-kmc_sched` takes 185 s in `make ci` but took 327 s at a load of about 30, against the 600 s limit of each proof, and timed out once at a load of 33.
 - The new state and refresh properties of kmc_bank are proved at rank 0 with two banks only, and not in the kmc_sched proof.
 - Mutant rows 62 to 64 each build a whole single-build testbench (about 320 s of CPU), so on a loaded machine they can exceed the 900 s limit of a mutant run and count as not killed.
 - Mutant rows 10, 15 and 20 are still proved equivalent by SymbiYosys miters of the mutated unit, not by eqy or mcy as the requirements name. Row 15 holds only under the APB protocol, which eqy cannot assume, and at a load of about 30 eqy proved row 20 in 460 s and did not finish row 10 in 600 s, against 10 s and 64 s for their miters.
