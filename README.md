@@ -126,10 +126,9 @@ awake, the port's token bucket not empty, the channel's traffic not held
 and no refresh, MR4 poll or maintenance command on the channel.
 
 The `_ab` and `_ecc` tests run in `make perf`, the others in `make test`.
-The figures of `make test` were measured on the present tree. Of `make perf`,
-only top_perf_random and top_perf_mix were run again after the timing
-changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp, and gave the same
-figures. The other `_ab` and `_ecc` figures are from the tree before them.
+The figures of the tests of `make test` were measured on the present tree.
+The `_ab` and `_ecc` figures are from the tree before the timing changes of
+kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp, and `make perf` was not run again.
 
 ### Formal proofs
 
@@ -418,7 +417,7 @@ been run on two cores.
 
 ## Known issues
 
-Every test of `make test` passes on the present tree. Of the 14 tests of `make perf`, top_perf_random and top_perf_mix pass on it, and the other twelve passed on the tree before the timing changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp and were not run again.
+Every test of `make test` passes on the present tree. The 14 tests of `make perf` passed on the tree before the timing changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp and were not run again.
 
 - A REF0 COMMIT that lowers P while a switch closes the ranks takes effect at once, as the specification says, so the ranks pay REFABs of tRFCab each before SRE. Under all-bank refresh at a 4x rate this took one switch of a live-change seed to 1,085 cycles against 600 on the tree before the urgent-soon flag of kmc_ref was registered. The seed passes on the present tree because the run no longer meets the case, and no test aims at it.
 - A switch whose ranks owe refresh far above P after a COMMIT pays one tRFCab per REFAB, so a debt of four or more above P under all-bank refresh exceeds the switch cost by itself (worked by hand).
