@@ -192,7 +192,10 @@ or delays a pick.
 
 Row pick priority is maintenance, an urgent MR4 poll, urgent refresh,
 capped entries, ACT, the idle bank bypass, PRE, refresh requests that are
-not urgent, MRR for MR4 polling, and idle close. A poll is urgent once ``ref_mrr_req`` has been high
+not urgent, MRR for MR4 polling, and idle close. A maintenance command
+other than PDX and SRX waits while a refresh of its rank is urgent,
+because MRW to MRW of a rank is shorter than MRW to REF and a routine would
+otherwise keep the refresh off the rank for as long as it runs. A poll is urgent once ``ref_mrr_req`` has been high
 for 32 cycles, counted from its first cycle and restarted by every cycle
 with ``ref_mrr_grant`` high. While a poll is urgent there is no column pick,
 and no row pick to its rank but the MRR, maintenance and urgent refresh. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
@@ -657,10 +660,9 @@ taken while the rank has ``ref_due``, or in a training job ``ref_owed`` or
 rotation, so a rank at the postponement limit is paid with one or two
 commands of tRFCab each instead of a string of per-bank refreshes spaced
 by tpbR2pbR. CLOSE waits until the payment is done on every rank of the
-channel. Maintenance wins the row pick over urgent refresh, so a refresh
-that is urgent when the routine starts would otherwise wait for every
-command of the routine. A refresh that turns urgent during the routine
-still waits for it, and SRE then waits for that refresh.
+channel, so that the routine does not start by waiting for refresh. A
+refresh that turns urgent during the routine is served at once, and the
+routine's commands to that rank wait for it.
 
 The cost count is set to one in the cycle after ``switch_start`` and grows
 by one in every cycle without a ``phy_freq_req`` high, until an ACT, RD or

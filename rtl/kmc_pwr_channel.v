@@ -325,8 +325,8 @@ module kmc_pwr_channel (
 
   // REFab payment
   // A rank closed by its PREA pays what it owes by REFab through kmc_ref.
-  // Close waits for the payment, because the routine that follows holds
-  // the row pick against urgent refresh.
+  // Close waits for the payment, so that the routine that follows does not
+  // start by waiting for refresh.
   wire [NR-1:0] pay_wanted = job_pay ? ref_owed | ref_due : ref_due;
   wire paid = ~|pay_wanted;
 

@@ -301,7 +301,14 @@ module kmc_sched (
 
   // Skip the maintenance request while its command is in the pick register,
   // because maint_valid drops only in the cycle after maint_ready.
-  wire maint_go = maint_valid & ~maint_ready_reg & maint_flag;
+  // A maintenance command also waits while a refresh of its rank is urgent.
+  // MRW to MRW of a rank is shorter than MRW to REF, so a routine would
+  // otherwise hold off the refresh for as long as it runs. PDX and SRX go
+  // ahead, because the refresh needs its rank awake.
+  wire [NR-1:0] urgent_live = ref_req & ref_urgent;
+  wire maint_wakes = (maint_type == `KMC_CMD_PDX) | (maint_type == `KMC_CMD_SRX);
+  wire maint_yields = urgent_live[maint_rank] & ~maint_wakes;
+  wire maint_go = maint_valid & ~maint_ready_reg & maint_flag & ~maint_yields;
 
   // A rank-wide maintenance command keeps ACTs and column picks off its
   // rank until it is placed, so closed banks stay closed for it. The queue
@@ -390,8 +397,6 @@ module kmc_sched (
   // The bank flags and cap blocks are looked up per entry one cycle ahead.
   // The masks of the pick being placed and the blocks of this cycle are
   // applied per entry by compare, so no per-bank vector is indexed here.
-  wire [NR-1:0] urgent_live = ref_req & ref_urgent;
-
   wire [RDQ*RDQ+WRQ*WRQ-1:0] queue_older = {wrq_older, rdq_older};
   wire [2*NB-1:0] queue_col_ok_next = {wr_ok_next, rd_ok_next};
   wire [1:0] queue_dir_match = {dir_write, ~dir_write};

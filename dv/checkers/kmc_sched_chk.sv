@@ -208,6 +208,8 @@ module kmc_sched_chk (
     wire hold_respected = !prev_hold || (!col_cmd_valid && !row_act && !ref_mrr_grant);
     wire maint_match = !maint_ready || (maint_valid_q && row_cmd_valid && row_cmd_type == maint_type_q &&
         row_cmd_rank == maint_rank_q);
+    wire maint_yielded = !maint_ready || maint_type_q inside {`KMC_CMD_PDX, `KMC_CMD_SRX} ||
+        !(ref_req_q[maint_rank_q] && ref_urgent_q[maint_rank_q]);
     wire mrr_match = !ref_mrr_grant || (ref_mrr_req_q && row_cmd_valid && row_cmd_type == `KMC_CMD_MRR &&
         row_cmd_rank == ref_mrr_rank_q && row_cmd_ctag == CTAG_W'({ref_mrr_rank_q, 1'b1}));
     wire [NR+1:0] grants = {ref_grant, ref_mrr_grant, maint_ready};
@@ -282,6 +284,7 @@ module kmc_sched_chk (
     a_urgent_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> urgent_respected);
     a_hold_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> hold_respected);
     a_maint_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> maint_match);
+    a_maint_yielded: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> maint_yielded);
     a_mrr_match: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> mrr_match);
     a_poll_respected: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_respected);
     a_poll_counted: assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> poll_counted);
@@ -309,6 +312,7 @@ module kmc_sched_chk (
                 f_urgent_respected: assert (urgent_respected);
                 f_hold_respected: assert (hold_respected);
                 f_maint_match: assert (maint_match);
+                f_maint_yielded: assert (maint_yielded);
                 f_mrr_match: assert (mrr_match);
                 f_grant_match: assert (grant_match);
                 f_poll_respected: assert (poll_respected);
