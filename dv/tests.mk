@@ -525,3 +525,17 @@ top_refresh_switch_ab_late: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=refresh_switch_ab_late +seed=415 +verilator+seed+415 $(TB_RUN))
 top_refresh_switch_sre: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=refresh_switch_sre +seed=602 +verilator+seed+602 $(TB_RUN))
+
+# URGENT REFRESH UNDER LONG ROUTINES
+TOP_TESTS += top_switch_long_routine top_switch_long_routine_single top_train_long_routine
+
+.PHONY: top_switch_long_routine top_switch_long_routine_single top_train_long_routine
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_refresh_routine.sv
+
+top_switch_long_routine: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_long_routine +seed=431 +verilator+seed+431 $(TB_RUN))
+top_switch_long_routine_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=switch_long_routine +seed=432 +verilator+seed+432 $(TB_RUN))
+top_train_long_routine: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=train_long_routine +seed=433 +verilator+seed+433 $(TB_RUN))

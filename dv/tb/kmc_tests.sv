@@ -1379,7 +1379,8 @@
              "found_wrap", "found_wrap_lines", "found_wrap_order", "found_switch_status",
              "found_scrub_init", "found_switch_tset",
              "refresh_switch_first", "refresh_switch_early_pb", "refresh_switch_hits",
-             "refresh_switch_ab_pb", "refresh_switch_ab_late", "refresh_switch_sre"};
+             "refresh_switch_ab_pb", "refresh_switch_ab_late", "refresh_switch_sre",
+             "switch_long_routine", "train_long_routine"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);
@@ -1441,3 +1442,4 @@
 `include "kmc_tests_poison.sv"
 `include "kmc_tests_found.sv"
 `include "kmc_tests_refresh_switch.sv"
+`include "kmc_tests_refresh_routine.sv"
