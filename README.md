@@ -126,9 +126,7 @@ awake, the port's token bucket not empty, the channel's traffic not held
 and no refresh, MR4 poll or maintenance command on the channel.
 
 The `_ab` and `_ecc` tests run in `make perf`, the others in `make test`.
-The figures of the tests of `make test` were measured on the present tree.
-The `_ab` and `_ecc` figures are from the tree before the timing changes of
-kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp, and `make perf` was not run again.
+Every figure was measured on the present tree.
 
 ### Formal proofs
 
@@ -188,8 +186,8 @@ flop or an input miss hold by a few ps there with ideal clocks.
 
 | build (`make synth`) | cells | area (um2) | macros | WC setup | WC hold | BC setup | BC hold | worst setup endpoint |
 |---|---|---|---|---|---|---|---|---|
-| kmc_full | 1,129,204 | 155,725 | 82 | -174.2 ps, repair unfinished | none | none | none | `u_ecc/cand_wait_reg` of channel 1 |
-| kmc_single | 393,378 | 53,428 | 16 | +122.5 ps | +2.6 ps | +872.3 ps | +7.5 ps | `u_sched/row_cmd_bank` |
+| kmc_full | 1,128,935 | 155,775 | 82 | -66.6 ps | +2.6 ps | +840.8 ps | +2.4 ps | `u_ecc/cand_wait_reg` of channel 0 |
+| kmc_single | 393,553 | 53,430 | 16 | +37.0 ps | +2.6 ps | +872.3 ps | +8.5 ps | `u_sched/row_cmd_bank` |
 
 Every net between two units splits the cycle between its driver and its
 receiver, and both unit runs check their own side. The driver's output must
@@ -248,7 +246,7 @@ With the port budgets and the present constraints, on the present tree:
 | kmc_ref | 13,568 | 1,531 | 0 | +138.8 ps | +2.6 ps | +204.7 ps | +12.1 ps | `ref_type` (from a flop) |
 | kmc_csr | 19,564 | 2,561 | 0 | +42.1 ps | +17.7 ps | +111.1 ps | +8.7 ps | `store_index` (40% share) |
 | kmc_axi_port | 74,256 | 10,405 | 12 | +25.9 ps | -30.0 ps | +198.6 ps | -30.0 ps | `u_rob/s1_channel_reg` |
-| kmc_sched | 104,477 | 11,946 | 0 | +47.5 ps | +27.2 ps | +203.7 ps | +23.5 ps | `row_cmd_*` (pick register) |
+| kmc_sched | 105,025 | 11,979 | 0 | +34.7 ps | +21.2 ps | +203.2 ps | +21.1 ps | `row_cmd_type` (pick register) |
 | kmc_arb | 6,309 | 805 | 0 | +157.6 ps | +22.3 ps | +213.6 ps | +22.8 ps | `grant_req` (from a flop) |
 | kmc_init | 20,807 | 2,868 | 0 | +160.5 ps | +31.3 ps | +215.0 ps | +23.2 ps | `mrr_result` (from a flop) |
 | kmc_dp | 84,065 | 12,461 | 13 | +120.8 ps | -30.0 ps | +204.1 ps | -30.0 ps | `upd_words` (70% share, no row) |
@@ -417,7 +415,7 @@ been run on two cores.
 
 ## Known issues
 
-Every test of `make test` passes on the present tree. The 14 tests of `make perf` passed on the tree before the timing changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp and were not run again.
+Every test of `make test` and the 14 tests of `make perf` pass on the present tree.
 
 - A REF0 COMMIT that lowers P while a switch closes the ranks takes effect at once, as the specification says, so the ranks pay REFABs of tRFCab each before SRE. Under all-bank refresh at a 4x rate this took one switch of a live-change seed to 1,085 cycles against 600 on the tree before the urgent-soon flag of kmc_ref was registered. The seed passes on the present tree because the run no longer meets the case, and no test aims at it.
 - A switch whose ranks owe refresh far above P after a COMMIT pays one tRFCab per REFAB, so a debt of four or more above P under all-bank refresh exceeds the switch cost by itself (worked by hand).
@@ -427,7 +425,7 @@ Every test of `make test` passes on the present tree. The 14 tests of `make perf
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
 - `make synth UNIT=kmc_axi_port` and `make synth UNIT=kmc_dp` failed on -30.0 ps of hold before clock tree synthesis at register-file write pins that an input reaches without logic. Hold is now repaired at floorplan, and neither run was repeated, nor was kmc_axi_port laid out again. Its last layout, without the floorplan repair, met setup and hold (+11.1 ps and +60.5 ps WC).
 - The CPU time of `make ci` rose from 6,447 s to 10,710 s with the timing changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp (the 64 by 64 order matrix of the scheduler queue builds and runs slower in Verilator), measured on a shared machine. At the ratio of the last two-core run, a two-core machine would take about 100 minutes, close to the 120-minute limit (estimated, not run).
-- `make synth` fails on the full build: -174.2 ps WC setup at `u_ecc/cand_wait_reg` of channel 1 while the floorplan timing repair was still running, from -217.3 ps before it (at `u_rob/head_reg` of port 3), so the run has no finished figure and no hold figure. The path starts at the update queue head of kmc_dp_ecc, selects the slot mask of kmc_dp_write (`upd_words`), sets the check-byte valid bits of the entry in kmc_ecc and ends in the next-cycle candidate lookup, about 40 cells. On the tree before the timing changes of kmc_ecc, kmc_sched, kmc_cmdq and kmc_dp, the finished repair left -4.3 ps WC setup at the same register in channel 0 and -2.3 ps BC hold, now repaired at floorplan. The whole single build passes (+122.5 ps WC setup, +7.5 ps BC hold).
+- `make synth` fails on the full build: -66.6 ps WC setup at `u_ecc/cand_wait_reg` of channel 0 after the floorplan timing repair, from -224.7 ps before it, with 14 endpoints still failing (the write-after-write flags of the channel 1 write CAM at -29.5 ps among them). The path starts at the update queue head of kmc_dp_ecc, selects the slot mask of kmc_dp_write (`upd_words`), sets the check-byte valid bits of the entry in kmc_ecc and ends in the next-cycle candidate lookup, about 40 cells. Hold meets at both corners (+2.6 ps WC, +2.4 ps BC). The whole single build passes (+37.0 ps WC setup, +8.5 ps BC hold).
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps, both with the old 30% port delays, and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
 - Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
 - The clock tree insertion figure of each unit assumes that the tree of the whole build balances every sink. Units without a layout keep 130 ps.
