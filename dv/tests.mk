@@ -539,3 +539,15 @@ top_switch_long_routine_single: $(TB_SINGLE)
 	$(call run_test,$@,$(TB_SINGLE) +test=switch_long_routine +seed=432 +verilator+seed+432 $(TB_RUN))
 top_train_long_routine: $(TB_FULL)
 	$(call run_test,$@,$(TB_FULL) +test=train_long_routine +seed=433 +verilator+seed+433 $(TB_RUN))
+
+# COMMIT OF A LOWER P DURING A SWITCH
+TOP_TESTS += top_switch_commit_p top_switch_commit_p_single
+
+.PHONY: top_switch_commit_p top_switch_commit_p_single
+
+$(TB_FULL) $(TB_SINGLE): dv/tb/kmc_tests_refresh_commit.sv
+
+top_switch_commit_p: $(TB_FULL)
+	$(call run_test,$@,$(TB_FULL) +test=switch_commit_p +lowered_p=1 +commit_at=refresh +from_set=0 +seed=421 +verilator+seed+421 $(TB_RUN))
+top_switch_commit_p_single: $(TB_SINGLE)
+	$(call run_test,$@,$(TB_SINGLE) +test=switch_commit_p +lowered_p=2 +commit_at=close +from_set=1 +seed=422 +verilator+seed+422 $(TB_RUN))

@@ -1380,7 +1380,7 @@
              "found_scrub_init", "found_switch_tset",
              "refresh_switch_first", "refresh_switch_early_pb", "refresh_switch_hits",
              "refresh_switch_ab_pb", "refresh_switch_ab_late", "refresh_switch_sre",
-             "switch_long_routine", "train_long_routine"};
+             "switch_long_routine", "train_long_routine", "switch_commit_p"};
     if (!(test_name inside {known})) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $fatal(1);
@@ -1443,3 +1443,4 @@
 `include "kmc_tests_found.sv"
 `include "kmc_tests_refresh_switch.sv"
 `include "kmc_tests_refresh_routine.sv"
+`include "kmc_tests_refresh_commit.sv"
