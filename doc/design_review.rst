@@ -11,7 +11,8 @@ and one postponed-refresh event per rank. Rows ER-3 and ER-4 come from the
 review of the pipelined scheduler pick. Rows ER-5 to ER-7 come from the
 review of two later changes: refresh paid by REFab once a switch or a
 training job has closed a rank, and the order of capped entries across the
-two queues. The last column names the
+two queues. Row ER-8 was found by top-level tests after the design was
+built. The last column names the
 test or run that covers each row. A test listed in the README's known issues
 does not pass yet, and the row says so.
 
@@ -264,6 +265,21 @@ does not pass yet, and the row says so.
        sched_unit_7, sched_unit_16, sched_unit_23, sched_unit_24,
        sched_unit_37 and sched_unit_39, which check every capped wait
        against the bound
+   * - ER-8
+     - A switch pre routine sends MRWs to both ranks in turn, each rank
+       every tMRW, while the refresh of rank 0 turns urgent. A REFAB needs
+       tMRD after an MRW of its rank, which is longer than tMRW, and the
+       maintenance path wins the row pick, so the next MRW is always legal
+       first and the banks of rank 0 reach the refresh deadline while the
+       routine runs. A close PREA to a rank that urgent refresh has already
+       closed does the same to one REFAB, which then waits tRPab more.
+     - high
+     - Every maintenance command but PDX and SRX waits while a refresh of
+       its rank is urgent. PDX and SRX pass, because the refresh needs the
+       rank awake.
+     - formal-kmc_sched (``maint_yielded``), top_switch_long_routine,
+       top_switch_long_routine_single, top_train_long_routine,
+       top_switch_commit_p, top_switch_commit_p_single
 
 Budgets
 -------

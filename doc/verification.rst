@@ -357,6 +357,14 @@ Protocol model, properties and invariants
        any command of our own before ``init_done``, a count of placed
        commands other than the routine's, or a routine that does not end.
        The rank left in self-refresh must then leave it within 40 cycles
+   * - no maintenance command other than PDX and SRX is picked while a
+       refresh of its rank is urgent
+     - formal-kmc_sched, every top-level test, top_switch_long_routine,
+       top_switch_long_routine_single, top_train_long_routine,
+       top_switch_commit_p, top_switch_commit_p_single
+     - ``maint_yielded`` of ``kmc_sched_chk``, judged by the refresh request
+       of the pick cycle. The three tests fail when an urgent REFAB waits
+       longer than S + 16 ticks while a routine sends MRWs to its rank
    * - no SRE or PDE with an urgent refresh of its rank waiting in the cycle
        it is on the PHY
      - pwr_unit, pwr_unit_single, formal-kmc_pwr_channel
@@ -1264,6 +1272,30 @@ them also carry the checks of every top-level test.
        3,000 cycles apart
      - an SRE while a bank of the rank is at P rotations of refresh time,
        switch cost above 600 cycles
+   * - top_switch_long_routine, top_switch_long_routine_single
+     - all-bank refresh in both sets, P = 1, MR4 at the 4x rate, a switch
+       pre routine of three MRWTBL words of 63 entries (378 MRWs per
+       channel, each rank every tMRW) with random traffic, to set 1 and back
+     - no REFAB within S + 16 ticks of a bank reaching P rotations of
+       refresh time, a rank without a REFAB between its first and last
+       routine MRW, routine MRWs out of order or missing, a bank at its
+       deadline
+   * - top_train_long_routine
+     - the settings of top_switch_long_routine and a periodic training
+       routine of four to six such MRWTBL words before its TRAIN step, one
+       job on every channel and one on channel 0 alone
+     - the checks of top_switch_long_routine, and an MRW on a channel
+       outside the job
+   * - top_switch_commit_p, top_switch_commit_p_single
+     - all-bank refresh, P = 8 and L = 2, MR4 at the 4x rate, traffic that
+       keeps rows open, and a REF0 COMMIT during a switch that lowers P. The
+       full build lowers it to 1 halfway through tRFCab of an urgent REFAB,
+       so a close PREA meets the next REFAB. The single build lowers it to 2
+       right after the close PREAs, so the pre routine's MRWs meet the
+       REFABs
+     - an urgent REFAB not on the PHY within the waits of the refresh rule
+       plus 16 ticks, judged from the debt and ages of the net, and an MRW,
+       PDE or SRE placed while the refresh of its rank is urgent
    * - top_ref_ranks_same_cycle
      - both ranks at 1x with row hits on every bank, so their intervals
        fall in one cycle while both owe refresh
