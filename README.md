@@ -141,7 +141,7 @@ task fails the target.
 | `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed, every relation judged by the timing set in force at its later command, also across a swap | 111 s |
 | `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 55 s |
 | `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 24 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, and every row property of kmc_bank on the PHY slots of the loop | 185 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, no maintenance command but PDX and SRX while a refresh of its rank is urgent, and every row property of kmc_bank on the PHY slots of the loop | 185 s |
 | `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, a due refresh requested at any debt, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 16 s |
 | `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, no PDE or SRE with a refresh of the rank about to turn urgent, an idle entry only once the channel's data has drained, no command of our own while a routine owns the ranks, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 14 cycles of quiet | 162 s |
 
@@ -417,7 +417,7 @@ been run on two cores.
 
 Every test of `make test` and the 14 tests of `make perf` pass on the present tree.
 
-- A REF0 COMMIT that lowers P while a switch closes the ranks takes effect at once, as the specification says, so the ranks pay REFABs of tRFCab each before SRE. Under all-bank refresh at a 4x rate this took one switch of a live-change seed to 1,085 cycles against 600 on the tree before the urgent-soon flag of kmc_ref was registered. The seed passes on the present tree because the run no longer meets the case, and no test aims at it.
+- A REF0 COMMIT that lowers P while a switch closes the ranks takes effect at once, as the specification says, so the ranks pay REFABs of tRFCab each before SRE. Under all-bank refresh at a 4x rate this took one switch of a live-change seed to 1,085 cycles against 600 on the tree before the urgent-soon flag of kmc_ref was registered. The seed passes on the present tree because the run no longer meets the case. top_switch_commit_p and top_switch_commit_p_single aim a COMMIT at the close and the pre routine of a switch but do not measure its cost.
 - A switch whose ranks owe refresh far above P after a COMMIT pays one tRFCab per REFAB, so a debt of four or more above P under all-bank refresh exceeds the switch cost by itself (worked by hand).
 - A REFAB payment leaves every age at 0 with debt as low as -L, so with L = P x (targets per rotation - 1), for example per-bank refresh at P = 1 and L = 15, the last banks of the next rotation have no margin to the deadline (found by reasoning, no test).
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
