@@ -455,7 +455,7 @@ Every test of `make test` and the 14 tests of `make perf` pass on the present tr
 - Rows 6, 10, 14 and 38 are equivalent only where the consumer reads the mutated field, with its valid (row 6 also with an MRW or MRR in the slot, row 10 with an MRW). In the cycle after a reset the raw port differs, so eqy proves rows 6, 14 and 38 with that port replaced by the field as a bound observer passes it on.
 - `make coverage`, which adds the tests of `make perf` and toggle counts, was last run on an earlier tree and takes about two hours at `JOBS=3`, because toggle counts slow a test six to seven times.
 - kmc_cmdq.v is 939 lines, of which about 250 are logic and the rest ports, declarations and instance connections.
-- The duplicates scan still finds 465 pairs in rtl/ and 289 in dv/. In rtl/ they are port lists that Verilog-2005 makes every module declare, the connections of sibling instances that share nets, and per-slot register code for different state in kmc_axi_port_rob and kmc_axi_port_wbuf. In dv/ they are mostly port declarations and test steps of the same shape on other signals, plus a few exact repeats not yet shared: stimulus pulses on different signals, end-of-test lines, the PHY slot decode loop of tb_kmc_bank and tb_kmc_sched, the kmc_dp instance of its two testbenches, and the reset and configuration steps of boot() that top_found_uc_power and top_found_scrub_init each repeat with their own routine.
+- The duplicates scan still finds 465 pairs in rtl/ and 290 in dv/. In rtl/ they are port lists that Verilog-2005 makes every module declare, the connections of sibling instances that share nets, and per-slot register code for different state in kmc_axi_port_rob and kmc_axi_port_wbuf. In dv/ they are mostly port declarations and test steps of the same shape on other signals, plus a few exact repeats not yet shared: stimulus pulses on different signals, end-of-test lines, the PHY slot decode loop of tb_kmc_bank and tb_kmc_sched, the kmc_dp instance of its two testbenches, and the reset and configuration steps of boot() that top_found_uc_power and top_found_scrub_init each repeat with their own routine.
 - The testbench cannot be shrunk by hierarchical Verilation with Verilator 5.052, because parameterized blocks are inlined again, binds are applied twice and the testbench reads the kmc_ref debt and the write count by hierarchical name.
 - The vector rewrite of the W line buffer (kmc_axi_port_wbuf) is shown equal only by identical unit-test logs on their seeds, because a Yosys equivalence run left 1,846 cells unproven.
 - top_sr1 reaches the race of SR-1 only one to four times a run and not at all at seeds 195 to 197 (it runs at seed 204), because the column direction gives way to a queue with ready entries and its stimulus does not aim at the race. top_sr1_aimed reaches it 106 to 110 times a run at every seed tried.
