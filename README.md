@@ -421,6 +421,7 @@ Every test of `make test` and the 14 tests of `make perf` pass on the present tr
 - A switch whose ranks owe refresh far above P after a COMMIT pays one tRFCab per REFAB, so a debt of four or more above P under all-bank refresh exceeds the switch cost by itself (worked by hand).
 - A REFAB payment leaves every age at 0 with debt as low as -L, so with L = P x (targets per rotation - 1), for example per-bank refresh at P = 1 and L = 15, the last banks of the next rotation have no margin to the deadline (found by reasoning, no test).
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
+- A rank that a microcode routine puts in power-down stays there until the routine takes it out (interface specification, section Microcode), and its refresh cannot be placed meanwhile. A routine that keeps a rank in power-down past its refresh deadline therefore misses the deadline. The maintenance hold covers commands only, so it does not help here (found by reasoning, no test).
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
 - `make synth UNIT=kmc_axi_port` and `make synth UNIT=kmc_dp` failed on -30.0 ps of hold before clock tree synthesis at register-file write pins that an input reaches without logic. Hold is now repaired at floorplan, and neither run was repeated, nor was kmc_axi_port laid out again. Its last layout, without the floorplan repair, met setup and hold (+11.1 ps and +60.5 ps WC).
