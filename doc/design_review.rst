@@ -275,8 +275,11 @@ does not pass yet, and the row says so.
        closed does the same to one REFAB, which then waits tRPab more.
      - high
      - Every maintenance command but PDX and SRX waits while a refresh of
-       its rank is urgent. PDX and SRX pass, because the refresh needs the
-       rank awake.
+       its rank is requested and urgent. PDX and SRX pass, because the
+       refresh needs the rank awake. A command can still pass in the cycle
+       after a refresh grant, and a held entry PREA of kmc_pwr can hold
+       back the PDX of the other rank, both listed in the README's known
+       issues.
      - formal-kmc_sched (``maint_yielded``), top_switch_long_routine,
        top_switch_long_routine_single, top_train_long_routine,
        top_switch_commit_p, top_switch_commit_p_single

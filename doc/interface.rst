@@ -372,10 +372,12 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
 * Every target (rank, bank or pair) has an age, the refresh time since its
   last refresh. A refresh becomes urgent when debt reaches P or the target's
   age reaches P rotation intervals. Urgent refresh blocks ACT and column
-  commands to its target and precharges it. While it is urgent, every
-  command of a microcode routine or of kmc_pwr to its rank (MRW, MRR, PRE,
-  PREA, refresh, PDE and SRE) waits. PDX and SRX do not wait, because the
-  refresh needs the rank awake.
+  commands to its target and precharges it. While it is requested and
+  urgent, every command of a microcode routine or of kmc_pwr to its rank
+  (MRW, MRR, PRE, PREA, refresh, PDE and SRE) waits. PDX and SRX do not
+  wait, because the refresh needs the rank awake. The request is down in
+  the cycle after each refresh grant, so one such command can be placed
+  then.
 * The deadline is an age of P + 1 rotation intervals, measured in refresh
   time. No bank may reach it. The testbench checks this for every bank.
 * Debt and ages stand still from SRE to SRX, because the device refreshes

@@ -391,8 +391,8 @@ the counts of a listed one are left out.
 
 | build | lines | branches | lowest modules | cover points not hit |
 |---|---|---|---|---|
-| full | 553/555 (99.6%) | 1047/1048 (99.9%) | kmc_ecc_scrub 90.0% of lines, kmc_dp_rmw 93.8% of lines, kmc_pwr_channel 97.5% of branches | `kmc_cmdq_cover.read_cam_full` is excluded (see Known issues) |
-| single | 483/483 (100%) | 829/830 (99.9%) | kmc_pwr_channel 97.5% of branches | none |
+| full | 560/562 (99.6%) | 1057/1058 (99.9%) | kmc_ecc_scrub 90.0% of lines, kmc_dp_rmw 93.8% of lines, kmc_pwr_channel 97.5% of branches | `kmc_cmdq_cover.read_cam_full` is excluded (see Known issues) |
+| single | 489/489 (100%) | 836/837 (99.9%) | kmc_pwr_channel 97.5% of branches | none |
 
 `make coverage` runs the tests of `make perf` as well and adds toggle
 counts, which have no target and slow a test six to seven times.
@@ -400,18 +400,17 @@ counts, which have no target and slow a test six to seven times.
 ### CI time
 
 A clean-clone `.ci/run` (`make ci JOBS=8`) with an empty HOME passed every
-stage in 1,725 s and 10,710 s of CPU time, while a floorplan run of the
-full build shared the machine. Pinned to two cores, on an earlier tree with
+stage in 1,716 s and 11,074 s of CPU time. Pinned to two cores, on an earlier tree with
 5,712 s of CPU time in `make ci`, it took 3,193 s. The present tree has not
 been run on two cores.
 
 | stage | wall | CPU | wall on two cores, earlier tree |
 |---|---|---|---|
-| static (`lint`, `elab`) | 125 s | 320 s | 82 s |
-| `test` (169 passed) | 852 s | 5,908 s | 2,085 s |
+| static (`lint`, `elab`) | 109 s | 275 s | 82 s |
+| `test` (174 passed) | 813 s | 6,396 s | 2,085 s |
 | `coverage-check` | 2 s | 2 s | 1 s |
-| `formal` | 186 s | 762 s | 179 s |
-| `mutants` (48 killed, 7 proved equivalent, 1 waived) | 560 s | 3,718 s | 846 s |
+| `formal` | 194 s | 740 s | 179 s |
+| `mutants` (48 killed, 7 proved equivalent, 1 waived) | 598 s | 3,661 s | 846 s |
 
 ## Known issues
 
@@ -422,10 +421,15 @@ Every test of `make test` and the 14 tests of `make perf` pass on the present tr
 - A REFAB payment leaves every age at 0 with debt as low as -L, so with L = P x (targets per rotation - 1), for example per-bank refresh at P = 1 and L = 15, the last banks of the next rotation have no margin to the deadline (found by reasoning, no test).
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
 - A rank that a microcode routine puts in power-down stays there until the routine takes it out (interface specification, section Microcode), and its refresh cannot be placed meanwhile. A routine that keeps a rank in power-down past its refresh deadline therefore misses the deadline. The maintenance hold covers commands only, so it does not help here (found by reasoning, no test).
+- The maintenance hold can delay the refresh of the other rank. kmc_pwr_channel holds one command at a time and loads the PREA of an idle entry before the rank is free of tRFCab. If the refresh of that rank turns urgent meanwhile, the scheduler holds the PREA behind the REFAB, and the PDX of the other rank, in power-down with its own refresh urgent, cannot be loaded until the PREA is taken. In a directed single-build run near the edge of the refresh rule this took the oldest bank of the other rank from 1.19 to 1.87 rotations, and with tXP at 60 ticks to its deadline. The same held PREA keeps the traffic of the channel held. The mend (load the entry PREA only once the rank is ready, or let a PDX of the other rank pass) changes kmc_pwr and was not made, because it needs the whole builds synthesized again (found by review and a directed run that is not in the test list).
+- kmc_ref drops its request in the cycle after every grant, so in that cycle one held maintenance command can pass. After REFAB nothing can be placed then, but after REFPB or REFP2B an MRW, MRR, PREA, PDE or SRE can, and the next refresh of the rank then waits tMRD, tMRR or tRPab instead of tpbR2pbR alone (found by reading, no test). The scheduler checker judges the hold by the same request, so it does not see this.
+- When a rank is urgent at the close of a switch, its REFAB now goes before the close PREA, and the PREA then waits tRFCab instead of the refresh waiting tRPab. This adds to the switch cost near the edge of the refresh rule (found by reading, not measured).
+- Repeated idle power-down entries of one rank can starve the other rank under all-bank refresh at P = 1 near the edge of the refresh rule: each entry holds the channel while its PREA waits for tRFCab, and each interval wakes the rank again. A directed single-build run reported a port with 17 open transactions and no response for 40,000 cycles, on the tree before and after the maintenance hold (not in the test list).
+- The exit from power-down (tCKE and tXP), an ACT to another bank before an urgent REFPB (tRRD), and an MR4 poll before every refresh when REF1 is 0 or 1 are not in the service time S of the refresh rule (found by reading).
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
 - REF0 P = 0 is forbidden by the specification rather than handled: every target is then at its age limit, refresh never pauses, and a rank that wants an idle entry holds the traffic of the other rank until a new request arrives (found by reading, no test).
 - `make synth UNIT=kmc_axi_port` and `make synth UNIT=kmc_dp` failed on -30.0 ps of hold before clock tree synthesis at register-file write pins that an input reaches without logic. Hold is now repaired at floorplan, and neither run was repeated, nor was kmc_axi_port laid out again. Its last layout, without the floorplan repair, met setup and hold (+11.1 ps and +60.5 ps WC).
-- The CPU time of `make ci` rose from 6,447 s to 10,710 s with the timing changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp (the 64 by 64 order matrix of the scheduler queue builds and runs slower in Verilator), measured on a shared machine. At the ratio of the last two-core run, a two-core machine would take about 100 minutes, close to the 120-minute limit (estimated, not run).
+- The CPU time of `make ci` rose from 6,447 s to 11,074 s with the timing changes of kmc_sched, kmc_cmdq, kmc_ecc and kmc_dp (the 64 by 64 order matrix of the scheduler queue builds and runs slower in Verilator), measured on a shared machine. At the ratio of the last two-core run, a two-core machine would take about 100 minutes, close to the 120-minute limit (estimated, not run).
 - `make synth` fails on the full build: -66.6 ps WC setup at `u_ecc/cand_wait_reg` of channel 0 after the floorplan timing repair, from -224.7 ps before it, with 14 endpoints still failing (the write-after-write flags of the channel 1 write CAM at -29.5 ps among them). The path starts at the update queue head of kmc_dp_ecc, selects the slot mask of kmc_dp_write (`upd_words`), sets the check-byte valid bits of the entry in kmc_ecc and ends in the next-cycle candidate lookup, about 40 cells. Hold meets at both corners (+2.6 ps WC, +2.4 ps BC). The whole single build passes (+37.0 ps WC setup, +8.5 ps BC hold).
 - kmc_cmdq meets setup at its own boundary by only +0.2 ps and kmc_ecc by +1.3 ps, both with the old 30% port delays, and kmc_ecc lost 129 ps in its split because the read-modify-write queue head crosses the `kmc_ecc_intq` boundary twice.
 - Timing hazards found by reading are not yet measured in the whole build: the token update of kmc_arb, the release path of the read reorder buffer, the address map feeding the take and pops of a port in one cycle, the `wake` hint from the AXI valids to kmc_pwr_channel, and R data from the RAM to the port outputs.
