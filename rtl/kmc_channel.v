@@ -340,6 +340,7 @@ module kmc_channel #(
       .wr_ok_next   (wr_ok_next),
       .ref_req      (ref_req),
       .ref_urgent   (ref_urgent),
+      .ref_due      (ref_due),
       .ref_type     (ref_type),
       .ref_bank     (ref_bank),
       .ref_grant    (ref_grant),

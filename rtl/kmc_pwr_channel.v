@@ -130,7 +130,18 @@ module kmc_pwr_channel (
   reg [NR-1:0] want;
   reg [NR*CMD_W-1:0] want_type;
   reg [NR-1:0] want_entry;
+  reg [NR-1:0] entry_goal;
   integer k;
+
+  // A command of ours other than PDX and SRX is loaded only while no
+  // refresh of its rank is due, because the scheduler holds it behind that
+  // refresh. An idle entry is decided only once the rank is ready, so its
+  // PREA never waits for tRFCab with the channel held.
+  always @(*) begin
+    for (k = 0; k < NR; k = k + 1) begin
+      entry_goal[k] = ((goal[2*k+:2] == GOAL_PD) | (goal[2*k+:2] == GOAL_SR)) & rank_ready[k];
+    end
+  end
 
   always @(*) begin
     for (k = 0; k < NR; k = k + 1) begin
@@ -147,11 +158,11 @@ module kmc_pwr_channel (
           want[k] = 1'b1;
           want_type[k*CMD_W+:CMD_W] = `KMC_CMD_PDX;
         end
-      end else if ((goal[2*k+:2] == GOAL_PD || goal[2*k+:2] == GOAL_SR) & entry_drained & ~ref_due_soon[k]) begin
+      end else if (entry_goal[k] & entry_drained & ~ref_due_soon[k]) begin
         want[k] = 1'b1;
         want_type[k*CMD_W+:CMD_W] = `KMC_CMD_PREA;
         want_entry[k] = 1'b1;
-      end else if (job_close & ~closed_reg[k]) begin
+      end else if (job_close & ~closed_reg[k] & ~ref_due[k]) begin
         want[k] = 1'b1;
         want_type[k*CMD_W+:CMD_W] = `KMC_CMD_PREA;
       end else if (job_sleep & rank_ready[k] & ~ref_due[k] & ~ref_due_soon[k] & data_idle) begin
@@ -172,6 +183,13 @@ module kmc_pwr_channel (
   reg turn_reg;  // rank preferred when both want a command
 
   wire taken = valid_reg & maint_ready & ~init_valid;
+
+  // A command that waits while a refresh of its rank falls due is
+  // withdrawn, so that a command of the other rank, a PDX for its own
+  // refresh among them, is not kept behind it. The scheduler holds the
+  // command in the same cycle by the same ref_due, so it cannot take it.
+  wire own_wakes = (type_reg == `KMC_CMD_PDX) | (type_reg == `KMC_CMD_SRX);
+  wire withdraw = valid_reg & ~maint_ready & ref_due[rank_reg] & ~own_wakes;
   wire [1:0] rank_goal = goal[2*rank_reg+:2];
 
   // The entry command follows its PREA in the cycle after the acknowledge,
@@ -192,7 +210,6 @@ module kmc_pwr_channel (
   // in the middle of a burst.
   reg hold_reg;
   wire [NR-1:0] asleep = rank_pd | rank_sr;
-  reg [NR-1:0] entry_goal;
   wire entry_type = (type_reg == `KMC_CMD_PDE) | (type_reg == `KMC_CMD_SRE);
   wire entry_open = valid_reg & (entry_reg | entry_type);
   wire entry_taken = taken & entry_type;
@@ -200,12 +217,6 @@ module kmc_pwr_channel (
   // The rank whose entry is taken shows as asleep only from the next cycle
   wire [NR-1:0] entering = {NR{entry_taken}} & ({{(NR - 1) {1'b0}}, 1'b1} << rank_reg);
   wire entry_wanted = |(entry_goal & ~asleep & ~entering);
-
-  always @(*) begin
-    for (k = 0; k < NR; k = k + 1) begin
-      entry_goal[k] = (goal[2*k+:2] == GOAL_PD) | (goal[2*k+:2] == GOAL_SR);
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -222,7 +233,7 @@ module kmc_pwr_channel (
       if (chain) begin
         type_reg  <= chain_type;
         entry_reg <= 1'b0;
-      end else if (taken) begin
+      end else if (taken | withdraw) begin
         valid_reg <= 1'b0;
         entry_reg <= 1'b0;
       end else if (load) begin

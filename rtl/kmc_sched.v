@@ -75,6 +75,7 @@ module kmc_sched (
     // REFRESH REQUESTS
     input  wire [            `KMC_RANKS-1:0] ref_req,
     input  wire [            `KMC_RANKS-1:0] ref_urgent,
+    input  wire [            `KMC_RANKS-1:0] ref_due,
     input  wire [ `KMC_RANKS*`KMC_CMD_W-1:0] ref_type,
     input  wire [`KMC_RANKS*`KMC_BANK_W-1:0] ref_bank,
     output wire [            `KMC_RANKS-1:0] ref_grant,
@@ -301,13 +302,17 @@ module kmc_sched (
 
   // Skip the maintenance request while its command is in the pick register,
   // because maint_valid drops only in the cycle after maint_ready.
-  // A maintenance command also waits while a refresh of its rank is urgent.
-  // MRW to MRW of a rank is shorter than MRW to REF, so a routine would
-  // otherwise hold off the refresh for as long as it runs. PDX and SRX go
-  // ahead, because the refresh needs its rank awake.
+  // A maintenance command also waits while a refresh of its rank is urgent
+  // or due. MRW to MRW of a rank is shorter than MRW to REF, so a routine
+  // would otherwise hold off the refresh for as long as it runs. ref_due
+  // is a level that stays high in the cycle after a grant, when the request
+  // is down, so no command slips in between two refreshes of the rank.
+  // PDX and SRX go ahead, because the refresh needs its rank awake.
+  // kmc_pwr withdraws a command of its own that waits here.
   wire [NR-1:0] urgent_live = ref_req & ref_urgent;
+  wire [NR-1:0] refresh_first = urgent_live | ref_due;
   wire maint_wakes = (maint_type == `KMC_CMD_PDX) | (maint_type == `KMC_CMD_SRX);
-  wire maint_yields = urgent_live[maint_rank] & ~maint_wakes;
+  wire maint_yields = refresh_first[maint_rank] & ~maint_wakes;
   wire maint_go = maint_valid & ~maint_ready_reg & maint_flag & ~maint_yields;
 
   // A rank-wide maintenance command keeps ACTs and column picks off its

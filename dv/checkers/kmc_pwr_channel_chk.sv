@@ -11,6 +11,7 @@ module kmc_pwr_channel_chk (
     input logic hold,
     input logic [`KMC_RANKS-1:0] rank_pd,
     input logic [`KMC_RANKS-1:0] rank_sr,
+    input logic [`KMC_RANKS-1:0] ref_due,
     input logic init_valid,
     input logic maint_valid,
     input logic [`KMC_CMD_W-1:0] maint_type,
@@ -30,13 +31,22 @@ module kmc_pwr_channel_chk (
   logic past_held;
   logic past_taken;
   logic past_entry;
+  logic past_yield;
+  logic [`KMC_RANKS-1:0] past_due;
   logic [FIELDS_W-1:0] past_fields;
+
+  // A command of ours other than PDX and SRX that the scheduler holds
+  // behind a due refresh of its rank
+  wire wakes = maint_type inside {`KMC_CMD_PDX, `KMC_CMD_SRX};
+  wire yield = own_valid && !maint_ready && ref_due[maint_rank] && !wakes;
 
   always_ff @(posedge clk) begin
     past_valid  <= rst_n;
     past_held   <= held;
     past_taken  <= maint_valid && maint_ready;
     past_entry  <= own_valid && entry;
+    past_yield  <= yield;
+    past_due    <= ref_due;
     past_fields <= fields;
   end
 
@@ -44,9 +54,14 @@ module kmc_pwr_channel_chk (
   wire after_prea = past_taken && past_entry && past_fields[FIELDS_W-1-:`KMC_CMD_W] == `KMC_CMD_PREA &&
       past_fields[FIELDS_W-1-`KMC_CMD_W-:`KMC_RANK_W] == maint_rank;
 
-  // Commands of the channel are held until taken, and ours never overlap
-  // the microcode engine's
-  wire stable = !past_held || (maint_valid && fields == past_fields);
+  // Commands of the channel are held until taken, except one of ours that
+  // waits behind a due refresh, which is withdrawn in the next cycle. Ours
+  // never overlap the microcode engine's.
+  wire stable = !past_held || past_yield || (maint_valid && fields == past_fields);
+  wire withdrawn = !past_yield || !own_valid;
+  // No command of ours but PDX and SRX is presented for a rank whose
+  // refresh was due when it was loaded
+  wire loaded_free = !(own_valid && first && !wakes && past_due[maint_rank]);
   wire no_overlap = !(own_valid && init_valid);
 
   // Our commands match the rank's power state, and PDE or SRE directly
@@ -66,6 +81,8 @@ module kmc_pwr_channel_chk (
   wire entry_held = !(own_valid && (entry || (maint_type inside {`KMC_CMD_PDE, `KMC_CMD_SRE} && !job_sleep))) || hold;
 
   a_stable : assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> stable);
+  a_withdrawn : assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> withdrawn);
+  a_loaded_free : assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> loaded_free);
   a_no_overlap : assert property (@(posedge clk) disable iff (!rst_n) no_overlap);
   a_own_state : assert property (@(posedge clk) disable iff (!rst_n) own_state);
   a_own_kind : assert property (@(posedge clk) disable iff (!rst_n) own_kind);
@@ -82,6 +99,8 @@ module kmc_pwr_channel_chk (
       f_entry_held : assert (entry_held);
       if (past_valid) begin
         f_stable : assert (stable);
+        f_withdrawn : assert (withdrawn);
+        f_loaded_free : assert (loaded_free);
         f_entry_chained : assert (entry_chained);
       end
     end
@@ -100,6 +119,7 @@ bind kmc_pwr_channel kmc_pwr_channel_chk u_kmc_pwr_channel_chk (
     .hold       (hold_reg),
     .rank_pd    (rank_pd),
     .rank_sr    (rank_sr),
+    .ref_due    (ref_due),
     .init_valid (init_valid),
     .maint_valid(maint_valid),
     .maint_type (maint_type),

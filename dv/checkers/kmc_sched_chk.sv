@@ -21,6 +21,7 @@ module kmc_sched_chk (
     input logic [`KMC_WRQ_DEPTH-1:0] wrq_hit,
     input logic [`KMC_RANKS-1:0] ref_req,
     input logic [`KMC_RANKS-1:0] ref_urgent,
+    input logic [`KMC_RANKS-1:0] ref_due,
     input logic [`KMC_RANKS*`KMC_CMD_W-1:0] ref_type,
     input logic [`KMC_RANKS*`KMC_BANK_W-1:0] ref_bank,
     input logic [`KMC_RANKS-1:0] ref_grant,
@@ -76,7 +77,7 @@ module kmc_sched_chk (
     logic [WRQ*BANK_W-1:0] wr_bank_q;
     logic [WRQ*ROW_W-1:0] wr_row_q;
     logic [WRQ*LCOL_W-1:0] wr_lcol_q;
-    logic [NR-1:0] ref_req_q, ref_urgent_q;
+    logic [NR-1:0] ref_req_q, ref_urgent_q, ref_due_q;
     logic [NR*CMD_W-1:0] ref_type_q;
     logic [NR*BANK_W-1:0] ref_bank_q;
     logic ref_mrr_req_q;
@@ -123,6 +124,7 @@ module kmc_sched_chk (
         wr_lcol_q <= wrq_lcol;
         ref_req_q <= ref_req;
         ref_urgent_q <= ref_urgent;
+        ref_due_q <= ref_due;
         ref_type_q <= ref_type;
         ref_bank_q <= ref_bank;
         ref_mrr_req_q <= ref_mrr_req;
@@ -209,7 +211,7 @@ module kmc_sched_chk (
     wire maint_match = !maint_ready || (maint_valid_q && row_cmd_valid && row_cmd_type == maint_type_q &&
         row_cmd_rank == maint_rank_q);
     wire maint_yielded = !maint_ready || maint_type_q inside {`KMC_CMD_PDX, `KMC_CMD_SRX} ||
-        !(ref_req_q[maint_rank_q] && ref_urgent_q[maint_rank_q]);
+        !(ref_req_q[maint_rank_q] && ref_urgent_q[maint_rank_q]) && !ref_due_q[maint_rank_q];
     wire mrr_match = !ref_mrr_grant || (ref_mrr_req_q && row_cmd_valid && row_cmd_type == `KMC_CMD_MRR &&
         row_cmd_rank == ref_mrr_rank_q && row_cmd_ctag == CTAG_W'({ref_mrr_rank_q, 1'b1}));
     wire [NR+1:0] grants = {ref_grant, ref_mrr_grant, maint_ready};

@@ -159,6 +159,8 @@ module kmc_pwr_channel_formal (
     assume (!init_valid || !init_done || job_keep);
     // PWR0 and PWR1 are held, and initialization has ended, for the whole run
     if (rst_n) assume (settings == prev_settings);
+    // kmc_ref forms ref_due_soon from the same terms as ref_due and more
+    assume ((ref_due & ~ref_due_soon) == '0);
     // Short idle times keep the bound within reach of the proof
     assume (pd_idle <= 16'd3 && sr_idle <= 16'd6);
   end

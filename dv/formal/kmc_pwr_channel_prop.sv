@@ -20,6 +20,7 @@ module kmc_pwr_channel_prop #(
     input logic [           `KMC_RANKS-1:0] rank_pending,
     input logic [           `KMC_RANKS-1:0] rank_pd,
     input logic [           `KMC_RANKS-1:0] rank_sr,
+    input logic [           `KMC_RANKS-1:0] rank_ready,
     input logic [           `KMC_RANKS-1:0] ref_owed,
     input logic [           `KMC_RANKS-1:0] ref_due,
     input logic [           `KMC_RANKS-1:0] ref_due_soon,
@@ -73,6 +74,25 @@ module kmc_pwr_channel_prop #(
   // showed in the cycle before.
   wire entry_first = own_entry && !(prev_own && prev_type == maint_type && prev_rank == maint_rank && !prev_taken);
   wire entry_not_due = !entry_first || !prev_due_soon[maint_rank];
+
+  // NOTHING OF OUR OWN BEHIND A DUE REFRESH
+  // The scheduler holds every maintenance command but PDX and SRX while a
+  // refresh of its rank is due. A command of ours that waits then is
+  // withdrawn in the next cycle, and none is first presented for a rank
+  // whose refresh was due in the cycle before, so the port is never kept
+  // from the other rank by a command that cannot be taken.
+  wire own_wakes = maint_type == `KMC_CMD_PDX || maint_type == `KMC_CMD_SRX;
+  logic prev_yield;
+  logic [NR-1:0] prev_due;
+
+  always_ff @(posedge clk) begin
+    prev_yield <= rst_n && own && !maint_ready && ref_due[maint_rank] && !own_wakes;
+    prev_due   <= ref_due;
+  end
+
+  wire own_first = own && !(prev_own && prev_type == maint_type && prev_rank == maint_rank && !prev_taken);
+  wire yield_withdrawn = !prev_yield || !own;
+  wire load_not_due = !(own_first && !own_wakes && prev_due[maint_rank]);
 
   // NOTHING OF OUR OWN UNDER A ROUTINE
   // The microcode engine may drive the channel before init_done and in a
@@ -128,8 +148,10 @@ module kmc_pwr_channel_prop #(
 
   // REACHABILITY AFTER TRAFFIC STOPS
   // The count runs while the channel is quiet and restarts on any traffic
-  // command or returning beat. Cycles in which our own command waits for the
-  // scheduler are not counted, because that wait is set by the timing set.
+  // command or returning beat, and while the rank is not ready for a PREA,
+  // because an entry is decided only for a ready rank. Cycles in which our
+  // own command waits for the scheduler are not counted, because that wait
+  // is set by the timing set.
   wire [`KMC_CMD_W-1:0] slot0_type = phy_cmd_type[0+:`KMC_CMD_W];
   wire [`KMC_CMD_W-1:0] slot1_type = phy_cmd_type[`KMC_CMD_W+:`KMC_CMD_W];
   wire traffic = (phy_cmd_valid[1] && (slot1_type == `KMC_CMD_RD || slot1_type == `KMC_CMD_WR)) ||
@@ -183,7 +205,7 @@ module kmc_pwr_channel_prop #(
     logic [COUNT_W-1:0] count_reg;
     logic pd_reached_reg;
     logic sr_reached_reg;
-    wire restart = !channel_quiet || rank_pending[r] || ref_owed[r] || ref_due[r] || ref_due_soon[r] || poll_waiting[r] ||
+    wire restart = !channel_quiet || !rank_ready[r] || rank_pending[r] || ref_owed[r] || ref_due[r] || ref_due_soon[r] || poll_waiting[r] ||
         pd_idle != pd_idle_reg || sr_idle != sr_idle_reg || {pd_enable, sr_enable} != enable_reg;
 
     always_ff @(posedge clk) begin
@@ -222,6 +244,8 @@ module kmc_pwr_channel_prop #(
   p_entry_not_due: assert property (@(posedge clk) disable iff (!rst_n) entry_not_due);
   p_entry_drained: assert property (@(posedge clk) disable iff (!rst_n) entry_drained);
   p_own_outside_routine: assert property (@(posedge clk) disable iff (!rst_n) own_outside_routine);
+  p_yield_withdrawn: assert property (@(posedge clk) disable iff (!rst_n) yield_withdrawn);
+  p_load_not_due: assert property (@(posedge clk) disable iff (!rst_n) load_not_due);
 
   p_seen_entry: cover property (@(posedge clk) disable iff (!rst_n) own_entry && behind_prea);
   p_seen_pay: cover property (@(posedge clk) disable iff (!rst_n) |ref_pay);
@@ -232,6 +256,7 @@ module kmc_pwr_channel_prop #(
   p_seen_due_soon: cover property (@(posedge clk) disable iff (!rst_n) job_sleep && |(ref_due_soon & ~ref_due & ~rank_sr));
   p_seen_hold_data: cover property (@(posedge clk) disable iff (!rst_n) entry_hold && !in_job && rd_owed_reg != '0);
   p_seen_engine_power: cover property (@(posedge clk) disable iff (!rst_n) init_valid && !init_done && |(rank_pd | rank_sr));
+  p_seen_withdrawn: cover property (@(posedge clk) disable iff (!rst_n) prev_yield);
 `endif
 
   // Immediate form for formal
@@ -245,6 +270,8 @@ module kmc_pwr_channel_prop #(
       f_entry_not_due: assert (entry_not_due);
       f_entry_drained: assert (entry_drained);
       f_own_outside_routine: assert (own_outside_routine);
+      f_yield_withdrawn: assert (yield_withdrawn);
+      f_load_not_due: assert (load_not_due);
 `ifdef FORMAL
       f_seen_entry: cover (own_entry && behind_prea);
       f_seen_pay: cover (|ref_pay);
@@ -255,6 +282,7 @@ module kmc_pwr_channel_prop #(
       f_seen_due_soon: cover (job_sleep && |(ref_due_soon & ~ref_due & ~rank_sr));
       f_seen_hold_data: cover (entry_hold && !in_job && rd_owed_reg != '0);
       f_seen_engine_power: cover (init_valid && !init_done && |(rank_pd | rank_sr));
+      f_seen_withdrawn: cover (prev_yield);
 `endif
     end
   end

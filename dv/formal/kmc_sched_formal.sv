@@ -30,6 +30,7 @@ module kmc_sched_formal (
     input wire [ `KMC_CMD_W-1:0] maint_type,
     input wire                   ref_req_in,
     input wire                   ref_urgent_in,
+    input wire                   ref_due_in,
     input wire [ `KMC_CMD_W-1:0] ref_type_in,
     input wire                   ref_bank_low,
     input wire                   ref_mrr_req
@@ -80,6 +81,7 @@ module kmc_sched_formal (
   // REFRESH REQUESTS OF RANK 0
   wire [NR-1:0] ref_req = {{(NR - 1) {1'b0}}, ref_req_in};
   wire [NR-1:0] ref_urgent = {{(NR - 1) {1'b0}}, ref_urgent_in};
+  wire [NR-1:0] ref_due = {{(NR - 1) {1'b0}}, ref_due_in};
   wire [NR*`KMC_CMD_W-1:0] ref_type = {{((NR - 1) * `KMC_CMD_W) {1'b0}}, ref_type_in};
   wire [NR*BANK_W-1:0] ref_bank = {{(NR * BANK_W - 1) {1'b0}}, ref_bank_low};
 

@@ -823,6 +823,9 @@ module tb_kmc_pwr #(
           `KMC_CMD_PDE, `KMC_CMD_SRE: flag = free(c, r) && !bank_open[c][r];
           default: flag = free(c, r);
         endcase
+        // The scheduler holds every command but PDX and SRX while a refresh
+        // of its rank is due
+        if (ref_due[c*NR+r] && !(kind inside {`KMC_CMD_PDX, `KMC_CMD_SRX})) flag = 0;
         if (flag) begin
           next_maint_ready[c] = 1;
           row_taken = 1;

@@ -34,7 +34,7 @@ module tb_kmc_sched;
     logic [`KMC_WRQ_IDX_W:0] wrq_count = '0;
     logic rd_wait_wr = 1'b0, wr_wait_rd = 1'b0;
     logic [NB-1:0] bank_busy = '0;
-    logic [NR-1:0] ref_req = '0, ref_urgent = '0;
+    logic [NR-1:0] ref_req = '0, ref_urgent = '0, ref_due = '0;
     logic [NR*CMD_W-1:0] ref_type = '0;
     logic [NR*`KMC_BANK_W-1:0] ref_bank = '0;
     logic ref_mrr_req = 1'b0;
@@ -108,6 +108,14 @@ module tb_kmc_sched;
     int maint_script_type[$], maint_script_rank[$];
     longint maint_since;
     longint maint_done = 0;
+
+    // MAINTENANCE BEHIND REFRESH
+    // A maintenance command other than PDX and SRX is not taken in a cycle
+    // in which the refresh of its rank is requested and urgent, or due.
+    logic [NR-1:0] refresh_first_q = '0;
+    bit maint_waits_q = 1'b0;
+    int maint_rank_q = 0;
+    longint maint_gap_seen = 0;  // cycles a command waited on ref_due alone
 
     // MEASUREMENTS
     longint last_rd_cycle = -1;
@@ -246,6 +254,7 @@ module tb_kmc_sched;
             proto.set_timing(set0);
             ref_req <= '0;
             ref_urgent <= '0;
+            ref_due <= '0;
             ref_mrr_req <= 1'b0;
             mrr_wait_model = 0;
             maint_valid <= 1'b0;
@@ -346,8 +355,11 @@ module tb_kmc_sched;
             // Row pick in the pick register updates the open rows
             if (row_cmd_valid) queue.row_pick(row_cmd_type, row_cmd_rank, row_cmd_bank, row_cmd_row);
 
-            // Refresh requester
+            // Refresh requester. Like kmc_ref's, ref_due is a level formed
+            // before the grant is counted, so it stays up in the cycle after
+            // the grant while the request is down.
             for (r = 0; r < NR; r++) begin
+                ref_due[r] <= ref_req[r] && ref_urgent[r];
                 if (ref_grant[r]) begin
                     ref_grants++;
                     if (ref_urgent[r]) begin
@@ -384,6 +396,12 @@ module tb_kmc_sched;
             end
 
             // Maintenance
+            if (maint_ready && maint_waits_q && refresh_first_q[maint_rank_q])
+                fail($sformatf("maintenance command taken ahead of the urgent refresh of rank %0d", maint_rank_q));
+            maint_waits_q = maint_valid && !(maint_type inside {`KMC_CMD_PDX, `KMC_CMD_SRX});
+            maint_rank_q = maint_rank;
+            refresh_first_q = (ref_req & ref_urgent) | ref_due;
+            if (maint_waits_q && ref_due[maint_rank] && !ref_req[maint_rank]) maint_gap_seen++;
             if (maint_ready) begin
                 maint_done++;
                 maint_valid <= 1'b0;
@@ -769,6 +787,27 @@ module tb_kmc_sched;
         traffic_hold = 1'b0;
         quiet_traffic();
         queue.wait_limit = 3000;
+
+        // A string of MRWs beside urgent per-bank refresh of the same rank:
+        // none goes between two refreshes, also in the cycle after a grant
+        ref_kind = `KMC_CMD_REFPB;
+        ref_percent = 1000;
+        ref_urgent_percent = 100;
+        maint_script_type = {};
+        maint_script_rank = {};
+        repeat (200) begin
+            maint_script_type.push_back(`KMC_CMD_MRW);
+            maint_script_rank.push_back(0);
+        end
+        count_before = maint_done;
+        run(1000);
+        ref_percent = 0;
+        run(3000);
+        if (maint_done - count_before != 200) fail("MRW string beside urgent refresh did not finish");
+        if (maint_gap_seen == 0) fail("no MRW waited in the cycle after a refresh grant");
+        $display("MRW string beside urgent refresh: %0d cycles waited on ref_due alone", maint_gap_seen);
+        ref_urgent_percent = 0;
+        quiet_traffic();
 
         // Writes that wait on an uncapped read with both caps at zero
         // Partial writes wait on their read-modify-write read, which kmc_cmdq
