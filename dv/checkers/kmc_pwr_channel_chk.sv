@@ -58,7 +58,7 @@ module kmc_pwr_channel_chk (
   // waits behind a due refresh, which is withdrawn in the next cycle. Ours
   // never overlap the microcode engine's.
   wire stable = !past_held || past_yield || (maint_valid && fields == past_fields);
-  wire withdrawn = !past_yield || !own_valid;
+  wire withdrawn = !past_yield || (!own_valid && !maint_ready);
   // No command of ours but PDX and SRX is presented for a rank whose
   // refresh was due when it was loaded
   wire loaded_free = !(own_valid && first && !wakes && past_due[maint_rank]);

@@ -91,7 +91,7 @@ module kmc_pwr_channel_prop #(
   end
 
   wire own_first = own && !(prev_own && prev_type == maint_type && prev_rank == maint_rank && !prev_taken);
-  wire yield_withdrawn = !prev_yield || !own;
+  wire yield_withdrawn = !prev_yield || (!own && !maint_ready);
   wire load_not_due = !(own_first && !own_wakes && prev_due[maint_rank]);
 
   // NOTHING OF OUR OWN UNDER A ROUTINE
@@ -148,10 +148,10 @@ module kmc_pwr_channel_prop #(
 
   // REACHABILITY AFTER TRAFFIC STOPS
   // The count runs while the channel is quiet and restarts on any traffic
-  // command or returning beat, and while the rank is not ready for a PREA,
-  // because an entry is decided only for a ready rank. Cycles in which our
-  // own command waits for the scheduler are not counted, because that wait
-  // is set by the timing set.
+  // command or returning beat, and while the rank is awake but not ready for
+  // a PREA, because an entry is decided only for a ready rank. Cycles in
+  // which our own command waits for the scheduler are not counted, because
+  // that wait is set by the timing set.
   wire [`KMC_CMD_W-1:0] slot0_type = phy_cmd_type[0+:`KMC_CMD_W];
   wire [`KMC_CMD_W-1:0] slot1_type = phy_cmd_type[`KMC_CMD_W+:`KMC_CMD_W];
   wire traffic = (phy_cmd_valid[1] && (slot1_type == `KMC_CMD_RD || slot1_type == `KMC_CMD_WR)) ||
@@ -205,7 +205,7 @@ module kmc_pwr_channel_prop #(
     logic [COUNT_W-1:0] count_reg;
     logic pd_reached_reg;
     logic sr_reached_reg;
-    wire restart = !channel_quiet || !rank_ready[r] || rank_pending[r] || ref_owed[r] || ref_due[r] || ref_due_soon[r] || poll_waiting[r] ||
+    wire restart = !channel_quiet || (!rank_ready[r] && !rank_pd[r] && !rank_sr[r]) || rank_pending[r] || ref_owed[r] || ref_due[r] || ref_due_soon[r] || poll_waiting[r] ||
         pd_idle != pd_idle_reg || sr_idle != sr_idle_reg || {pd_enable, sr_enable} != enable_reg;
 
     always_ff @(posedge clk) begin
