@@ -275,12 +275,16 @@ does not pass yet, and the row says so.
        closed does the same to one REFAB, which then waits tRPab more.
      - high
      - Every maintenance command but PDX and SRX waits while a refresh of
-       its rank is requested and urgent. PDX and SRX pass, because the
-       refresh needs the rank awake. A command can still pass in the cycle
-       after a refresh grant, and a held entry PREA of kmc_pwr can hold
-       back the PDX of the other rank, both listed in the README's known
-       issues.
-     - formal-kmc_sched (``maint_yielded``), top_switch_long_routine,
+       its rank is urgent or due, also in the cycle after a refresh grant.
+       PDX and SRX pass, because the refresh needs the rank awake. kmc_pwr
+       decides an idle entry only for a rank that is ready for its PREA,
+       loads no command but PDX and SRX for a rank whose refresh is due and
+       withdraws one that waits behind such a refresh, so the PDX of the
+       other rank is never kept behind it.
+     - sched_unit (its MRW string beside urgent per-bank refresh fails
+       without the hold in the cycle after a grant), pwr_unit,
+       formal-kmc_pwr_channel (``yield_withdrawn``, ``load_not_due``),
+       formal-kmc_sched (``maint_yielded``), top_switch_long_routine,
        top_switch_long_routine_single, top_train_long_routine,
        top_switch_commit_p, top_switch_commit_p_single
 

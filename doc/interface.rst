@@ -372,12 +372,14 @@ The rules, with P the postponement limit and L the pull-in limit of REF0:
 * Every target (rank, bank or pair) has an age, the refresh time since its
   last refresh. A refresh becomes urgent when debt reaches P or the target's
   age reaches P rotation intervals. Urgent refresh blocks ACT and column
-  commands to its target and precharges it. While it is requested and
-  urgent, every command of a microcode routine or of kmc_pwr to its rank
-  (MRW, MRR, PRE, PREA, refresh, PDE and SRE) waits. PDX and SRX do not
-  wait, because the refresh needs the rank awake. The request is down in
-  the cycle after each refresh grant, so one such command can be placed
-  then.
+  commands to its target and precharges it. While a refresh of a rank is
+  urgent, and while its debt is at P or a target of the rank is at its age
+  limit, every command of a microcode routine or of kmc_pwr to the rank
+  (MRW, MRR, PRE, PREA, refresh, PDE and SRE) waits, also in the cycle
+  after each refresh grant. PDX and SRX do not wait, because the refresh
+  needs the rank awake. kmc_pwr presents none of its own commands but PDX
+  and SRX for such a rank and withdraws one that is waiting, so a command
+  of the other rank is not kept behind it.
 * The deadline is an age of P + 1 rotation intervals, measured in refresh
   time. No bank may reach it. The testbench checks this for every bank.
 * Debt and ages stand still from SRE to SRX, because the device refreshes
@@ -883,8 +885,10 @@ Power-down is entered when every condition below holds:
 * the rank owes no refresh (debt zero or below),
 * no MR4 poll of the rank is waiting.
 
-The controller then holds the traffic of the channel, so that no ACT, RD
-or WR of either rank is picked, and waits until no read or write data of
+Once the rank is also ready for a PREA (no tRFCab, tXP or tXSR running
+and every open bank free to close), the controller holds the traffic of
+the channel, so that no ACT, RD or WR of either rank is picked, and waits
+until no read or write data of
 the channel is in flight on the PHY, counting a RD or WR picked before the
 hold that is not yet on the PHY. It then places PREA and PDE to the rank
 and releases the hold once the PDE is taken. PREA is placed even when
@@ -897,8 +901,8 @@ and in the cycle before, no refresh of its rank is urgent, unless a COMMIT
 that makes a refresh of the rank urgent takes effect in the last two cycles
 before the PDE is on the PHY. That refresh is paid after PDX. If the goal of
 the rank changes, or its refresh could turn urgent, by the time the PREA
-is taken, the entry stops there and the rank stays awake with its banks
-closed.
+is taken, or a refresh of the rank falls due while the PDE waits, the
+entry stops there and the rank stays awake with its banks closed.
 
 PDX is placed as soon as tCKE allows once any of these holds: a request for
 the rank is queued, the wake hint is high, the rank owes a refresh, an MR4
@@ -959,8 +963,9 @@ refreshes owed at the postponement limit, the waits of PREA, MRR, PDE, PDX
 and SRX on the way, and 64 cycles for the command pipeline and the
 arbitration between the ranks of a channel. Values in ticks are rounded up
 to cycles. Of the 64 cycles, kmc_pwr_channel itself may take 14 beyond the
-idle time, not counting cycles in which its command waits for the
-scheduler. That share is proved at unit level with two ranks, for idle
+idle time, counted from the last cycle in which the awake rank was not
+ready for a PREA and not counting cycles in which its command waits for
+the scheduler. That share is proved at unit level with two ranks, for idle
 times up to 3 cycles (power-down) and 6 cycles (self-refresh). The whole
 bound is checked in simulation by the testbench.
 
@@ -979,7 +984,8 @@ cycle. Each channel of the job goes through these steps:
 #. PREA to every rank. Once its PREA is on the PHY, a rank that owes
    refresh (debt above zero) or has urgent refresh waiting gets REFAB, one
    after another, until its debt is zero or below and none of its refresh
-   is urgent.
+   is urgent. The PREA of a rank whose refresh is urgent when the step
+   starts waits until its rotation has served that refresh.
 #. The periodic training routine (UC_ENTRY bits 29:24) runs on the channels
    of the job. Its commands and ``train_req`` go to those channels only, and
    its TRAIN steps wait for their acknowledges alone.
@@ -1014,7 +1020,9 @@ clock follows the DRAM clock. The sequence is:
    refresh waiting (debt at P or above, or its rotation target at the age
    limit) gets REFAB, one after another, until none of its refresh is
    urgent. A per-bank or per-2-bank refresh that was requested before the
-   PREA can still issue between the PREA and the first REFAB.
+   PREA can still issue between the PREA and the first REFAB. The PREA of
+   a rank whose refresh is urgent when the step starts waits until its
+   rotation has served that refresh.
 #. The switch pre routine (UC_ENTRY bits 13:8) runs on every channel, with
    every rank awake and the old timing set in force. MRWTBL in it uses the
    table of the target point.

@@ -193,9 +193,11 @@ or delays a pick.
 Row pick priority is maintenance, an urgent MR4 poll, urgent refresh,
 capped entries, ACT, the idle bank bypass, PRE, refresh requests that are
 not urgent, MRR for MR4 polling, and idle close. A maintenance command
-other than PDX and SRX waits while a refresh of its rank is urgent,
-because MRW to MRW of a rank is shorter than MRW to REF and a routine would
-otherwise keep the refresh off the rank for as long as it runs. A poll is urgent once ``ref_mrr_req`` has been high
+other than PDX and SRX waits while a refresh of its rank is urgent or
+``ref_due`` of its rank is high, because MRW to MRW of a rank is shorter
+than MRW to REF and a routine would otherwise keep the refresh off the rank
+for as long as it runs. ``ref_due`` is still high in the cycle after a
+grant, when the request is down. A poll is urgent once ``ref_mrr_req`` has been high
 for 32 cycles, counted from its first cycle and restarted by every cycle
 with ``ref_mrr_grant`` high. While a poll is urgent there is no column pick,
 and no row pick to its rank but the MRR, maintenance and urgent refresh. ``maint_ready``, ``ref_grant`` and ``ref_mrr_grant`` are high in the
@@ -493,7 +495,7 @@ the next one. The scheduler's mask keeps it from granting a second refresh
 to that rank in the blind cycle.
 
 kmc_ref also reports to kmc_pwr, each from a register and so one cycle
-behind the state it shows:
+behind the state it shows (``ref_due`` goes to the scheduler as well):
 
 * ``ref_owed`` per rank, debt above zero while refresh is enabled,
 * ``ref_due`` per rank, debt at P or target age at P rotations, low while
@@ -553,7 +555,11 @@ kmc_pwr leaves SWAP only in the cycle after ``swap_done``.
 Maintenance
 -----------
 
-``maint_valid`` with its command is held until ``maint_ready``. kmc_pwr
+``maint_valid`` with its command is held until ``maint_ready``, except
+that kmc_pwr withdraws a command of its own other than PDX and SRX in the
+cycle after one in which it waited while ``ref_due`` of its rank was high.
+The scheduler reads the same ``ref_due`` and holds the command then, so
+it never takes one that is withdrawn. kmc_pwr
 owns every channel's maintenance port. kmc_init drives shared command
 fields with a valid per channel, and kmc_pwr passes them through to a
 channel in every cycle in which that channel's valid from kmc_init is high
@@ -592,14 +598,18 @@ in the cycle after the PREA's ``maint_ready``, with ``maint_valid`` staying
 high, so the scheduler's block on rank-wide maintenance keeps every ACT off
 the rank between the two. If the goal changed in the PREA's cycle, data of
 the channel is in flight then, or ``ref_due_soon`` of the rank is high,
-the entry stops there and the rank stays awake with its banks closed.
+the entry stops there and the rank stays awake with its banks closed. It
+also stops there when the PDE or SRE is withdrawn. A PREA or SRE of the
+CLOSE and SLEEP steps is loaded only while ``ref_due`` of its rank is low.
 
 An idle entry starts with ``entry_hold``, a register that is ORed into
 ``traffic_hold``. It rises in the cycle after a rank is first wanted in
-power-down or self-refresh and falls in the cycle after the PDE or SRE is
-taken, or once no rank wants an entry and none is presented. The PREA is
+power-down or self-refresh while its ``rank_ready`` is high, and falls in
+the cycle after the PDE or SRE is taken, or once no ready rank wants an
+entry and none is presented. The hold therefore never waits for tRFCab,
+tXP or tXSR of the entering rank. The PREA is
 loaded only from the third cycle of the hold, with no beat counted in
-flight and ``ref_due_soon`` of the rank low. The SRE of the SLEEP step is
+flight, ``rank_ready`` of the rank high and ``ref_due_soon`` low. The SRE of the SLEEP step is
 loaded only while ``rank_ready`` of the rank is high, so the scheduler
 takes it at once, and with ``ref_due_soon`` low. Every PDE and SRE is
 thus on the PHY three cycles after the last ``ref_due_soon`` it was
@@ -659,8 +669,11 @@ taken while the rank has ``ref_due``, or in a training job ``ref_owed`` or
 ``ref_due``. kmc_ref then pays by REFAB, and one REFAB covers a whole
 rotation, so a rank at the postponement limit is paid with one or two
 commands of tRFCab each instead of a string of per-bank refreshes spaced
-by tpbR2pbR. CLOSE waits until the payment is done on every rank of the
-channel, so that the routine does not start by waiting for refresh. A
+by tpbR2pbR. A rank whose ``ref_due`` is high when CLOSE starts gets its
+PREA only once its rotation has served the urgent refresh, so it pays by
+REFAB only what falls due after that. CLOSE waits until the payment is done
+on every rank of the channel, so that the routine does not start by waiting
+for refresh. A
 refresh that turns urgent during the routine is served at once, and the
 routine's commands to that rank wait for it.
 

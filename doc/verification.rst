@@ -358,13 +358,27 @@ Protocol model, properties and invariants
        commands other than the routine's, or a routine that does not end.
        The rank left in self-refresh must then leave it within 40 cycles
    * - no maintenance command other than PDX and SRX is picked while a
-       refresh of its rank is urgent
-     - formal-kmc_sched, every top-level test, top_switch_long_routine,
-       top_switch_long_routine_single, top_train_long_routine,
-       top_switch_commit_p, top_switch_commit_p_single
+       refresh of its rank is urgent or due
+     - formal-kmc_sched, sched_unit, every top-level test,
+       top_switch_long_routine, top_switch_long_routine_single,
+       top_train_long_routine, top_switch_commit_p,
+       top_switch_commit_p_single
      - ``maint_yielded`` of ``kmc_sched_chk``, judged by the refresh request
-       of the pick cycle. The three tests fail when an urgent REFAB waits
-       longer than S + 16 ticks while a routine sends MRWs to its rank
+       and ``ref_due`` of the pick cycle. The three routine tests fail when
+       an urgent REFAB waits longer than S + 16 ticks while a routine sends
+       MRWs to its rank. The scheduler unit testbench sends 200 MRWs to a
+       rank beside urgent per-bank refresh of it and fails on an MRW taken
+       in a cycle with the request urgent or ``ref_due`` high, which it
+       reaches in the cycle after each grant
+   * - a command of kmc_pwr that waits behind a due refresh is withdrawn,
+       and none but PDX and SRX is presented for a rank whose refresh was
+       due
+     - formal-kmc_pwr_channel, pwr_unit, pwr_unit_single, every top-level
+       test
+     - ``yield_withdrawn`` and ``load_not_due`` of
+       ``kmc_pwr_channel_prop``, ``withdrawn`` and ``loaded_free`` of
+       ``kmc_pwr_channel_chk``. The unit testbench's scheduler model holds
+       every command but PDX and SRX while ``ref_due`` of its rank is high
    * - no SRE or PDE with an urgent refresh of its rank waiting in the cycle
        it is on the PHY
      - pwr_unit, pwr_unit_single, formal-kmc_pwr_channel

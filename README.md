@@ -141,9 +141,9 @@ task fails the target.
 | `formal-kmc_bank` | rank 0, banks 0 and 4 (two bank groups), timings up to 12 ticks, tFAW up to 24, tRFC up to 16 | k-induction, depth 16 | no ACT to an open bank, tRCD, tRAS, tRP, tRC, tRRD, at most four ACTs in tFAW (binding: five ACTs fit in the window), REFab only with the rank closed, REFpb and REFp2b only to closed banks, tRPpb and tRPab before every refresh and tRRD before REFpb and REFp2b, PRE only to an open bank, tRFCab and tRFCpb before the next ACT, ACT alone in its cycle, no PDE or SRE with a bank open, a swap only with every interval run out and every bank closed, every relation judged by the timing set in force at its later command, also across a swap | 111 s |
 | `formal-kmc_bank_col` | the kmc_bank harness, column timings up to 12 ticks | k-induction, depth 12 | RD and WR only to an open bank, a rank in power-down or self-refresh takes only PDX or SRX, tCCD_L and tCCD_S, tWTR_L and tWTR_S, tRTW, tRTP and tWR before PRE, tpbR2act, tpbR2pbR, tMRW, tMRD, tMRR, tXP, tXSR, tRFCab before any command, tCKE, tSR, a swap only with these intervals run out | 55 s |
 | `formal-kmc_bank_ranks` | bank 0 of both ranks | k-induction, depth 12 | tCCD_R and tRTW between ranks | 24 s |
-| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, no maintenance command but PDX and SRX while a refresh of its rank is urgent, and every row property of kmc_bank on the PHY slots of the loop | 185 s |
+| `formal-kmc_sched` (with kmc_bank) | two read and two write entries, rank 0, banks 0 and 1, refresh, MR4 poll and maintenance requests as free inputs | k-induction, depth 16 | every pick under its ready flag and outside the masks, no traffic pick while the switch hold is up, no maintenance command but PDX and SRX while a refresh of its rank is urgent or due, and every row property of kmc_bank on the PHY slots of the loop | 185 s |
 | `formal-kmc_ref` | full size, refresh intervals up to 16 ticks | k-induction, depth 8 | urgent only with a request, positive debt always requested, a due refresh requested at any debt, urgent at the postponement or age limit, no request in self-refresh, rotation one target per grant, a paying rank asks for urgent REFab to bank 0 | 16 s |
-| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, no PDE or SRE with a refresh of the rank about to turn urgent, an idle entry only once the channel's data has drained, no command of our own while a routine owns the ranks, REFab payment only after the rank's own PREA, power-down and self-refresh reached within the idle time plus 14 cycles of quiet | 162 s |
+| `formal-kmc_pwr_channel` | both ranks, short idle times | PDR | an idle PDE or SRE only right behind the PREA of its rank, no PDE or SRE with a refresh of the rank about to turn urgent, an idle entry only once the channel's data has drained, no command of our own while a routine owns the ranks, REFab payment only after the rank's own PREA, a command of our own that waits behind a due refresh withdrawn and none but PDX and SRX presented for a rank whose refresh was due, power-down and self-refresh reached within the idle time plus 14 cycles of quiet with the rank ready | 162 s |
 
 Times are wall times from the last `make ci`. Harnesses, assumptions and
 what the proofs leave out are in `doc/verification.rst`.
@@ -422,8 +422,9 @@ Every test of `make test` and the 14 tests of `make perf` pass on the present tr
 - Refresh that turns urgent again between the close of a switch and SRE is still paid by per-bank refreshes. Paying it by REFab too raised the cost in top_live_changes from 122 to 279 cycles for one switch, so it was not kept.
 - A rank that a microcode routine puts in power-down stays there until the routine takes it out (interface specification, section Microcode), and its refresh cannot be placed meanwhile. A routine that keeps a rank in power-down past its refresh deadline therefore misses the deadline. The maintenance hold covers commands only, so it does not help here (found by reasoning, no test).
 - The maintenance hold can delay the refresh of the other rank. kmc_pwr_channel holds one command at a time and loads the PREA of an idle entry before the rank is free of tRFCab. If the refresh of that rank turns urgent meanwhile, the scheduler holds the PREA behind the REFAB, and the PDX of the other rank, in power-down with its own refresh urgent, cannot be loaded until the PREA is taken. In a directed single-build run near the edge of the refresh rule this took the oldest bank of the other rank from 1.19 to 1.87 rotations, and with tXP at 60 ticks to its deadline. The same held PREA keeps the traffic of the channel held. The mend (load the entry PREA only once the rank is ready, or let a PDX of the other rank pass) changes kmc_pwr and was not made, because it needs the whole builds synthesized again (found by review and a directed run that is not in the test list).
-- kmc_ref drops its request in the cycle after every grant, so in that cycle one held maintenance command can pass. After REFAB nothing can be placed then, but after REFPB or REFP2B an MRW, MRR, PREA, PDE or SRE can, and the next refresh of the rank then waits tMRD, tMRR or tRPab instead of tpbR2pbR alone (found by reading, no test). The scheduler checker judges the hold by the same request, so it does not see this.
-- When a rank is urgent at the close of a switch, its REFAB now goes before the close PREA, and the PREA then waits tRFCab instead of the refresh waiting tRPab. This adds to the switch cost near the edge of the refresh rule (found by reading, not measured).
+- When the refresh of a rank is due as the close step of a switch or training job starts, the close PREA waits until the rotation has served it, and under all-bank refresh the PREA then waits tRFCab after the REFAB. Under per-bank refresh that rank is paid by per-bank refreshes down to P - 1 rather than by REFab, so it can fall due again during the pre routine, whose commands and the SRE then wait for it. This adds to the switch cost near the edge of the refresh rule (found by review, not measured). Letting the close PREA pass instead puts tRPab in front of the next urgent REFAB, which broke the debt ceiling at P = 1.
+- In the cycle after a refresh grant the request of kmc_ref is down, so an ACT or a column command to the rank can still be picked then, because the scheduler blocks traffic by the urgent request alone. An ACT to the next per-bank target then delays its refresh by tRAS and tRP (found by review, no test). Maintenance commands wait by `ref_due` in that cycle, which names no bank.
+- A maintenance command of one rank still goes ahead of an urgent refresh of the other rank in the row pick, one slot per command. The 16-tick margin of the refresh rule covers the row commands of the other rank (found by review).
 - Repeated idle power-down entries of one rank can starve the other rank under all-bank refresh at P = 1 near the edge of the refresh rule: each entry holds the channel while its PREA waits for tRFCab, and each interval wakes the rank again. A directed single-build run reported a port with 17 open transactions and no response for 40,000 cycles, on the tree before and after the maintenance hold (not in the test list).
 - The exit from power-down (tCKE and tXP), an ACT to another bank before an urgent REFPB (tRRD), and an MR4 poll before every refresh when REF1 is 0 or 1 are not in the service time S of the refresh rule (found by reading).
 - While one rank enters power-down or self-refresh, the traffic of the whole channel is held from the decision until the PDE or SRE is taken, so the other rank also waits for the entry (a few cycles, longer when a refresh of the entering rank is due).
